@@ -1,0 +1,22 @@
+// Integrated clock gate
+
+module plw_clock_gate (
+  input  logic clk_i,
+  input  logic enable_i,
+  input  logic test_enable_i,
+  output logic clk_o
+);
+
+  logic enable_latch;
+
+  // Latch the enable while the clock is low, as an ICG cell does. This is
+  // the one intended latch of the design.
+  always_latch begin
+    if (!clk_i) begin
+      enable_latch = enable_i | test_enable_i;
+    end
+  end
+
+  assign clk_o = clk_i & enable_latch;
+
+endmodule
