@@ -104,22 +104,21 @@ package plw_pkg;
 
   typedef enum logic [4:0] {
     CFG_ERR_NONE = 5'd0,
-    CFG_ERR_NUMEROLOGY = 5'd1,
-    CFG_ERR_LIST_SIZE = 5'd2,
-    CFG_ERR_CORESET_EMPTY = 5'd3,
-    CFG_ERR_DURATION = 5'd4,
-    CFG_ERR_BUNDLE_SIZE = 5'd5,
-    CFG_ERR_INTERLEAVER_SIZE = 5'd6,
-    CFG_ERR_INTERLEAVER_C = 5'd7,
-    CFG_ERR_SHIFT_INDEX = 5'd8,
-    CFG_ERR_SET_CORESET = 5'd9,
-    CFG_ERR_CANDIDATE_COUNT = 5'd10,
-    CFG_ERR_PAYLOAD_SIZE = 5'd11,
-    CFG_ERR_CLASS_RNTI = 5'd12,
-    CFG_ERR_PS_RNTI = 5'd13,
-    CFG_ERR_FIELD = 5'd14,
-    CFG_ERR_WAKE_POSITION = 5'd15,
-    CFG_ERR_PENDING = 5'd16
+    CFG_ERR_LIST_SIZE = 5'd1,
+    CFG_ERR_CORESET_EMPTY = 5'd2,
+    CFG_ERR_DURATION = 5'd3,
+    CFG_ERR_BUNDLE_SIZE = 5'd4,
+    CFG_ERR_INTERLEAVER_SIZE = 5'd5,
+    CFG_ERR_INTERLEAVER_C = 5'd6,
+    CFG_ERR_SHIFT_INDEX = 5'd7,
+    CFG_ERR_SET_CORESET = 5'd8,
+    CFG_ERR_CANDIDATE_COUNT = 5'd9,
+    CFG_ERR_PAYLOAD_SIZE = 5'd10,
+    CFG_ERR_CLASS_RNTI = 5'd11,
+    CFG_ERR_PS_RNTI = 5'd12,
+    CFG_ERR_FIELD = 5'd13,
+    CFG_ERR_WAKE_POSITION = 5'd14,
+    CFG_ERR_PENDING = 5'd15
   } plw_cfg_error_e;
 
   typedef enum logic [1:0] {
@@ -331,6 +330,8 @@ package plw_pkg;
     epoch_t epoch;
     slot_t slot;
     logic [7:0] window_tag;
+    logic wake_occasion;
+    logic window_last;
     // DCI items
     cand_idx_t cand_idx;
     ss_idx_t ss_idx;
@@ -450,7 +451,6 @@ package plw_pkg;
   localparam logic [11:0] REG_QUEUE_STATUS = 12'h01C;
   localparam logic [11:0] REG_CMD0 = 12'h020;
   localparam logic [11:0] REG_CMD1 = 12'h024;
-  localparam logic [11:0] REG_CMD2 = 12'h028;
   localparam logic [11:0] REG_CMD_PUSH = 12'h02C;
   localparam logic [11:0] REG_RING_BASE = 12'h040;
   localparam logic [11:0] REG_RING_SIZE = 12'h044;

@@ -1,0 +1,892 @@
+Plaster-WUS interface specification
+===================================
+
+Plaster-WUS searches one PDCCH monitoring occasion at a time for the downlink
+control information (DCI) addressed to the handset. You configure CORESETs,
+search space sets, DCI size classes and RNTIs over APB, commit the
+configuration, and push one command per occasion. For every command the block
+enumerates the candidates of the monitored search space sets, reads their soft
+bits from the demodulator's LLR buffer, descrambles and rate-recovers them,
+decodes them with a CRC-aided list decoder, and writes a 64-byte record for
+every DCI found and one summary record per command into a ring in system
+memory. In wake-up mode it also searches the format 2_6 candidates in a
+learned order and tells the power controller whether to wake up.
+
+Everything in this document is visible at the ports and registers. The decoding
+algorithm, which fixes the decoded bits and metrics bit for bit, is given in
+the document *Plaster-WUS decoder algorithm*.
+
+Ports
+-----
+
+The top level is ``plw_top``. The request and response structs of each
+interface are type parameters whose defaults are in ``plw_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - 368.64 MHz clock
+   * - ``rst_ni``
+     - in
+     - logic
+     - active-low reset, asynchronous assertion, release synchronized inside
+   * - ``test_enable_i``
+     - in
+     - logic
+     - forces the decoder clock gate open (scan); tie low in operation
+   * - ``apb_req_i``, ``apb_rsp_o``
+     - in, out
+     - ``plw_apb_req_t``, ``plw_apb_rsp_t``
+     - APB4 slave, 12-bit address, 32-bit data, ``PSTRB`` honoured
+   * - ``llr_req_o``, ``llr_rsp_i``
+     - out, in
+     - ``plw_llr_req_t``, ``plw_llr_rsp_t``
+     - LLR buffer read port: ``en``, ``addr`` (10 bits), ``data`` (128 bits)
+   * - ``axi_req_o``, ``axi_rsp_i``
+     - out, in
+     - ``plw_axi_req_t``, ``plw_axi_rsp_t``
+     - AXI4 write master, AW, W and B channels, 64-bit data
+   * - ``pwr_req_o``, ``pwr_rsp_i``
+     - out, in
+     - ``plw_pwr_req_t``, ``plw_pwr_rsp_t``
+     - power controller sideband
+   * - ``irq_o``
+     - out
+     - logic
+     - level interrupt, ``INT_STATUS & INT_ENABLE`` non-zero
+
+.. list-table:: Parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Description
+   * - ``LLR_ADDR_WIDTH``
+     - 10
+     - LLR buffer beat address width; must match the port struct
+   * - ``LLR_READ_LATENCY``
+     - 2
+     - cycles from a read enable to its data
+   * - ``AXI_ADDR_WIDTH``
+     - 32
+     - AXI address width; must match the port struct
+   * - ``AXI_ID_WIDTH``, ``AXI_ID``
+     - 4, 0
+     - width and value of the one AXI ID the block uses
+   * - ``AXI_MAX_OUTSTANDING``
+     - 4
+     - bursts in flight without a write response
+   * - ``OCC_QUEUE_DEPTH``
+     - 8
+     - entries of the occasion queue (commands and commit markers)
+   * - ``MAX_CANDIDATES``
+     - 64
+     - decodes per occasion after duplicate merging
+   * - ``LIST_MAX``
+     - 8
+     - largest list size
+
+Reset
+-----
+
+Every register, queue, table, history entry and pointer returns to its reset
+value when ``rst_ni`` is asserted, and the whole block is one reset domain. The
+internal reset is released two rising clock edges after ``rst_ni`` rises.
+While the internal reset is asserted, ``PREADY`` is low, so no APB transfer is
+accepted, and ``llr_req_o.en``, ``axi_req_o.aw_valid``, ``axi_req_o.w_valid``,
+``pwr_req_o.valid`` and ``irq_o`` are low. An APB access may start in the first
+cycle after the internal reset ends and is served normally.
+
+A reset in the middle of a decode discards every command, candidate, record and
+decision in the block. AXI bursts that were in flight are abandoned, so the
+testbench's memory may hold a partly written slot; ``RING_WR_PTR`` is zero
+after reset and software must treat the ring as empty. You must hold the LLR
+buffer and the power controller in reset with the block, or drop the
+transactions that were in flight.
+
+APB access
+----------
+
+Every access completes with ``PREADY`` high after zero or more wait states. A
+write to ``CTRL`` with ``COMMIT`` set may take up to 16 wait states while the
+configuration is checked; every other access takes none. ``PSLVERR`` is
+returned, and nothing changes, for an access to an unmapped address, a write to
+a read-only register and a write to ``RING_BASE`` or ``RING_SIZE`` while the
+report writer is not idle. ``PSLVERR`` is also returned for a push to a full
+queue, a commit into a full queue and a commit while another is pending; these
+have the side effects listed below. ``PSTRB`` selects the bytes written; a byte
+whose strobe is low keeps its value. Reserved bits read as zero and ignore
+writes. ``PPROT`` is ignored.
+
+Configuration and commit
+------------------------
+
+The configuration registers (address ``0x100`` and above) are shadow
+registers. Writes change only the shadow copy, and reads return it. A write to
+``CTRL`` with ``COMMIT`` set checks the shadow configuration. When the check
+passes, the shadow is copied into a pending bank, ``STATUS.COMMIT_PENDING`` is
+set and a commit marker is placed in the occasion queue behind the commands
+already pushed. When the marker leaves the queue, the pending bank becomes the
+active configuration, the epoch count (``STATUS.EPOCH``) advances by one and
+``COMMIT_PENDING`` clears. A command is searched with the active configuration
+at the time it leaves the queue, so every command pushed before a commit uses
+the old configuration, every command pushed after it uses the new one, and
+shadow writes made after the commit never reach the committed set.
+
+A commit is refused, leaving the queue and the configuration in force
+unchanged, in these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - ``PSLVERR``
+     - ``CFG_ERROR.CODE``
+     - Interrupt
+   * - check fails
+     - no
+     - code of the first failing check
+     - ``CFG_ERROR``
+   * - another commit is pending
+     - yes
+     - ``PENDING`` (15)
+     - ``CFG_ERROR``
+   * - queue full
+     - yes
+     - unchanged
+     - ``QUEUE_OVERFLOW``
+
+A commit that passes clears ``CFG_ERROR`` to zero. The checks run in the order
+of the table below, each over its entries in increasing index, and the first
+one that fails is reported with the entry's index in ``CFG_ERROR.INDEX``. Only
+enabled CORESETs and search space sets, and the size classes that an enabled
+set monitors, are checked.
+
+.. list-table:: Configuration checks
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Fails when
+   * - 1
+     - ``LIST_SIZE``
+     - ``GLOBAL.LIST_SIZE`` is not 1, 2, 4 or 8
+   * - 2
+     - ``CORESET_EMPTY``
+     - an enabled CORESET has ``NUM_GROUPS`` of 0 or more than 45
+   * - 3
+     - ``DURATION``
+     - an enabled CORESET has ``DURATION`` of 0
+   * - 4
+     - ``BUNDLE_SIZE``
+     - ``BUNDLE_SIZE`` is not 6 for a non-interleaved CORESET, not 2 or 6 for an
+       interleaved one of duration 1 or 2, or not 3 or 6 for duration 3
+   * - 5
+     - ``INTERLEAVER_SIZE``
+     - an interleaved CORESET has ``INTERLEAVER_SIZE`` other than 2, 3 or 6
+   * - 6
+     - ``INTERLEAVER_C``
+     - 6 × ``NUM_GROUPS`` × ``DURATION`` is not a multiple of
+       ``BUNDLE_SIZE`` × ``INTERLEAVER_SIZE`` (interleaved CORESETs)
+   * - 7
+     - ``SHIFT_INDEX``
+     - an interleaved CORESET has ``SHIFT_INDEX`` above 274
+   * - 8
+     - ``SET_CORESET``
+     - an enabled search space set names a CORESET above 2 or a disabled one
+   * - 9
+     - ``CANDIDATE_COUNT``
+     - an enabled set has a candidate count above 8
+   * - 10
+     - ``PAYLOAD_SIZE``
+     - a monitored size class has ``PAYLOAD_SIZE`` outside 12 to 140
+   * - 11
+     - ``CLASS_RNTI``
+     - a set monitors a size class with which it shares no enabled RNTI
+       (``SS_CFG.RNTI_MASK & CLASS_CFG.RNTI_MASK`` over enabled entries is zero)
+   * - 12
+     - ``PS_RNTI``
+     - more than one enabled RNTI entry has ``PS_RNTI`` set
+   * - 13
+     - ``FIELD``
+     - a field of a monitored class has a width above 32, or offset plus
+       width above ``PAYLOAD_SIZE``
+   * - 14
+     - ``WAKE_POSITION``
+     - a class monitored by an enabled wake-up set has ``DORMANCY_BITS``
+       above 5, or ``WAKE_POSITION`` + 1 + ``DORMANCY_BITS`` above
+       ``PAYLOAD_SIZE``
+
+The commit also records whether the wake-up part of the configuration
+changes: ``WAKE_CTRL``, any RNTI entry's ``PS_RNTI`` flag or value where the
+flag is set, or any field of a search space set that is a wake-up set before
+or after the commit. When such a commit takes effect, the wake-up history is
+cleared (see Wake-up mode).
+
+Occasion commands
+-----------------
+
+You write a command into ``CMD0`` and ``CMD1`` and then write 1 to
+``CMD_PUSH.PUSH``. The queue holds ``OCC_QUEUE_DEPTH`` entries, each a command
+or a commit marker, and entries leave it in the order they entered. A push to
+a full queue returns ``PSLVERR``, drops the command and sets ``QUEUE_OVERFLOW``
+in ``INT_STATUS``. The staging registers keep their values after a push.
+
+.. list-table:: Command fields
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``TAG``
+     - 8
+     - occasion tag, echoed in the records, the release and the abort
+   * - ``SLOT``
+     - 7
+     - slot number in the frame, 0 to 10 × 2^μ − 1
+   * - ``CORESET``
+     - 2
+     - CORESET of the occasion; every candidate of the command lies in it
+   * - ``SEARCH_SPACE_MASK``
+     - 10
+     - search space sets monitored in this occasion
+   * - ``LLR_BASE``
+     - 10
+     - beat address of the first symbol row of the occasion in the LLR buffer
+   * - ``WAKE_OCCASION``
+     - 1
+     - the occasion is a wake-up occasion
+   * - ``WINDOW_TAG``
+     - 8
+     - wake-up window the occasion belongs to
+   * - ``WINDOW_LAST``
+     - 1
+     - the occasion is the last of its window
+
+Each command that was accepted produces exactly one summary record, even if it
+fails its own checks, is flushed or is aborted. A command fails, with status
+``CMD_ERROR`` and no candidates, when the first of these applies:
+
+.. list-table:: Command checks
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Fails when
+   * - 1
+     - ``CORESET_DISABLED``
+     - the command's CORESET is disabled in the active configuration
+   * - 4
+     - ``SLOT_RANGE``
+     - ``SLOT`` is not below 10 × 2^μ
+   * - 5
+     - ``EMPTY_MASK``
+     - ``SEARCH_SPACE_MASK`` is zero
+   * - 2
+     - ``SET_NOT_ON_CORESET``
+     - a masked set is disabled or belongs to another CORESET
+   * - 3
+     - ``FOOTPRINT``
+     - ``LLR_BASE`` + ``DURATION`` × row stride is above 1,024
+   * - 6
+     - ``RAW_LIMIT``
+     - the masked sets add up to more than 96 candidates
+   * - 7
+     - ``CANDIDATE_LIMIT``
+     - more than 64 candidates remain to decode after duplicate merging
+
+A write to ``CTRL.FLUSH`` marks every command then in the queue as flushed.
+Commit markers are not affected and take effect in their place. A flushed
+command leaves the queue in its turn and produces only its summary record,
+with status ``FLUSHED``, no candidates, and the epoch in force at its place in
+the queue. A command that leaves the queue in the same cycle as the flush
+write is not flushed.
+
+Candidates
+----------
+
+The candidates of a command are numbered in this order, which is the raw
+candidate index used in every record: search space set in increasing index
+(masked sets only), then aggregation level 1, 2, 4, 8, 16, then size class in
+increasing index (classes in the set's ``CLASS_MASK``), then candidate index
+m from 0 to M − 1, where M is the set's count for that level.
+
+For candidate m at aggregation level L in CORESET p with N_CCE = ``NUM_GROUPS``
+× ``DURATION`` CCEs, the first CCE follows TS 38.213 section 10.1 with
+n_CI = 0:
+
+   first CCE = L × ((Y + ⌊m × N_CCE / (L × M)⌋) mod ⌊N_CCE / L⌋)
+
+Y is 0 for a common set. For a UE-specific set, Y = (A_p^(n+1) × C-RNTI) mod
+65,537, with n the command's slot and A_p equal to 39,827, 39,829 and 39,839
+for CORESET 0, 1 and 2.
+
+A candidate is ``INFEASIBLE`` when L is above N_CCE, or when K = A + 24 is
+above E = 108 × L, with A the payload size of its class. Its first CCE is
+then reported as zero.
+
+A feasible candidate is a ``DUPLICATE`` of the first earlier feasible,
+non-duplicate candidate of the same command with the same first CCE,
+aggregation level, size class and scrambling kind (common or UE-specific, see
+Descrambling). The earlier candidate absorbs the duplicate's search space set
+into its set mask and the duplicate's RNTIs into its RNTI set, and it stays a
+wake-up candidate only if both are. The remaining candidates are the decodes
+of the command. The RNTI set of a candidate is the set's ``RNTI_MASK`` and the
+class's ``RNTI_MASK`` over the enabled RNTI entries.
+
+LLR buffer
+----------
+
+The demodulator writes the occasion's CORESET as one row per OFDM symbol. A row
+holds the CORESET's PRBs in increasing frequency with 18 LLRs per PRB, the two
+LLRs of each of the nine data resource elements in increasing subcarrier order
+(subcarriers 0, 2, 3, 4, 6, 7, 8, 10 and 11; the DM-RS on 1, 5 and 9 is
+removed). A row starts on a beat. With N_PRB = 6 × ``NUM_GROUPS`` the row
+stride is N_PRB + ⌈N_PRB / 8⌉ beats, and symbol l starts at beat ``LLR_BASE``
++ l × stride. LLR j of a row is byte j mod 16 (bits 8(j mod 16) + 7 down to
+8(j mod 16)) of beat ⌊j / 16⌋ of the row. An LLR is 8-bit two's complement,
+positive when the bit is more likely 0, and −128 is read as −127.
+
+The read port has no stall and no error. Data for a read enabled at cycle t is
+on ``llr_rsp_i.data`` at cycle t + ``LLR_READ_LATENCY``.
+
+The buffer cannot wait for the block. When no candidate of an accepted command
+can be fetched any more and every read issued for it has returned, the block
+writes the command's tag to ``LLR_RELEASE.TAG``, increments
+``LLR_RELEASE.COUNT`` and sets ``INT_STATUS.LLR_RELEASE``. Releases come in
+queue order, for every accepted command, including those that read nothing
+(command errors, flushed commands, commands whose candidates are all skipped).
+You must not overwrite a command's part of the buffer before its release.
+
+REG bundles and transmit order
+------------------------------
+
+REGs of a CORESET are numbered time first: REG r lies in PRB ⌊r / D⌋ and
+symbol r mod D of the CORESET, with D = ``DURATION``. Bundle b of size L_B
+(``BUNDLE_SIZE``) holds REGs b × L_B to b × L_B + L_B − 1. CCE j holds the
+bundles f(6j / L_B + i) for i from 0 to 6 / L_B − 1, where f(x) = x for a
+non-interleaved CORESET. For an interleaved CORESET with R =
+``INTERLEAVER_SIZE``, N_REG = 6 × ``NUM_GROUPS`` × D and C = N_REG / (L_B ×
+R), x = cR + r with r in 0 to R − 1 and c in 0 to C − 1 maps to
+f(x) = (rC + c + ``SHIFT_INDEX``) mod (N_REG / L_B).
+
+The E = 108 × L soft bits of a candidate are taken in the order of TS 38.211
+section 7.3.2.5: for each symbol of the CORESET in turn, every PRB that one
+of the candidate's REGs occupies in that symbol, in increasing frequency, with
+its 18 LLRs in row order.
+
+Descrambling
+------------
+
+Soft bit i of a candidate (i from 0) is negated when bit i of the scrambling
+sequence c of TS 38.211 section 5.2.1 is 1, after −128 has been read as −127.
+The sequence starts at bit 0 for every candidate, with c_init = (n_RNTI ×
+2^16 + n_ID) mod 2^31. n_ID is ``SCRAMBLING_ID`` when ``SCRAMBLING_ID_VALID``
+is set for the CORESET, and ``GLOBAL.CELL_ID`` otherwise. n_RNTI is the C-RNTI
+for a UE-specific set in a CORESET with ``SCRAMBLING_ID_VALID``, and 0
+otherwise; such candidates have UE-specific scrambling, all others common
+scrambling.
+
+Rate recovery and code construction
+-----------------------------------
+
+The payload size A of the candidate's class gives K = A + 24, and E = 108 ×
+L. The mother code length N = 2^n follows TS 38.212 section 5.3.1 with
+n_max = 9 and n_min = 5. The E soft bits e_k are combined into N positions of
+the rate-matching buffer per TS 38.212 section 5.4.1.2:
+
+* repetition, when E ≥ N: e_k adds to position k mod N;
+* puncturing, when E < N and 16K ≤ 7E: e_k goes to position k + N − E, and the
+  first N − E positions are 0;
+* shortening, otherwise: e_k goes to position k, and the last N − E positions
+  are +127.
+
+Sums are exact and then clipped to −127 to +127. Position j of the buffer is
+codeword bit J(j) of the sub-block interleaver of TS 38.212 section 5.4.1.1.
+The frozen set follows TS 38.212 sections 5.3.1.2 and 5.4.1.1 with no parity
+check bits: the punctured or shortened positions and the extra pre-frozen
+positions of the puncturing case are frozen first, and the K most reliable of
+the rest carry information. The K bits (payload, then 24 CRC bits) are
+interleaved per TS 38.212 section 5.3.1.1 with K_IL,max = 164 and placed on
+the information positions in increasing index.
+
+The CRC is CRC24C over 24 ones followed by the payload; the last 16 CRC bits
+are XORed with the RNTI, most significant bit first. A candidate passes for
+RNTI entry r when the decoded word satisfies the CRC with r's value.
+
+Trial order and dispositions
+----------------------------
+
+Commands are processed in queue order and the candidates of one command are
+decoded before those of the next. Within a command, the decodes of normal
+candidates run first, in raw index order, then the wake-up candidates in the
+order given under Wake-up mode. The decoder works on one candidate at a time,
+so records come out in this order.
+
+Every candidate of a command receives exactly one disposition, written into
+the summary record:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Disposition
+     - Meaning
+   * - 1
+     - ``HIT``
+     - decoded, CRC passed for an RNTI of the candidate; a DCI record was written
+   * - 2
+     - ``CRC_FAIL``
+     - decoded, no path passed
+   * - 3
+     - ``EARLY_STOP``
+     - decoding ended because every path had failed a CRC bit
+   * - 4
+     - ``DUPLICATE``
+     - same CCEs, size class and scrambling as an earlier candidate
+   * - 5
+     - ``INFEASIBLE``
+     - the aggregation level does not fit the CORESET, or K > E
+   * - 6
+     - ``FOUND``
+     - wake-up candidate not tried, the 2_6 DCI was found in this occasion
+   * - 7
+     - ``BUDGET``
+     - wake-up candidate not tried, the occasion's try budget was spent
+   * - 8
+     - ``WINDOW``
+     - wake-up candidate not tried, its window was already decided
+   * - 9
+     - ``ABORTED``
+     - removed by an abort
+
+Wake-up mode
+------------
+
+A wake-up candidate is a decode whose search space sets are all wake-up sets
+(``SS_CFG.WAKE_UP``), in a command with ``WAKE_OCCASION`` set whose
+configuration has ``WAKE_CTRL.ENABLE`` set. Every other candidate is a normal
+candidate, including one merged from a wake-up set and a normal set.
+
+The block keeps the last four wake hits as (search space set, aggregation
+level, m) of the hit candidate, most recent first; a new hit moves an equal
+entry to the front. The set is the lowest-numbered set of the candidate. A
+wake hit is a ``HIT`` of a wake-up candidate whose matched RNTI entry has
+``PS_RNTI`` set. A commit that changes the wake-up configuration clears the
+history when it takes effect, and a wake hit from a command older than that
+commit is not entered.
+
+The wake-up candidates of a command are tried in history order (for each
+history entry, the candidates that match it, in raw order), then the others in
+raw order. A try is issued only when every earlier wake-up try, of this and of
+earlier commands, has returned its outcome, and when the decision queue has
+room for a decision (see Power sideband). So no decode is spent on a
+candidate that an earlier hit makes unnecessary.
+
+The block follows one window at a time. When a wake-up command's
+``WINDOW_TAG`` differs from the current window, the current window is closed
+first: if it is still undecided once all earlier wake-up outcomes are in, the
+default decision is sent for it. Then:
+
+* if the window is already decided, every wake-up candidate of the command is
+  ``WINDOW``;
+* the first wake hit decides the window: its decision is sent, and the
+  command's untried wake-up candidates are ``FOUND``;
+* a ``HIT`` by another RNTI is reported as a normal DCI and the search goes on;
+* when ``WAKE_CTRL.BUDGET`` is not zero, the history holds an entry and the
+  previous window was decided by a wake hit, each command tries at most
+  ``BUDGET`` wake-up candidates and the rest are ``BUDGET``; otherwise every
+  wake-up candidate is tried until a wake hit;
+* when a command with ``WINDOW_LAST`` completes and its window is still
+  undecided, the default decision is sent.
+
+A default decision carries ``WAKE_CTRL.DEFAULT_WAKE`` of the command's
+configuration, no dormancy bits, and ``from_hit`` low. A decision reaches the
+decision queue before the summary record of the command that made it.
+
+Power sideband
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``valid``
+     - a decision is presented
+   * - ``wake``
+     - wake-up indication: payload bit ``WAKE_POSITION`` of a wake hit, or the
+       default
+   * - ``dormancy``
+     - bit d is payload bit ``WAKE_POSITION`` + 1 + d for d below
+       ``DORMANCY_BITS``, other bits 0
+   * - ``dormancy_valid``
+     - the decision comes from a wake hit
+   * - ``window_tag``
+     - window the decision belongs to
+   * - ``from_hit``
+     - the decision comes from a wake hit, not from the default
+
+A decision is presented with ``valid`` high and held unchanged until the cycle
+in which ``ready`` is high. Decisions are presented in the order they were
+made, from a queue of four. The block never drops a decision. When the queue
+has no free entry, the block issues no further wake-up try and sends no
+default until one is accepted; normal candidates go on decoding.
+
+Records
+-------
+
+Records are 64 bytes, written as one 8-beat INCR burst (``AWLEN`` 7,
+``AWSIZE`` 3, ``AWCACHE`` and ``AWPROT`` 0, all strobes set) to a slot of the
+ring. Word w of a record is beat w, at byte offset 8w. Bits not listed are
+zero.
+
+.. list-table:: DCI record
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - type, 1
+   * - 0
+     - 15:8
+     - occasion tag
+   * - 0
+     - 22:16
+     - raw candidate index
+   * - 0
+     - 27:24
+     - search space set (lowest of the candidate's sets)
+   * - 0
+     - 30:28
+     - log2 of the aggregation level
+   * - 0
+     - 33:32
+     - size class
+   * - 0
+     - 36:34
+     - candidate index m
+   * - 0
+     - 47:40
+     - first CCE
+   * - 0
+     - 55:48
+     - payload size A
+   * - 0
+     - 58:56
+     - matched RNTI entry
+   * - 1
+     - 15:0
+     - matched RNTI value
+   * - 1
+     - 27:16
+     - path metric of the winning path
+   * - 1
+     - 39:32
+     - epoch
+   * - 1
+     - 46:40
+     - slot
+   * - 1
+     - 57:48
+     - search space set mask of the candidate
+   * - 2 to 4
+     - all
+     - payload bit a_i at word 2 + ⌊i / 64⌋, bit i mod 64
+   * - 5
+     - 31:0, 63:32
+     - fields 0 and 1
+   * - 6
+     - 31:0, 63:32
+     - fields 2 and 3
+   * - 7
+     - 0
+     - the record made a wake-up decision
+   * - 7
+     - 1
+     - wake-up bit (when bit 0 is set)
+   * - 7
+     - 6:2
+     - dormancy bits, bit 2 + d for dormancy bit d (when bit 0 is set)
+   * - 7
+     - 15:8
+     - window tag (when bit 0 is set)
+
+A field with width w and offset o is the payload bits a_o to a_(o+w−1), with
+a_o as the most significant bit, right-aligned and zero-extended. A field of
+width 0 reads 0.
+
+.. list-table:: Summary record
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - type, 2
+   * - 0
+     - 15:8
+     - occasion tag
+   * - 0
+     - 17:16
+     - status: 0 OK, 1 ``CMD_ERROR``, 2 ``FLUSHED``, 3 ``ABORTED``
+   * - 0
+     - 23:20
+     - command error code
+   * - 0
+     - 31:24
+     - epoch
+   * - 0
+     - 38:32
+     - slot
+   * - 0
+     - 46:40
+     - number of candidates (raw)
+   * - 0
+     - 54:48
+     - candidates decoded to an outcome (``HIT``, ``CRC_FAIL``, ``EARLY_STOP``)
+   * - 0
+     - 62:56
+     - number of ``HIT``
+   * - 1
+     - 7:0
+     - window tag
+   * - 1
+     - 8
+     - wake-up occasion
+   * - 1
+     - 9
+     - last occasion of the window
+   * - 2 to 7
+     - all
+     - disposition of raw candidate i in word 2 + ⌊i / 16⌋, bits 4(i mod 16)
+       + 3 down to 4(i mod 16); 0 past the last candidate
+
+Report ring
+-----------
+
+The ring holds 2^``RING_SIZE`` slots of 64 bytes from ``RING_BASE``.
+``RING_WR_PTR`` and ``RING_RD_PTR`` are 16-bit counts of slots written and
+read, and slot index = pointer mod 2^``RING_SIZE``. The writer issues a record
+only while fewer than 2^``RING_SIZE`` slots are unread. Otherwise it waits,
+sets ``INT_STATUS.RING_FULL`` when it starts to wait, and the pipeline behind
+it backs up; no record is dropped. Records are written in the order they were
+made, and ``RING_WR_PTR`` advances in slot order past a slot only when that
+slot's write response was OKAY. So software never reads a slot before its data
+is in memory. ``INT_STATUS.OCC_DONE`` is set when the pointer passes a summary
+record.
+
+A write response other than OKAY halts the writer: ``AXI_ERROR.HALTED`` is
+set with ``AXI_ERROR.INDEX`` holding the pointer value of the failed slot, and
+``INT_STATUS.AXI_ERROR`` is set. Bursts already in flight complete. Writing
+``CTRL.AXI_ERROR_CLEAR`` clears ``HALTED``, and the writer writes again, in
+slot order, every record from the failed slot on whose response was not OKAY,
+then goes on. ``RING_BASE`` and ``RING_SIZE`` can be written only while the
+writer is idle (no record pending or in flight); a write to either sets both
+pointers to zero.
+
+Abort
+-----
+
+A write to ``CTRL`` with ``ABORT`` set and ``ABORT_TAG`` = t aborts the
+command with tag t if its candidate list has been built and its summary has
+not yet been made; otherwise it has no effect. All candidates of that command
+without a disposition become ``ABORTED``, including decodes in flight, and no
+DCI record is written for them after the abort. A decode of that command that
+is running ends within 16 cycles. The summary has status ``ABORTED``, the LLR
+release follows once the reads already issued have returned, and the next
+command starts. An aborted wake-up command completes its window as any other
+command does. If two commands in the block carry tag t, the older one is
+aborted.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - commit and push
+     - APB serializes them; the marker sits between the commands in write order
+   * - flush and a command leaving the queue
+     - the leaving command is not flushed
+   * - abort and the last decode of the command finishing
+     - an outcome that reaches the disposition table before the abort keeps
+       its disposition; later ones become ``ABORTED``; an abort after the
+       summary was made has no effect
+   * - ring full and a write error
+     - the writer waits for both a free slot and the clear; order is free
+   * - two decisions close together
+     - both are queued and presented in order
+   * - two interrupt events in one cycle
+     - both bits are set
+   * - software clears an ``INT_STATUS`` bit as its event recurs
+     - the bit stays set
+
+Registers
+---------
+
+All registers are 32 bits. Access: RW read-write, RO read-only, W1C write one
+to clear, WO write-only (reads return 0), S shadow (see Configuration and
+commit).
+
+.. list-table:: Control and status
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 31:0 0x504C5701
+   * - 0x004
+     - ``CTRL``
+     - WO
+     - 0 ``COMMIT``, 1 ``FLUSH``, 2 ``ABORT``, 3 ``AXI_ERROR_CLEAR``,
+       15:8 ``ABORT_TAG``; with several bits set, they act in the order
+       flush, commit, abort, clear
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0 ``COMMIT_PENDING``, 1 ``FIRST_TAG_VALID``, 15:8 ``EPOCH``,
+       23:16 ``FIRST_TAG`` (tag of the first command of the active epoch)
+   * - 0x00C
+     - ``INT_STATUS``
+     - W1C
+     - 0 ``OCC_DONE``, 1 ``LLR_RELEASE``, 2 ``QUEUE_OVERFLOW``,
+       3 ``CFG_ERROR``, 4 ``AXI_ERROR``, 5 ``RING_FULL``, 6 ``WAKE``
+   * - 0x010
+     - ``INT_ENABLE``
+     - RW
+     - 6:0, as ``INT_STATUS``
+   * - 0x014
+     - ``CFG_ERROR``
+     - RO
+     - 4:0 ``CODE``, 11:8 ``INDEX``
+   * - 0x018
+     - ``LLR_RELEASE``
+     - RO
+     - 7:0 ``TAG``, 15:8 ``COUNT``
+   * - 0x01C
+     - ``QUEUE_STATUS``
+     - RO
+     - 3:0 ``LEVEL`` (entries in the queue, markers included)
+   * - 0x020
+     - ``CMD0``
+     - RW
+     - 7:0 ``TAG``, 14:8 ``SLOT``, 17:16 ``CORESET``, 20 ``WAKE_OCCASION``,
+       21 ``WINDOW_LAST``, 31:24 ``WINDOW_TAG``
+   * - 0x024
+     - ``CMD1``
+     - RW
+     - 9:0 ``SEARCH_SPACE_MASK``, 25:16 ``LLR_BASE``
+   * - 0x02C
+     - ``CMD_PUSH``
+     - WO
+     - 0 ``PUSH``
+   * - 0x040
+     - ``RING_BASE``
+     - RW
+     - 31:6 base address, 64-byte aligned
+   * - 0x044
+     - ``RING_SIZE``
+     - RW
+     - 3:0 log2 of the number of slots
+   * - 0x048
+     - ``RING_RD_PTR``
+     - RW
+     - 15:0 slots read by software
+   * - 0x04C
+     - ``RING_WR_PTR``
+     - RO
+     - 15:0 slots written
+   * - 0x050
+     - ``AXI_ERROR``
+     - RO
+     - 0 ``HALTED``, 31:16 ``INDEX``
+   * - 0x054
+     - ``CLK_CTRL``
+     - RW
+     - 0 ``FORCE_CLOCK``, 15:8 ``HOLDOFF`` (cycles the decoder clock stays
+       on after it was last needed)
+   * - 0x060
+     - ``CNT_OCCASIONS``
+     - RO
+     - summary records written
+   * - 0x064
+     - ``CNT_TRIALS``
+     - RO
+     - decodes that returned an outcome
+   * - 0x068
+     - ``CNT_HITS``
+     - RO
+     - decodes that returned ``HIT``
+   * - 0x06C
+     - ``CNT_DECISIONS``
+     - RO
+     - wake-up decisions queued
+
+The counters wrap and reset to zero. ``INT_STATUS`` bits are set by events
+and stay set until cleared. ``RING_RD_PTR`` written with a value more than
+2^``RING_SIZE`` slots behind ``RING_WR_PTR`` is taken as written; software
+must not do that.
+
+.. list-table:: Configuration (shadow)
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Fields
+   * - 0x100
+     - ``GLOBAL``
+     - 1:0 ``NUMEROLOGY`` (μ, 15 × 2^μ kHz), 7:4 ``LIST_SIZE``,
+       25:16 ``CELL_ID``
+   * - 0x104
+     - ``C_RNTI``
+     - 15:0
+   * - 0x108
+     - ``WAKE_CTRL``
+     - 0 ``ENABLE``, 7:4 ``BUDGET`` (0 = no limit), 8 ``DEFAULT_WAKE``
+   * - 0x140 + 16p
+     - ``CS_CFG`` (CORESET p, 0 to 2)
+     - 5:0 ``NUM_GROUPS`` (6-PRB groups), 9:8 ``DURATION``, 12 ``INTERLEAVED``,
+       18:16 ``BUNDLE_SIZE``, 22:20 ``INTERLEAVER_SIZE``, 31 ``ENABLE``
+   * - 0x144 + 16p
+     - ``CS_SHIFT``
+     - 8:0 ``SHIFT_INDEX``
+   * - 0x148 + 16p
+     - ``CS_SCRAMBLING``
+     - 15:0 ``SCRAMBLING_ID``, 31 ``SCRAMBLING_ID_VALID``
+   * - 0x200 + 16s
+     - ``SS_CFG`` (set s, 0 to 9)
+     - 1:0 ``CORESET``, 4 ``COMMON``, 5 ``WAKE_UP``, 11:8 ``CLASS_MASK``,
+       23:16 ``RNTI_MASK``, 31 ``ENABLE``
+   * - 0x204 + 16s
+     - ``SS_COUNTS``
+     - 4j + 3 down to 4j: candidates at aggregation level 2^j, j = 0 to 4
+   * - 0x300 + 32c
+     - ``CLASS_CFG`` (class c, 0 to 3)
+     - 7:0 ``PAYLOAD_SIZE``, 15:8 ``RNTI_MASK``, 23:16 ``WAKE_POSITION``,
+       26:24 ``DORMANCY_BITS``
+   * - 0x304 + 32c + 4f
+     - ``CLASS_FIELD`` (field f, 0 to 3)
+     - 7:0 ``OFFSET``, 13:8 ``WIDTH``
+   * - 0x380 + 4r
+     - ``RNTI`` (entry r, 0 to 7)
+     - 15:0 ``VALUE``, 16 ``ENABLE``, 17 ``PS_RNTI``
+
+Every configuration register resets to zero. Addresses not listed are
+unmapped.
