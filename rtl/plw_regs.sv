@@ -19,6 +19,7 @@ module plw_regs
   output logic             abort_valid_o,
   output occ_tag_t         abort_tag_o,
   output plw_ring_cfg_t    ring_cfg_o,
+  output logic             ring_reset_o,
   output logic             axi_error_clear_o,
   output plw_clock_ctrl_t  clock_ctrl_o,
   input  ring_ptr_t        ring_wr_ptr_i,

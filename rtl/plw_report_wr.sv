@@ -16,6 +16,7 @@ module plw_report_wr
   output axi_req_t        axi_req_o,
   input  axi_rsp_t        axi_rsp_i,
   input  plw_ring_cfg_t   ring_cfg_i,
+  input  logic            ring_reset_i,
   input  logic            axi_error_clear_i,
   output ring_ptr_t       ring_wr_ptr_o,
   output logic            ring_idle_o,

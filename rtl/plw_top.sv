@@ -64,6 +64,7 @@ module plw_top
   occ_tag_t         abort_tag;
   plw_ring_cfg_t    ring_cfg;
   plw_clock_ctrl_t  clock_ctrl;
+  logic             ring_reset;
   logic             axi_error_clear;
 
   // Generator to skip controller
@@ -155,6 +156,7 @@ module plw_top
     .abort_valid_o      (abort_valid),
     .abort_tag_o        (abort_tag),
     .ring_cfg_o         (ring_cfg),
+    .ring_reset_o       (ring_reset),
     .axi_error_clear_o  (axi_error_clear),
     .clock_ctrl_o       (clock_ctrl),
     .ring_wr_ptr_i      (ring_wr_ptr),
@@ -332,6 +334,7 @@ module plw_top
     .axi_req_o        (axi_req_o),
     .axi_rsp_i        (axi_rsp_i),
     .ring_cfg_i       (ring_cfg),
+    .ring_reset_i     (ring_reset),
     .axi_error_clear_i(axi_error_clear),
     .ring_wr_ptr_o    (ring_wr_ptr),
     .ring_idle_o      (ring_idle),

@@ -1,0 +1,51 @@
+# Plaster-WUS build and test
+
+SHELL := /bin/bash
+BUILD ?= build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+
+RTL_FILES := $(shell sed -e 's/\#.*//' rtl/plw.f)
+VENV := $(BUILD)/venv
+PYTHON := $(abspath $(VENV))/bin/python
+
+VERILATOR ?= verilator
+VLINT_FLAGS := --lint-only -Wall --top-module plw_top rtl/lint_waivers.vlt
+VSIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -O2 --no-assert-case
+VSIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+UNIT_TESTS :=
+
+.PHONY: all lint test elab venv clean test-units
+all: lint test elab
+
+venv: $(VENV)/.done
+$(VENV)/.done: dv/requirements.txt
+	@echo "== python environment"
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install --no-cache-dir --quiet -r dv/requirements.txt
+	touch $@
+
+lint:
+	@echo "== verilator lint"
+	$(VERILATOR) $(VLINT_FLAGS) $(RTL_FILES)
+	@echo "== slang"
+	slang --top plw_top -Weverything $(RTL_FILES)
+
+elab:
+	@echo "== yosys elaboration checks"
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -p 'read_slang $(RTL_FILES) --top plw_top; hierarchy -check -top plw_top; proc; flatten; opt_clean; check -assert -noinit; tee -o $(BUILD)/elab/latches.txt select -list t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr' 
+	syn/check_latches.sh $(BUILD)/elab/latches.txt
+
+-include dv/unit/*/test.mk
+-include dv/top/test.mk
+
+test-units: $(UNIT_TESTS)
+
+test: test-units $(TOP_TESTS)
+	@echo "== all tests done"
+
+clean:
+	rm -rf $(BUILD)
