@@ -345,6 +345,7 @@ module plw_top
     .clock_ctrl_i     (clock_ctrl),
     .dec_busy_i       (dec_busy),
     .ctx_full_i       (|ctx_valid),
+    .dec_abort_i      (dec_abort_valid),
     .dec_clk_en_o     (dec_clk_en)
   );
 
