@@ -17,7 +17,7 @@ VSIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS :=
 
-.PHONY: all lint test elab venv clean test-units
+.PHONY: all lint test elab venv clean test-units mutants
 all: lint test elab
 
 venv: $(VENV)/.done
@@ -46,6 +46,10 @@ test-units: $(UNIT_TESTS)
 
 test: test-units $(TOP_TESTS)
 	@echo "== all tests done"
+
+mutants:
+	@echo "== mutants of units whose own tests pass"
+	python3 dv/mutants/run.py --workdir $(BUILD)/mutants --jobs 4
 
 clean:
 	rm -rf $(BUILD)

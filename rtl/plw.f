@@ -1,4 +1,5 @@
 rtl/plw_pkg.sv
+rtl/plw_polar_tables_pkg.sv
 rtl/plw_sync.sv
 rtl/plw_clock_gate.sv
 rtl/plw_ram_1p.sv

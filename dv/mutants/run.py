@@ -1,0 +1,93 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the enabled units to a copy of the tree and run its test."""
+import argparse
+import concurrent.futures
+import csv
+import os
+import shutil
+import subprocess
+import sys
+
+COPY = ["rtl", "dv", "syn", "sw", "Makefile"]
+
+
+def apply(row, root):
+    path = os.path.join(root, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return False
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    return True
+
+
+def run_one(row, args):
+    root = os.path.abspath(os.path.join(args.workdir, row["id"]))
+    shutil.rmtree(root, ignore_errors=True)
+    os.makedirs(root)
+    for item in COPY:
+        source = os.path.join(args.repo, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(root, item), ignore=shutil.ignore_patterns("__pycache__"))
+        elif os.path.exists(source):
+            shutil.copy(source, root)
+    if not apply(row, root):
+        return row["id"], "line gone", ""
+    venv = os.path.abspath(os.path.join(args.repo, "build", "venv"))
+    os.makedirs(os.path.join(root, "build"), exist_ok=True)
+    if os.path.isdir(venv):
+        os.symlink(venv, os.path.join(root, "build", "venv"))
+    lint = subprocess.run(["make", "-s", "elab"], cwd=root, capture_output=True, text=True)
+    if lint.returncode != 0:
+        return row["id"], "does not build", lint.stdout[-400:] + lint.stderr[-400:]
+    try:
+        test = subprocess.run(["make", "-s", row["test"], "JOBS=2"], cwd=root, capture_output=True,
+                              text=True, timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        return row["id"], "timeout", ""
+    output = test.stdout + test.stderr
+    if test.returncode != 0:
+        return row["id"], "killed", output[-300:]
+    return row["id"], "survived", output[-300:]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--enabled", default="dv/mutants/enabled.txt")
+    parser.add_argument("--workdir", default="build/mutants")
+    parser.add_argument("--repo", default=".")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    with open(args.enabled) as handle:
+        enabled = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    with open(args.table) as handle:
+        rows = [row for row in csv.DictReader(handle, delimiter="\t")]
+    waived = {row["id"] for row in rows if row.get("waiver")}
+    selected = [row for row in rows if row["unit"] in enabled]
+    print(f"mutants: {len(rows)} in the table, {len(selected)} of enabled units {sorted(enabled)}")
+
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, row, args) for row in selected]
+        for future in concurrent.futures.as_completed(futures):
+            ident, verdict, tail = future.result()
+            results[ident] = verdict
+            print(f"{ident}: {verdict}", flush=True)
+            if verdict in ("survived", "does not build", "line gone", "timeout"):
+                print(tail, flush=True)
+
+    killed = sum(1 for verdict in results.values() if verdict == "killed")
+    bad = [ident for ident, verdict in results.items() if verdict != "killed" and ident not in waived]
+    print(f"{killed} passed, {len(bad)} failed")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
