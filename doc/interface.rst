@@ -163,11 +163,15 @@ unchanged, in these cases:
      - unchanged
      - ``QUEUE_OVERFLOW``
 
+The three cases are tested in the order of the table, so a commit while
+another is pending returns code 15 even if its shadow would also fail a check.
 A commit that passes clears ``CFG_ERROR`` to zero. The checks run in the order
 of the table below, each over its entries in increasing index, and the first
-one that fails is reported with the entry's index in ``CFG_ERROR.INDEX``. Only
-enabled CORESETs and search space sets, and the size classes that an enabled
-set monitors, are checked.
+one that fails is reported with the entry's index in ``CFG_ERROR.INDEX``: the
+CORESET for codes 2 to 7, the search space set for codes 8, 9 and 11, the size
+class for codes 10, 13 and 14, the second flagged RNTI entry for code 12, and
+0 for codes 1 and 15. Only enabled CORESETs and search space sets, and the
+size classes that an enabled set monitors, are checked.
 
 .. list-table:: Configuration checks
    :header-rows: 1
@@ -225,9 +229,9 @@ set monitors, are checked.
        ``PAYLOAD_SIZE``
 
 The commit also records whether the wake-up part of the configuration
-changes: ``WAKE_CTRL``, any RNTI entry's ``PS_RNTI`` flag or value where the
-flag is set, or any field of a search space set that is a wake-up set before
-or after the commit. When such a commit takes effect, the wake-up history is
+changes: ``WAKE_CTRL``, any RNTI entry's ``PS_RNTI`` flag, or its value where
+the flag is set, or any field of a search space set whose ``WAKE_UP`` bit is
+set before or after the commit, enabled or not. When such a commit takes effect, the wake-up history is
 cleared (see Wake-up mode).
 
 Occasion commands
@@ -272,7 +276,8 @@ in ``INT_STATUS``. The staging registers keep their values after a push.
 
 Each command that was accepted produces exactly one summary record, even if it
 fails its own checks, is flushed or is aborted. A command fails, with status
-``CMD_ERROR`` and no candidates, when the first of these applies:
+``CMD_ERROR``, no candidates and a raw count of 0 in its summary, when the
+first of these applies (a ``CORESET`` value of 3 counts as disabled):
 
 .. list-table:: Command checks
    :header-rows: 1
@@ -507,9 +512,21 @@ default decision is sent for it. Then:
 * when a command with ``WINDOW_LAST`` completes and its window is still
   undecided, the default decision is sent.
 
-A default decision carries ``WAKE_CTRL.DEFAULT_WAKE`` of the command's
-configuration, no dormancy bits, and ``from_hit`` low. A decision reaches the
-decision queue before the summary record of the command that made it.
+A command with ``CMD_ERROR`` status that has ``WAKE_OCCASION`` set, in a
+configuration with ``WAKE_CTRL.ENABLE``, takes part in the window rules like
+any other (a new tag closes the current window, ``WINDOW_LAST`` sends the
+default). A flushed command does not touch the window state.
+
+A default decision carries ``WAKE_CTRL.DEFAULT_WAKE`` of the configuration of
+the command that sends it (for a window closed by a new tag, the command with
+the new tag), no dormancy bits, and ``from_hit`` low. A decision reaches the
+decision queue before the summary record of the command that made it, and
+``INT_STATUS.WAKE`` is set when a decision enters the queue.
+
+``DUPLICATE`` and ``INFEASIBLE`` are given when the candidate list is built.
+``WINDOW``, ``FOUND`` and ``BUDGET`` are given at the point in trial order
+where they are decided, which is after the command's normal decodes have been
+issued, so an abort that comes first turns those candidates into ``ABORTED``.
 
 Power sideband
 --------------
@@ -757,7 +774,7 @@ commit).
      - WO
      - 0 ``COMMIT``, 1 ``FLUSH``, 2 ``ABORT``, 3 ``AXI_ERROR_CLEAR``,
        15:8 ``ABORT_TAG``; with several bits set, they act in the order
-       flush, commit, abort, clear
+       flush, commit, abort, clear; a byte whose strobe is low is written as 0
    * - 0x008
      - ``STATUS``
      - RO
