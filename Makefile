@@ -36,7 +36,7 @@ lint:
 elab:
 	@echo "== yosys elaboration checks"
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -p 'read_slang $(RTL_FILES) --top plw_top; hierarchy -check -top plw_top; proc; flatten; opt_clean; check -assert -noinit; tee -o $(BUILD)/elab/latches.txt select -list t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr' 
+	yosys -q -l $(BUILD)/elab/yosys.log -p 'read_slang --ignore-assertions $(RTL_FILES) --top plw_top; hierarchy -check -top plw_top; proc; flatten; opt_clean; check -assert -noinit; tee -o $(BUILD)/elab/latches.txt select -list t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr' 
 	syn/check_latches.sh $(BUILD)/elab/latches.txt
 
 -include dv/unit/*/test.mk

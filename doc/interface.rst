@@ -150,10 +150,6 @@ unchanged, in these cases:
      - ``PSLVERR``
      - ``CFG_ERROR.CODE``
      - Interrupt
-   * - check fails
-     - no
-     - code of the first failing check
-     - ``CFG_ERROR``
    * - another commit is pending
      - yes
      - ``PENDING`` (15)
@@ -162,9 +158,15 @@ unchanged, in these cases:
      - yes
      - unchanged
      - ``QUEUE_OVERFLOW``
+   * - check fails
+     - no
+     - code of the first failing check
+     - ``CFG_ERROR``
 
 The three cases are tested in the order of the table, so a commit while
-another is pending returns code 15 even if its shadow would also fail a check.
+another is pending returns code 15 even if its shadow would also fail a check,
+and a refused commit answers without wait states. The other bits of the same
+``CTRL`` write still take effect.
 A commit that passes clears ``CFG_ERROR`` to zero. The checks run in the order
 of the table below, each over its entries in increasing index, and the first
 one that fails is reported with the entry's index in ``CFG_ERROR.INDEX``: the

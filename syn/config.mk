@@ -1,0 +1,21 @@
+# OpenROAD flow configuration for Plaster-WUS on ASAP7
+
+PLW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = plw_top
+export DESIGN_NICKNAME = plw
+export VERILOG_FILES = $(addprefix $(PLW_ROOT)/,$(shell sed -e 's/\#.*//' $(PLW_ROOT)/rtl/plw.f))
+export SDC_FILE = $(PLW_ROOT)/syn/constraint.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+export NUM_CORES := $(shell nproc)

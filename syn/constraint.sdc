@@ -1,0 +1,17 @@
+# Plaster-WUS timing constraints (ASAP7 time unit: ps)
+
+current_design plw_top
+
+set clk_period 2713
+create_clock -name core_clock -period $clk_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks core_clock]
+
+# Port budgets: maximum delays leave 60 % of the cycle inside the block
+set non_clock_inputs [all_inputs -no_clocks]
+set_input_delay -max [expr {$clk_period * 0.4}] -clock core_clock $non_clock_inputs
+set_input_delay -min 20 -clock core_clock $non_clock_inputs
+set_output_delay -max [expr {$clk_period * 0.4}] -clock core_clock [all_outputs]
+set_output_delay -min 20 -clock core_clock [all_outputs]
+
+# The reset is asynchronous at the pin and released through the synchronizer
+set_false_path -from [get_ports rst_ni]
