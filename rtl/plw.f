@@ -21,6 +21,8 @@ rtl/plw_cand_gen_list.sv
 rtl/plw_cand_gen.sv
 rtl/plw_skip_ctrl_bank.sv
 rtl/plw_skip_ctrl_history.sv
+rtl/plw_skip_ctrl_inflight.sv
+rtl/plw_skip_ctrl_report.sv
 rtl/plw_skip_ctrl.sv
 rtl/plw_llr_fetch_map.sv
 rtl/plw_llr_fetch_walk.sv

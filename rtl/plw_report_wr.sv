@@ -327,7 +327,9 @@ module plw_report_wr
     end
   end
 
-  assign dec_clk_en_o = clock_ctrl_i.force_clock || clock_needed || (holdoff_q != '0);
+  // Keep the decoder clock running during reset, so every decoder flop is
+  // clocked while its reset is asserted even when the reset has no edge.
+  assign dec_clk_en_o = !rst_ni || clock_ctrl_i.force_clock || clock_needed || (holdoff_q != '0);
 
   // Assertions
   initial begin

@@ -1,0 +1,34 @@
+# Rate recovery unit test
+
+RATE_RECOVER_BUILD = $(BUILD)/rate_recover
+RATE_RECOVER_RTL := rtl/plw_pkg.sv \
+  rtl/plw_polar_tables_pkg.sv \
+  rtl/plw_ram_1r1w.sv \
+  rtl/plw_rate_recover_pkg.sv \
+  rtl/plw_rate_recover_params.sv \
+  rtl/plw_rate_recover_accum.sv \
+  rtl/plw_rate_recover_copy.sv \
+  rtl/plw_rate_recover_frozen.sv \
+  rtl/plw_rate_recover_pi.sv \
+  rtl/plw_rate_recover.sv
+
+.PHONY: test-rate_recover
+test-rate_recover: venv
+	@echo "== rate recovery: polar tables against their generator"
+	mkdir -p $(RATE_RECOVER_BUILD)
+	$(PYTHON) rtl/gen/gen_polar_tables.py $(RATE_RECOVER_BUILD)/plw_polar_tables_pkg.sv
+	diff -q rtl/plw_polar_tables_pkg.sv $(RATE_RECOVER_BUILD)/plw_polar_tables_pkg.sv
+	@echo "== rate recovery: vectors"
+	$(PYTHON) dv/unit/rate_recover/gen_vectors.py --seed $(SEED) \
+	  --code-params $(RATE_RECOVER_BUILD)/code_params.txt $(RATE_RECOVER_BUILD)/vectors.txt
+	@echo "== rate recovery: build"
+	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_rate_recover -Mdir $(RATE_RECOVER_BUILD)/obj \
+	  -o tb_rate_recover $(RATE_RECOVER_RTL) dv/unit/rate_recover/tb_rate_recover.sv \
+	  > $(RATE_RECOVER_BUILD)/build.log 2>&1 || (tail -40 $(RATE_RECOVER_BUILD)/build.log; exit 1)
+	@echo "== rate recovery: simulation"
+	$(RATE_RECOVER_BUILD)/obj/tb_rate_recover $(VSIM_RUN_FLAGS) \
+	  +vectors=$(RATE_RECOVER_BUILD)/vectors.txt +code_params=$(RATE_RECOVER_BUILD)/code_params.txt \
+	  2>&1 | tee $(RATE_RECOVER_BUILD)/sim.log; \
+	  exit $${PIPESTATUS[0]}
+
+UNIT_TESTS += test-rate_recover

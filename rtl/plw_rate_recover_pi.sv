@@ -1,0 +1,158 @@
+// Input interleaver pattern for K
+
+module plw_rate_recover_pi
+  import plw_polar_tables_pkg::*;
+  import plw_rate_recover_pkg::*;
+(
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  input  logic                     start_i,
+  input  logic                     context_i,
+  input  logic [      K_WIDTH-1:0] k_i,
+  output logic                     busy_o,
+  output logic                     done_o,
+  input  logic                     read_enable_i,
+  input  logic                     read_select_i,
+  input  logic [PI_ADDR_WIDTH-1:0] read_addr_i,
+  output logic [     PI_WIDTH-1:0] read_data_o
+);
+
+  localparam int unsigned LANES = 4;
+  localparam int unsigned GROUPS = PI_MAX_LENGTH / LANES;
+  localparam int unsigned GROUP_WIDTH = $clog2(GROUPS);
+  localparam int unsigned COUNT_WIDTH = $clog2(LANES + 1);
+
+  typedef logic [PI_WIDTH-1:0] pi_t;
+
+  logic running_q;
+  logic context_q;
+  pi_t base_q;
+  logic [GROUP_WIDTH-1:0] group_q;
+
+  // Walk PI_MAX and keep the entries at or above 164 - K
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+      group_q   <= '0;
+    end else if (start_i) begin
+      running_q <= 1'b1;
+      group_q   <= '0;
+    end else if (running_q) begin
+      running_q <= group_q != GROUP_WIDTH'(GROUPS - 1);
+      group_q   <= group_q + GROUP_WIDTH'(1'b1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      context_q <= context_i;
+      base_q <= pi_t'(K_WIDTH'(PI_MAX_LENGTH) - k_i);
+    end
+  end
+
+  logic p1_valid_q;
+  logic p1_last_q;
+  logic [LANES-1:0] p1_keep_q;
+  pi_t [LANES-1:0] p1_value_q;
+
+  pi_t [LANES-1:0] entry;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      entry[lane] = PI_MAX[LANES*32'(group_q)+lane];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (running_q) begin
+      p1_last_q <= group_q == GROUP_WIDTH'(GROUPS - 1);
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        p1_keep_q[lane]  <= entry[lane] >= base_q;
+        p1_value_q[lane] <= entry[lane] - base_q;
+      end
+    end
+  end
+
+  // Pack the kept entries to the low lanes
+  pi_t [LANES-1:0] packed_value;
+  logic [COUNT_WIDTH-1:0] packed_count;
+
+  always_comb begin
+    packed_value = '0;
+    packed_count = '0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (p1_keep_q[lane]) begin
+        packed_value[packed_count[COUNT_WIDTH-2:0]] = p1_value_q[lane];
+        packed_count = packed_count + COUNT_WIDTH'(1'b1);
+      end
+    end
+  end
+
+  logic p2_valid_q;
+  logic p2_last_q;
+  logic [COUNT_WIDTH-1:0] p2_count_q;
+  pi_t [LANES-1:0] p2_value_q;
+  pi_t write_pointer_q;
+
+  always_ff @(posedge clk_i) begin
+    if (p1_valid_q) begin
+      p2_last_q  <= p1_last_q;
+      p2_count_q <= packed_count;
+      p2_value_q <= packed_value;
+    end
+  end
+
+  // Write the packed lanes at the write pointer
+  pi_t [1:0][PI_MAX_LENGTH-1:0] store_q;
+
+  always_ff @(posedge clk_i) begin
+    if (p2_valid_q) begin
+      for (int unsigned index = 0; index < PI_MAX_LENGTH; index++) begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          if (COUNT_WIDTH'(lane) < p2_count_q && write_pointer_q + pi_t'(lane) == pi_t'(index))
+          begin
+            store_q[context_q][index] <= p2_value_q[lane];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+      write_pointer_q <= '0;
+    end else begin
+      p1_valid_q <= running_q;
+      p2_valid_q <= p1_valid_q;
+      if (start_i) begin
+        write_pointer_q <= '0;
+      end else if (p2_valid_q) begin
+        write_pointer_q <= write_pointer_q + pi_t'(p2_count_q);
+      end
+    end
+  end
+
+  assign done_o = p2_valid_q && p2_last_q;
+  assign busy_o = running_q || p1_valid_q || p2_valid_q;
+
+  // Decoder read port
+  always_ff @(posedge clk_i) begin
+    if (read_enable_i) begin
+      read_data_o <= store_q[read_select_i][read_addr_i];
+    end
+  end
+
+  // Assertions
+  plw_rate_recover_pi_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o);
+  plw_rate_recover_pi_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   done_o |-> K_WIDTH'(write_pointer_q) + K_WIDTH'(p2_count_q) == K_WIDTH'(
+                   PI_MAX_LENGTH) - K_WIDTH'(base_q));
+  plw_rate_recover_pi_read_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   read_enable_i |-> read_addr_i < PI_ADDR_WIDTH'(PI_MAX_LENGTH));
+
+endmodule
