@@ -1,0 +1,330 @@
+// Configuration check at commit
+
+module plw_regs_check
+  import plw_pkg::*;
+#(
+  localparam int unsigned INDEX_WIDTH = 4
+) (
+  input  logic                             clk_i,
+  input  logic                             rst_ni,
+  input  logic                             start_i,
+  input  plw_cfg_t                         shadow_i,
+  input  plw_cfg_t                         active_i,
+  output logic                             done_o,
+  output plw_cfg_error_e                   code_o,
+  output logic           [INDEX_WIDTH-1:0] index_o,
+  output logic                             wake_changed_o
+);
+
+  localparam int unsigned NUM_CHECKS = 14;
+  localparam int unsigned MAX_ENTRIES = NUM_SEARCH_SPACES;
+  localparam int unsigned NUM_STAGES = 3;
+
+  typedef logic [INDEX_WIDTH-1:0] index_t;
+
+  // Per-entry results, in check order
+  typedef struct packed {
+    logic                         list_size;
+    logic [NUM_CORESETS-1:0]      coreset_empty;
+    logic [NUM_CORESETS-1:0]      duration;
+    logic [NUM_CORESETS-1:0]      bundle_size;
+    logic [NUM_CORESETS-1:0]      interleaver_size;
+    logic [NUM_CORESETS-1:0]      interleaver_c;
+    logic [NUM_CORESETS-1:0]      shift_index;
+    logic [NUM_SEARCH_SPACES-1:0] set_coreset;
+    logic [NUM_SEARCH_SPACES-1:0] candidate_count;
+    logic [NUM_SIZE_CLASSES-1:0]  payload_size;
+    logic [NUM_SEARCH_SPACES-1:0] class_rnti;
+    logic [NUM_RNTIS-1:0]         ps_rnti;
+    logic [NUM_SIZE_CLASSES-1:0]  field;
+    logic [NUM_SIZE_CLASSES-1:0]  wake_position;
+    logic                         wake_ctrl_changed;
+    logic [NUM_RNTIS-1:0]         rnti_changed;
+    logic [NUM_SEARCH_SPACES-1:0] set_changed;
+  } entry_fail_t;
+
+  logic           [NUM_STAGES-1:0]                  stage_valid_q;
+
+  entry_fail_t                                      entry_fail_d;
+  entry_fail_t                                      entry_fail_q;
+
+  logic           [NUM_CHECKS-1:0][MAX_ENTRIES-1:0] fail_matrix;
+  logic           [NUM_CHECKS-1:0]                  check_fail_d;
+  logic           [NUM_CHECKS-1:0]                  check_fail_q;
+  index_t         [NUM_CHECKS-1:0]                  check_index_d;
+  index_t         [NUM_CHECKS-1:0]                  check_index_q;
+  logic                                             wake_changed_d;
+  logic                                             wake_changed_q;
+
+  plw_cfg_error_e                                   code_d;
+  plw_cfg_error_e                                   code_q;
+  index_t                                           index_d;
+  index_t                                           index_q;
+  logic                                             result_wake_changed_q;
+
+  // Lowest set bit of an entry vector
+  function automatic index_t first_one(logic [MAX_ENTRIES-1:0] vector);
+    index_t index;
+    logic   found;
+    index = '0;
+    found = 1'b0;
+    for (int unsigned i = 0; i < MAX_ENTRIES; i++) begin
+      if (vector[i] && !found) begin
+        index = index_t'(i);
+        found = 1'b1;
+      end
+    end
+    return index;
+  endfunction
+
+  // Test for a multiple of 3 by the base-4 digit sum
+  function automatic logic multiple_of_three(logic [5:0] value);
+    logic [3:0] digit_sum;
+    digit_sum = 4'(value[1:0]) + 4'(value[3:2]) + 4'(value[5:4]);
+    return digit_sum inside {4'd0, 4'd3, 4'd6, 4'd9};
+  endfunction
+
+  // Stage 1: evaluate every entry
+  always_comb begin
+    logic [NUM_SIZE_CLASSES-1:0] monitored;
+    logic [NUM_SIZE_CLASSES-1:0] wake_monitored;
+    logic [       NUM_RNTIS-1:0] rnti_enabled;
+    logic [       NUM_RNTIS-1:0] ps_enabled;
+    logic                        ps_seen;
+
+    entry_fail_d = '0;
+
+    entry_fail_d.list_size = !(shadow_i.list_size inside {4'd1, 4'd2, 4'd4, 4'd8});
+
+    // CORESET geometry
+    for (int unsigned p = 0; p < NUM_CORESETS; p++) begin
+      logic       enable;
+      logic       interleaved;
+      logic [5:0] groups;
+      logic [1:0] duration;
+      logic [2:0] bundle;
+      logic [2:0] interleaver;
+      logic       odd_cces;
+      logic       cces_multiple_of_three;
+      logic       need_even;
+      logic       need_three;
+
+      enable                        = shadow_i.coreset[p].enable;
+      interleaved                   = shadow_i.coreset[p].interleaved;
+      groups                        = shadow_i.coreset[p].num_groups;
+      duration                      = shadow_i.coreset[p].duration;
+      bundle                        = shadow_i.coreset[p].bundle_size;
+      interleaver                   = shadow_i.coreset[p].interleaver_size;
+
+      entry_fail_d.coreset_empty[p] = enable && (groups == '0 || groups > 6'(MAX_GROUPS));
+      entry_fail_d.duration[p]      = enable && duration == '0;
+
+      if (!interleaved) begin
+        entry_fail_d.bundle_size[p] = enable && bundle != 3'd6;
+      end else if (duration == 2'd3) begin
+        entry_fail_d.bundle_size[p] = enable && !(bundle inside {3'd3, 3'd6});
+      end else begin
+        entry_fail_d.bundle_size[p] = enable && !(bundle inside {3'd2, 3'd6});
+      end
+
+      entry_fail_d.interleaver_size[p] = enable && interleaved &&
+          !(interleaver inside {3'd2, 3'd3, 3'd6});
+
+      // 6 x groups x duration must divide by bundle x interleaver size. With both
+      // sizes legal that needs only the parity and the residue mod 3 of
+      // groups x duration, so no divider is built.
+      odd_cces = groups[0] && duration[0];
+      cces_multiple_of_three = multiple_of_three(groups) || duration == 2'd3;
+      need_even = (bundle inside {3'd2, 3'd6}) && (interleaver inside {3'd2, 3'd6});
+      need_three = (bundle inside {3'd3, 3'd6}) && (interleaver inside {3'd3, 3'd6});
+      entry_fail_d.interleaver_c[p] = enable && interleaved &&
+          ((need_even && odd_cces) || (need_three && !cces_multiple_of_three));
+
+      entry_fail_d.shift_index[p] = enable && interleaved &&
+          shadow_i.coreset[p].shift_index > 9'(MAX_SHIFT_INDEX);
+    end
+
+    // RNTI entries
+    for (int unsigned r = 0; r < NUM_RNTIS; r++) begin
+      rnti_enabled[r] = shadow_i.rnti[r].enable;
+      ps_enabled[r]   = shadow_i.rnti[r].enable && shadow_i.rnti[r].ps_rnti;
+    end
+    ps_seen = 1'b0;
+    for (int unsigned r = 0; r < NUM_RNTIS; r++) begin
+      entry_fail_d.ps_rnti[r] = ps_enabled[r] && ps_seen;
+      ps_seen |= ps_enabled[r];
+    end
+
+    // Search space sets
+    monitored      = '0;
+    wake_monitored = '0;
+    for (int unsigned s = 0; s < NUM_SEARCH_SPACES; s++) begin
+      logic       coreset_enabled;
+      rnti_mask_t shared_rnti;
+
+      coreset_enabled = 1'b0;
+      for (int unsigned p = 0; p < NUM_CORESETS; p++) begin
+        if (shadow_i.search_space[s].coreset == 2'(p)) begin
+          coreset_enabled = shadow_i.coreset[p].enable;
+        end
+      end
+      entry_fail_d.set_coreset[s] = shadow_i.search_space[s].enable && !coreset_enabled;
+
+      for (int unsigned j = 0; j < NUM_LEVELS; j++) begin
+        if (shadow_i.search_space[s].num_candidates[j] > 4'(MAX_CANDIDATES_PER_LEVEL)) begin
+          entry_fail_d.candidate_count[s] = shadow_i.search_space[s].enable;
+        end
+      end
+
+      for (int unsigned c = 0; c < NUM_SIZE_CLASSES; c++) begin
+        shared_rnti = shadow_i.search_space[s].rnti_mask & shadow_i.size_class[c].rnti_mask;
+        if (shadow_i.search_space[s].class_mask[c] && (shared_rnti & rnti_enabled) == '0) begin
+          entry_fail_d.class_rnti[s] = shadow_i.search_space[s].enable;
+        end
+      end
+
+      if (shadow_i.search_space[s].enable) begin
+        monitored |= shadow_i.search_space[s].class_mask;
+        if (shadow_i.search_space[s].wake_up) begin
+          wake_monitored |= shadow_i.search_space[s].class_mask;
+        end
+      end
+    end
+
+    // Size classes
+    for (int unsigned c = 0; c < NUM_SIZE_CLASSES; c++) begin
+      logic [8:0] payload;
+      logic [8:0] wake_end;
+      logic [2:0] dormancy;
+
+      payload = 9'(shadow_i.size_class[c].payload_size);
+      dormancy = shadow_i.size_class[c].dormancy_bits;
+
+      entry_fail_d.payload_size[c] = monitored[c] &&
+          (payload < 9'(PAYLOAD_MIN) || payload > 9'(PAYLOAD_MAX));
+
+      for (int unsigned f = 0; f < NUM_FIELDS; f++) begin
+        logic [5:0] width;
+        logic [8:0] field_end;
+
+        width     = shadow_i.size_class[c].fields[f].width;
+        field_end = 9'(shadow_i.size_class[c].fields[f].offset) + 9'(width);
+        if (width > 6'd32 || field_end > payload) begin
+          entry_fail_d.field[c] = monitored[c];
+        end
+      end
+
+      wake_end = 9'(shadow_i.size_class[c].wake_position) + 9'(dormancy) + 9'd1;
+      entry_fail_d.wake_position[c] = wake_monitored[c] && (dormancy > 3'd5 || wake_end > payload);
+    end
+
+    // Wake-up configuration changes
+    entry_fail_d.wake_ctrl_changed = shadow_i.wake != active_i.wake;
+    for (int unsigned r = 0; r < NUM_RNTIS; r++) begin
+      entry_fail_d.rnti_changed[r] =
+          (shadow_i.rnti[r].ps_rnti != active_i.rnti[r].ps_rnti) ||
+          (shadow_i.rnti[r].ps_rnti && shadow_i.rnti[r].value != active_i.rnti[r].value);
+    end
+    for (int unsigned s = 0; s < NUM_SEARCH_SPACES; s++) begin
+      entry_fail_d.set_changed[s] =
+          (shadow_i.search_space[s].wake_up || active_i.search_space[s].wake_up) &&
+          shadow_i.search_space[s] != active_i.search_space[s];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      entry_fail_q <= entry_fail_d;
+    end
+  end
+
+  // Stage 2: first failing entry of each check
+  always_comb begin
+    fail_matrix                            = '0;
+    fail_matrix[0][0]                      = entry_fail_q.list_size;
+    fail_matrix[1][NUM_CORESETS-1:0]       = entry_fail_q.coreset_empty;
+    fail_matrix[2][NUM_CORESETS-1:0]       = entry_fail_q.duration;
+    fail_matrix[3][NUM_CORESETS-1:0]       = entry_fail_q.bundle_size;
+    fail_matrix[4][NUM_CORESETS-1:0]       = entry_fail_q.interleaver_size;
+    fail_matrix[5][NUM_CORESETS-1:0]       = entry_fail_q.interleaver_c;
+    fail_matrix[6][NUM_CORESETS-1:0]       = entry_fail_q.shift_index;
+    fail_matrix[7][NUM_SEARCH_SPACES-1:0]  = entry_fail_q.set_coreset;
+    fail_matrix[8][NUM_SEARCH_SPACES-1:0]  = entry_fail_q.candidate_count;
+    fail_matrix[9][NUM_SIZE_CLASSES-1:0]   = entry_fail_q.payload_size;
+    fail_matrix[10][NUM_SEARCH_SPACES-1:0] = entry_fail_q.class_rnti;
+    fail_matrix[11][NUM_RNTIS-1:0]         = entry_fail_q.ps_rnti;
+    fail_matrix[12][NUM_SIZE_CLASSES-1:0]  = entry_fail_q.field;
+    fail_matrix[13][NUM_SIZE_CLASSES-1:0]  = entry_fail_q.wake_position;
+
+    for (int unsigned k = 0; k < NUM_CHECKS; k++) begin
+      check_fail_d[k]  = |fail_matrix[k];
+      check_index_d[k] = first_one(fail_matrix[k]);
+    end
+
+    wake_changed_d = entry_fail_q.wake_ctrl_changed
+                   | (|entry_fail_q.rnti_changed)
+                   | (|entry_fail_q.set_changed);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q[0]) begin
+      check_fail_q   <= check_fail_d;
+      check_index_q  <= check_index_d;
+      wake_changed_q <= wake_changed_d;
+    end
+  end
+
+  // Stage 3: first failing check
+  always_comb begin
+    code_d  = CFG_ERR_NONE;
+    index_d = '0;
+    for (int unsigned k = 0; k < NUM_CHECKS; k++) begin
+      if (check_fail_q[k] && code_d == CFG_ERR_NONE) begin
+        code_d  = plw_cfg_error_e'(k + 1);
+        index_d = check_index_q[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_q[1]) begin
+      code_q                <= code_d;
+      index_q               <= index_d;
+      result_wake_changed_q <= wake_changed_q;
+    end
+  end
+
+  // Track the stages
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[NUM_STAGES-2:0], start_i};
+    end
+  end
+
+  assign done_o         = stage_valid_q[NUM_STAGES-1];
+  assign code_o         = code_q;
+  assign index_o        = index_q;
+  assign wake_changed_o = result_wake_changed_q;
+
+  // Assertions
+  // verible-verilog-format: off
+  plw_regs_check_one_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> stage_valid_q == '0);
+
+  plw_regs_check_inputs_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_valid_q != '0 |-> $stable(
+      shadow_i
+  ) && $stable(
+      active_i
+  ));
+
+  plw_regs_check_code_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> !$isunknown(
+      code_o
+  ) && code_o != CFG_ERR_PENDING);
+
+  // verible-verilog-format: on
+
+endmodule
