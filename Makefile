@@ -31,16 +31,18 @@ lint:
 	@echo "== verilator lint"
 	$(VERILATOR) $(VLINT_FLAGS) $(RTL_FILES)
 	@echo "== slang"
-	slang --top plw_top -Weverything $(RTL_FILES)
+	slang --top plw_top --unroll-limit=65536 $(RTL_FILES)
 
 elab:
 	@echo "== yosys elaboration checks"
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -p 'read_slang --ignore-assertions $(RTL_FILES) --top plw_top; hierarchy -check -top plw_top; proc; flatten; opt_clean; check -assert -noinit; tee -o $(BUILD)/elab/latches.txt select -list t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr' 
+	yosys -q -l $(BUILD)/elab/yosys.log -p 'read_slang --ignore-assertions --unroll-limit=65536 $(RTL_FILES) --top plw_top; hierarchy -check -top plw_top; proc; flatten; opt_clean; check -assert -noinit; tee -o $(BUILD)/elab/latches.txt select -list t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr' 
 	syn/check_latches.sh $(BUILD)/elab/latches.txt
 
 -include dv/unit/*/test.mk
 -include dv/top/test.mk
+-include dv/formal/test.mk
+-include syn/synth.mk
 
 test-units: $(UNIT_TESTS)
 
