@@ -49,12 +49,17 @@ Modules
    * - ``decoder``
      - ``decode(llr, frozen, K, A, L, rntis)`` gives an ``Outcome``
        (``HIT``, ``CRC_FAIL`` or ``EARLY_STOP``, matched RNTI entry, metric,
-       decoded bits in decode order); ``schedule(frozen, L)`` gives the node
-       decomposition and its counts
+       decoded bits in decode order, and every passing path and RNTI entry);
+       ``schedule(frozen, L)`` gives the node decomposition and its counts;
+       ``bit_plan(K, A)`` gives the CRC work of each decoded bit
    * - ``block``
      - ``Block``, the model of the whole block (see below)
    * - ``stimulus``
-     - transmit helpers that build LLR buffer images from payloads
+     - transmit helpers that build LLR buffer images from payloads, and
+       soft bits on which two list paths pass the CRC
+   * - ``scenario``
+     - random configurations that pass the commit checks, and random
+       commands for them
    * - ``reference``
      - a plain floating-point SC list decoder used as the reference in
        comparisons
@@ -197,15 +202,16 @@ per payload bit (rate A / E). The fixed-point decoder gets the received value
 scaled so that the noise standard deviation is 4 LLR units, rounded and
 clipped to 8 bits. A scale that does not follow the noise level saturates the
 decoder's internal values on low-rate codes, where many channel values add
-up. The floating-point reference
-is the model's own plain SC list decoder with min-sum updates and the CRC
-checked at the end (``--exact`` switches it to box-plus), because the
+up. The floating-point reference is the model's own plain SC list decoder
+with min-sum updates and the CRC checked at the end (``--exact`` switches it
+to box-plus with the exact path metric increment), because the
 ``nrPolarDecode`` of py3gpp 0.6.0 is a successive-cancellation decoder
 without a list. A block counts as an error unless it is a ``HIT`` with the
 sent bits.
 
 Results of ``make model-stats JOBS=3 MODEL_STATS_ARGS="--trials 1500
---false-trials 6000"`` at L = 8, 1,500 trials per point (run time 803 s):
+--false-trials 6000 --wake-windows 400"`` at L = 8, 1,500 trials per point
+(run time 842 s):
 
 .. list-table::
    :header-rows: 1
@@ -216,19 +222,23 @@ Results of ``make model-stats JOBS=3 MODEL_STATS_ARGS="--trials 1500
      - Gap
      - Target
    * - A = 12, aggregation level 1
-     - 6.11 dB
+     - 6.10 dB
      - 6.29 dB
-     - −0.18 dB
+     - −0.19 dB
      - at most 0.25 dB, met
    * - A = 140, aggregation level 2
-     - 3.64 dB
+     - 3.65 dB
      - 3.61 dB
-     - 0.02 dB
+     - 0.04 dB
      - at most 0.25 dB, met
 
 The points next to 1% hold 3 to 24 errors each, so each crossing is only
 known to within a few tenths of a dB. A negative gap is within that
 uncertainty and does not mean that the fixed-point decoder is better.
+
+With ``MODEL_STATS_ARGS="--trials 1500 --false-trials 100 --wake-windows 20
+--exact"``, the box-plus reference with the exact path metric crossed 1% at
+6.21 dB (A = 12) and 3.67 dB (A = 140), so the gaps were −0.11 dB and −0.02 dB.
 
 .. list-table::
    :header-rows: 1
@@ -238,13 +248,29 @@ uncertainty and does not mean that the fixed-point decoder is better.
      - 95% interval
      - Bound L × 2^-8
    * - A = 12, aggregation level 1
-     - 135 of 6,000
-     - 1.89% to 2.66%
+     - 128 of 6,000
+     - 1.78% to 2.53%
      - 3.12%, met
    * - A = 140, aggregation level 2
-     - 163 of 6,000
-     - 2.32% to 3.16%
+     - 175 of 6,000
+     - 2.51% to 3.37%
      - 3.12%, undecided
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wake-up search, 400 windows at Eb/N0 = 4 dB
+     - Decodes per occasion
+     - Missed windows
+   * - Budget 1
+     - 1.010 (target at most 1.3, met)
+     - 7 (0.71% to 3.57%)
+   * - Full search
+     - 1.080
+     - 7 (0.71% to 3.57%)
+
+These are model figures. The wake-up target itself is measured on the RTL
+by the top-level tests.
 
 The false-detection bound with the full 24-bit CRC was not measured. At L = 8
 with one RNTI it needs about 6.3 million noise-only decodes.

@@ -2,8 +2,9 @@
 
 A plain bit-by-bit CA-SCL decoder used as the reference for the fixed-point
 decoder: no clipping, no special nodes, and the CRC checked only at the end.
-At L = 1 it is a plain SC decoder. The f function is min-sum, or the exact
-box-plus when exact is set.
+At L = 1 it is a plain SC decoder. The f function is min-sum with the path
+metric increment |LLR| on a decision against the LLR, or, when exact is set,
+box-plus with the exact increment ln(1 + exp(-(1 - 2u) LLR)).
 """
 
 from dataclasses import dataclass
@@ -69,17 +70,22 @@ class _FloatList:
             if array is not None:
                 self.beta[level] = array[parents]
 
+    def _increments(self, value):
+        """Path metric increments for deciding 0 and 1."""
+        if self.exact:
+            return np.logaddexp(0.0, -value), np.logaddexp(0.0, value)
+        penalty = np.abs(value)
+        return np.where(value < 0, penalty, 0.0), np.where(value > 0, penalty, 0.0)
+
     def node(self, offset, size, depth):
         alpha = self.alpha[depth]
         if size == 1:
             value = alpha[:, 0]
-            penalty = np.abs(value)
+            zero, one = self._increments(value)
             if self.frozen[offset]:
-                self.pm = self.pm + np.where(value < 0, penalty, 0.0)
+                self.pm = self.pm + zero
                 return np.zeros((alpha.shape[0], 1), dtype=np.int64)
-            hard = (value < 0).astype(np.int64)
-            metrics = np.stack([self.pm + np.where(hard == 0, 0.0, penalty),
-                                self.pm + np.where(hard == 1, 0.0, penalty)], axis=1).reshape(-1)
+            metrics = np.stack([self.pm + zero, self.pm + one], axis=1).reshape(-1)
             order = np.argsort(metrics, kind="stable")[: min(self.L, metrics.size)]
             self.permute(order // 2)
             self.pm = metrics[order]
