@@ -184,96 +184,11 @@ second.
 Decoder statistics
 ------------------
 
-``make model-stats`` runs ``dv/model/tests/measure.py`` outside CI. It
-measures the block error rate of the fixed-point decoder and of the
-floating-point list decoder at the same list size over a sweep of Eb/N0,
-finds where each crosses 1%, and counts false detections on noise-only
-candidates with a reduced CRC. Pass options in ``MODEL_STATS_ARGS``
-(``--cases``, ``--trials``, ``--false-trials``, ``--false-crc-bits``,
-``--exact``, ``--wake-windows``, ``--wake-ebn0``, ``--seed``) and the
-process count in ``JOBS``. The same target runs the block model in wake-up
-mode on a steady pattern (one occasion per window, the 2_6 DCI always on the
-aggregation level 8 candidate of a wake-up set with five candidates, budget
-1) and reports the mean number of decodes per occasion and the missed
-windows, next to a full search without a budget on the same kind of input.
-
-The code bits are sent as BPSK of amplitude 1 over AWGN, with Eb/N0 taken
-per payload bit (rate A / E). The fixed-point decoder gets the received value
-scaled so that the noise standard deviation is 4 LLR units, rounded and
-clipped to 8 bits. A scale that does not follow the noise level saturates the
-decoder's internal values on low-rate codes, where many channel values add
-up. The floating-point reference is the model's own plain SC list decoder
-with min-sum updates and the CRC checked at the end (``--exact`` switches it
-to box-plus with the exact path metric increment), because the
-``nrPolarDecode`` of py3gpp 0.6.0 is a successive-cancellation decoder
-without a list. A block counts as an error unless it is a ``HIT`` with the
-sent bits.
-
-Results of ``make model-stats JOBS=3 MODEL_STATS_ARGS="--trials 1500
---false-trials 6000 --wake-windows 400"`` at L = 8, 1,500 trials per point
-(run time 842 s):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - 1% BLER, fixed point
-     - 1% BLER, floating point
-     - Gap
-     - Target
-   * - A = 12, aggregation level 1
-     - 6.10 dB
-     - 6.29 dB
-     - −0.19 dB
-     - at most 0.25 dB, met
-   * - A = 140, aggregation level 2
-     - 3.65 dB
-     - 3.61 dB
-     - 0.04 dB
-     - at most 0.25 dB, met
-
-The points next to 1% hold 3 to 24 errors each, so each crossing is only
-known to within a few tenths of a dB. A negative gap is within that
-uncertainty and does not mean that the fixed-point decoder is better.
-
-With ``MODEL_STATS_ARGS="--trials 1500 --false-trials 100 --wake-windows 20
---exact"``, the box-plus reference with the exact path metric crossed 1% at
-6.21 dB (A = 12) and 3.67 dB (A = 140), so the gaps were −0.11 dB and −0.02 dB.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Noise-only case (L = 8, one RNTI, 8 CRC bits checked)
-     - False detections
-     - 95% interval
-     - Bound L × 2^-8
-   * - A = 12, aggregation level 1
-     - 128 of 6,000
-     - 1.78% to 2.53%
-     - 3.12%, met
-   * - A = 140, aggregation level 2
-     - 175 of 6,000
-     - 2.51% to 3.37%
-     - 3.12%, undecided
-
-.. list-table::
-   :header-rows: 1
-
-   * - Wake-up search, 400 windows at Eb/N0 = 4 dB
-     - Decodes per occasion
-     - Missed windows
-   * - Budget 1
-     - 1.010 (target at most 1.3, met)
-     - 7 (0.71% to 3.57%)
-   * - Full search
-     - 1.080
-     - 7 (0.71% to 3.57%)
-
-These are model figures. The wake-up target itself is measured on the RTL
-by the top-level tests.
-
-The false-detection bound with the full 24-bit CRC was not measured. At L = 8
-with one RNTI it needs about 6.3 million noise-only decodes.
+The module ``plw_model.stats`` holds the plain helper functions (floating-point
+rate recovery for the reference decoder and Clopper-Pearson bounds) that the
+statistical measurements use. The block error rate and false-detection
+figures, with their trial counts and bounds, are given in the document
+*Plaster-WUS decoder statistics*.
 
 Self-checks
 -----------

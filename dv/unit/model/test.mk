@@ -7,12 +7,3 @@ test-model: venv
 	$(PYTHON) dv/model/tests/run_checks.py 2>&1 | tee $(BUILD)/model/checks.log; exit $${PIPESTATUS[0]}
 
 UNIT_TESTS += test-model
-
-# Decoder statistics, outside CI
-MODEL_STATS_ARGS ?=
-
-.PHONY: model-stats
-model-stats: venv
-	@echo "== model decoder statistics"
-	mkdir -p $(BUILD)/model
-	$(PYTHON) dv/model/tests/measure.py --jobs $(JOBS) $(MODEL_STATS_ARGS) 2>&1 | tee $(BUILD)/model/stats.log; exit $${PIPESTATUS[0]}
