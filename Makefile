@@ -31,7 +31,7 @@ lint:
 	@echo "== verilator lint"
 	$(VERILATOR) $(VLINT_FLAGS) $(RTL_FILES)
 	@echo "== slang"
-	slang --top plw_top --unroll-limit=65536 $(RTL_FILES)
+	slang --top plw_top $(RTL_FILES)
 
 elab:
 	@echo "== yosys elaboration checks"

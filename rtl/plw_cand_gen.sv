@@ -446,9 +446,11 @@ module plw_cand_gen
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     occ_valid_o && !occ_ready_i |=> occ_valid_o && $stable(occ_o));
 
+  // A flush may mark the waiting head, so its flushed bit is left out
   plw_cand_gen_queue_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    queue_valid_i && !queue_ready_o |=> queue_valid_i && $stable(queue_entry_i));
+    queue_valid_i && !queue_ready_o |=> queue_valid_i &&
+        $stable({queue_entry_i.marker, queue_entry_i.wake_changed, queue_entry_i.cmd}));
 
   plw_cand_gen_cfg_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -33,7 +33,6 @@ package plw_pkg;
   localparam int unsigned LLR_WIDTH = 8;
   localparam int unsigned LLRS_PER_BEAT = 16;
   localparam int unsigned LLR_BEAT_WIDTH = LLR_WIDTH * LLRS_PER_BEAT;
-  localparam int unsigned LLRS_PER_PRB = 18;
   localparam int unsigned LLR_ADDR_BITS = 10;
   localparam int unsigned CTX_ROWS = N_MAX / LLRS_PER_BEAT;
   localparam int unsigned CTX_ROW_WIDTH = $clog2(CTX_ROWS);
@@ -46,7 +45,6 @@ package plw_pkg;
   localparam int unsigned AXI_DATA_WIDTH = 64;
   localparam int unsigned AXI_ID_BITS = 4;
   localparam int unsigned RECORD_BEATS = 8;
-  localparam int unsigned RECORD_BYTES = 64;
   localparam int unsigned RING_PTR_WIDTH = 16;
 
   // Scalar fields

@@ -117,6 +117,32 @@ module plw_top
   occ_tag_t     dec_abort_tag;
   logic         dec_busy;
 
+  // Decoder to sorter and CRC check
+  localparam int unsigned SORT_CANDIDATES = 2 * LIST_MAX;
+  logic                                             sort_valid;
+  logic                  [SORT_CANDIDATES-1:0]      sort_cand_valid;
+  pm_t                   [SORT_CANDIDATES-1:0]      sort_metric;
+  plw_dec_pkg::path_count_t                         sort_keep;
+  logic                                             sort_out_valid;
+  logic                  [LIST_MAX-1:0]             sort_survivor_valid;
+  plw_dec_pkg::cand_t    [LIST_MAX-1:0]             sort_survivor;
+  pm_t                   [LIST_MAX-1:0]             sort_survivor_metric;
+  logic                                             crc_start;
+  logic                                             crc_clear;
+  payload_len_t                                     crc_payload_size;
+  plw_dec_pkg::bit_idx_t                            crc_k;
+  rnti_mask_t                                       crc_rnti_mask;
+  rnti_t                 [NUM_RNTIS-1:0]            crc_rnti_value;
+  logic                                             crc_pi_rd_en;
+  logic                  [7:0]                      crc_pi_rd_addr;
+  logic                  [7:0]                      crc_pi_rd_data;
+  logic                                             crc_event_valid;
+  plw_dec_pkg::plw_dec_event_t                      crc_event;
+  logic                                             crc_event_ready;
+  logic                                             crc_early_stop;
+  logic                                             crc_result_valid;
+  plw_dec_pkg::plw_dec_crc_result_t                 crc_result;
+
   // Skip controller to extractor to report writer
   logic        item_valid;
   logic        item_ready;
@@ -283,8 +309,8 @@ module plw_top
   ) u_list_dec (
     .clk_i            (dec_clk),
     .rst_ni           (rst_n),
-    .ctx_valid_i      (ctx_valid),
-    .ctx_info_i       (ctx_info),
+    .ctx_valid_i          (ctx_valid),
+    .ctx_info_i           (ctx_info),
     .ctx_release_o    (ctx_release),
     .ctx_llr_rd_en_o  (ctx_llr_rd_en),
     .ctx_llr_rd_sel_o (ctx_llr_rd_sel),
@@ -298,8 +324,68 @@ module plw_top
     .abort_tag_i      (dec_abort_tag),
     .outcome_valid_o  (outcome_valid),
     .outcome_o        (outcome),
-    .outcome_ready_i  (outcome_ready),
-    .busy_o           (dec_busy)
+    .outcome_ready_i      (outcome_ready),
+    .busy_o               (dec_busy),
+    .sort_valid_o         (sort_valid),
+    .sort_cand_valid_o    (sort_cand_valid),
+    .sort_metric_o        (sort_metric),
+    .sort_keep_o          (sort_keep),
+    .sort_valid_i         (sort_out_valid),
+    .sort_survivor_valid_i(sort_survivor_valid),
+    .sort_survivor_i      (sort_survivor),
+    .sort_metric_i        (sort_survivor_metric),
+    .crc_start_o          (crc_start),
+    .crc_clear_o          (crc_clear),
+    .crc_payload_size_o   (crc_payload_size),
+    .crc_k_o              (crc_k),
+    .crc_rnti_mask_o      (crc_rnti_mask),
+    .crc_rnti_value_o     (crc_rnti_value),
+    .crc_pi_rd_en_i       (crc_pi_rd_en),
+    .crc_pi_rd_addr_i     (crc_pi_rd_addr),
+    .crc_pi_rd_data_o     (crc_pi_rd_data),
+    .crc_event_valid_o    (crc_event_valid),
+    .crc_event_o          (crc_event),
+    .crc_event_ready_i    (crc_event_ready),
+    .crc_early_stop_i     (crc_early_stop),
+    .crc_result_valid_i   (crc_result_valid),
+    .crc_result_i         (crc_result)
+  );
+
+  plw_pm_sort #(
+    .LIST_MAX(LIST_MAX)
+  ) u_pm_sort (
+    .clk_i           (dec_clk),
+    .rst_ni          (rst_n),
+    .valid_i         (sort_valid),
+    .cand_valid_i    (sort_cand_valid),
+    .metric_i        (sort_metric),
+    .keep_i          (sort_keep),
+    .valid_o         (sort_out_valid),
+    .survivor_valid_o(sort_survivor_valid),
+    .survivor_o      (sort_survivor),
+    .metric_o        (sort_survivor_metric)
+  );
+
+  plw_crc_check #(
+    .LIST_MAX(LIST_MAX)
+  ) u_crc_check (
+    .clk_i         (dec_clk),
+    .rst_ni        (rst_n),
+    .start_i       (crc_start),
+    .clear_i       (crc_clear),
+    .payload_size_i(crc_payload_size),
+    .k_i           (crc_k),
+    .rnti_mask_i   (crc_rnti_mask),
+    .rnti_value_i  (crc_rnti_value),
+    .pi_rd_en_o    (crc_pi_rd_en),
+    .pi_rd_addr_o  (crc_pi_rd_addr),
+    .pi_rd_data_i  (crc_pi_rd_data),
+    .event_valid_i (crc_event_valid),
+    .event_i       (crc_event),
+    .event_ready_o (crc_event_ready),
+    .early_stop_o  (crc_early_stop),
+    .result_valid_o(crc_result_valid),
+    .result_o      (crc_result)
   );
 
   plw_dci_extract #(

@@ -1,0 +1,228 @@
+#!/usr/bin/env python3
+"""Write decoder trial vectors and their expected outcomes from the model."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
+
+from plw_model import decoder, polar  # noqa: E402
+
+N_MAX = 512
+K_MAX = 164
+NUM_RNTIS = 8
+LLR_SCALE = 16
+RESULT_CODE = {"HIT": 0, "CRC_FAIL": 1, "EARLY_STOP": 2, "ABORTED": 3}
+
+
+def quantize(samples, scale=LLR_SCALE):
+    return np.clip(np.rint(samples * scale), -127, 127).astype(int)
+
+
+def channel(rng, code_bits, sigma, scale=LLR_SCALE):
+    symbols = 1.0 - 2.0 * np.asarray(code_bits, dtype=float)
+    return quantize(symbols + sigma * rng.standard_normal(symbols.size), scale)
+
+
+def pack(values, width, count):
+    word = 0
+    for i, value in enumerate(values):
+        word |= (int(value) & ((1 << width) - 1)) << (width * i)
+    digits = (width * count + 3) // 4
+    return format(word, f"0{digits}x")
+
+
+class Writer:
+    def __init__(self, path):
+        self.handle = open(path, "w", encoding="ascii")
+        self.count = 0
+        self.tag = 0
+
+    def trial(self, label, A, E, L, rntis, llr_e=None, llr_n=None, tag=None,
+              abort_delay=0, expect_abort=False, mother=None):
+        K, N, mode = polar.code_params(A, E)
+        if mother is not None:
+            N, mode = mother, "direct"
+        frozen = polar.frozen_mask(K, N, E)
+        if llr_n is None:
+            llr_n = polar.rate_recover(llr_e, K, N, E)
+        llr_n = np.asarray(llr_n, dtype=int)
+        if tag is None:
+            self.tag = (self.tag + 1) % 256
+            tag = self.tag
+        # Selections are compared only for trials that run to the end
+        selections = -1
+        if expect_abort:
+            result, rnti_idx, metric, bits = "ABORTED", 0, 0, np.zeros(K, dtype=int)
+        else:
+            outcome = decoder.decode(llr_n, frozen, K, A, L, rntis)
+            result = outcome.result
+            if result != "EARLY_STOP" and abort_delay == 0:
+                selections = outcome.selections
+            if result == "HIT":
+                rnti_idx, metric, bits = outcome.rnti_idx, outcome.metric, outcome.bits
+            else:
+                rnti_idx, metric, bits = 0, 0, np.zeros(K, dtype=int)
+        mask = 0
+        values = [0] * NUM_RNTIS
+        for index, value in rntis:
+            mask |= 1 << index
+            values[index] = value
+        frozen_bits = list(frozen) + [1] * (N_MAX - N)
+        pi = list(polar.interleaver(K)) + [0] * (K_MAX - K)
+        llr = list(llr_n) + [0] * (N_MAX - N)
+        fields = [label, tag, self.count % 128, A, K, N.bit_length() - 1, L.bit_length() - 1,
+                  mask] + values + [abort_delay, RESULT_CODE[result], rnti_idx, metric,
+                                    selections]
+        line = " ".join(str(x) for x in fields)
+        self.handle.write(f"T {line}\n")
+        self.handle.write(f"F {pack(frozen_bits, 1, N_MAX)}\n")
+        self.handle.write(f"P {pack(pi, 8, K_MAX)}\n")
+        self.handle.write(f"L {pack(llr, 8, N_MAX)}\n")
+        self.handle.write(f"B {pack(bits, 1, K_MAX)}\n")
+        self.count += 1
+        print(f"  {label:28s} A={A:3d} E={E:4d} N={N:3d} {mode:11s} L={L} -> {result}")
+        return result
+
+    def close(self):
+        self.handle.close()
+
+
+def code_table():
+    """First (A, AL) found for every (N, mode)."""
+    table = {}
+    for A in (12, 20, 28, 40, 56, 70, 90, 110, 140):
+        for al in (1, 2, 4, 8, 16):
+            E = 108 * al
+            if A + 24 > E:
+                continue
+            _, N, mode = polar.code_params(A, E)
+            table.setdefault((N, mode), (A, E))
+    return table
+
+
+def coded_trial(writer, rng, label, A, E, L, sigma, rntis, which, mother=None, rntis_seen=None):
+    K, N, _ = polar.code_params(A, E)
+    if mother is not None:
+        N = mother
+    payload = rng.integers(0, 2, A)
+    bits = polar.crc_attach(payload, rntis[which][1])
+    code = polar.encode(bits, K, N, E)
+    if rntis_seen is not None:
+        rntis = rntis_seen
+    return writer.trial(label, A, E, L, rntis, llr_e=channel(rng, code, sigma), mother=mother)
+
+
+def random_trial(writer, rng, label, L):
+    """Random size, list, RNTI set, noise and LLR scale, to reach ties and clipping."""
+    while True:
+        A = int(rng.integers(12, 141))
+        E = 108 * int(rng.choice([1, 2, 4, 8, 16]))
+        if A + 24 <= E:
+            break
+    K, N, _ = polar.code_params(A, E)
+    count = int(rng.integers(1, 5))
+    entries = sorted(int(x) for x in rng.choice(8, count, replace=False))
+    rntis = [(index, int(rng.integers(0, 1 << 16))) for index in entries]
+    which = int(rng.integers(0, count))
+    sigma = float(rng.choice([0.3, 0.6, 0.8, 1.0, 1.3]))
+    scale = float(rng.choice([1.5, 4, 16, 60]))
+    payload = rng.integers(0, 2, A)
+    code = polar.encode(polar.crc_attach(payload, rntis[which][1]), K, N, E)
+    return writer.trial(label, A, E, L, rntis, llr_e=channel(rng, code, sigma, scale))
+
+
+def two_path_trial(writer, rng, label, A, E, L):
+    """Mix two codewords with the same payload under two RNTIs that differ in one bit."""
+    K, N, _ = polar.code_params(A, E)
+    frozen = polar.frozen_mask(K, N, E)
+    for _ in range(200):
+        payload = rng.integers(0, 2, A)
+        first = int(rng.integers(1, 1 << 16))
+        second = first ^ (1 << int(rng.integers(0, 16)))
+        code_a = polar.encode(polar.crc_attach(payload, first), K, N, E)
+        code_b = polar.encode(polar.crc_attach(payload, second), K, N, E)
+        llr_e = channel(rng, code_a, 0.3)
+        differ = code_a != code_b
+        llr_e[differ] = rng.integers(-2, 3, int(differ.sum()))
+        llr_n = polar.rate_recover(llr_e, K, N, E)
+        hit_a = decoder.decode(llr_n, frozen, K, A, L, [(1, first)]).result == "HIT"
+        hit_b = decoder.decode(llr_n, frozen, K, A, L, [(3, second)]).result == "HIT"
+        if hit_a and hit_b:
+            return writer.trial(label, A, E, L, [(1, first), (3, second)], llr_n=llr_n)
+    raise RuntimeError(f"no two-path trial found for {label}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--lists", default="1,2,4,8")
+    parser.add_argument("--random", type=int, default=24)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    lists = [int(x) for x in args.lists.split(",")]
+    writer = Writer(args.out)
+    table = code_table()
+    single = [(0, 0x4A21)]
+    several = [(0, 0x1111), (2, 0xBEEF), (5, 0x0C0A), (7, 0x7FFE)]
+
+    for L in lists:
+        print(f"== list size {L}")
+        # N = 64 is below every rate-matched size, so it is built directly
+        coded_trial(writer, rng, f"l{L}_n64_direct", 12, 64, L, 0.4, single, 0, mother=64)
+        for (N, mode), (A, E) in sorted(table.items()):
+            coded_trial(writer, rng, f"l{L}_n{N}_{mode}", A, E, L, 0.5, single, 0)
+            coded_trial(writer, rng, f"l{L}_n{N}_{mode}_noisy", A, E, L, 1.0, several, 2)
+        for A, al in ((12, 1), (140, 16), (40, 2)):
+            E = 108 * al
+            K, N, _ = polar.code_params(A, E)
+            writer.trial(f"l{L}_noise_a{A}", A, E, L, several,
+                         llr_e=quantize(rng.standard_normal(E) * 1.5))
+        coded_trial(writer, rng, f"l{L}_rntis", 40, 432, L, 0.6, several, 3)
+        # Sent with an RNTI outside the set, which agrees with it on every checked bit
+        sent = 0x5A5A
+        unmatched = [(1, sent ^ 0xF000), (4, sent ^ 0x000F)]
+        coded_trial(writer, rng, f"l{L}_unlisted_rnti", 56, 864, L, 0.4,
+                    unmatched + [(6, sent)], 2, rntis_seen=unmatched)
+        # Sent RNTI differs from the only listed one in bits that the list has at zero
+        coded_trial(writer, rng, f"l{L}_rnti_zero_bits", 20, 216, L, 0.4,
+                    [(0, 0x0000), (1, 0x00FF)], 1, rntis_seen=[(0, 0x0000)])
+        if L > 1:
+            two_path_trial(writer, rng, f"l{L}_two_paths", 12, 108, L)
+        coded_trial(writer, rng, f"l{L}_worst", 140, 1728, L, 0.6, single, 0)
+        K, N, _ = polar.code_params(140, 1728)
+        counts = decoder.schedule(polar.frozen_mask(K, N, 1728), L).counts
+        print(f"  worst-trial schedule at L={L}: {counts}")
+
+    print("== random")
+    for index in range(args.random):
+        L = lists[index % len(lists)]
+        random_trial(writer, rng, f"random_{index}_l{L}", L)
+
+    print("== reset and abort")
+    L = lists[-1]
+    for label in ("reset_mid", "after_reset"):
+        K, N, _ = polar.code_params(140, 1728)
+        payload = rng.integers(0, 2, 140)
+        code = polar.encode(polar.crc_attach(payload, 0x4A21), K, N, 1728)
+        writer.trial(label, 140, 1728, L, single, llr_e=channel(rng, code, 0.5),
+                     abort_delay=-250 if label == "reset_mid" else 0)
+    payload_tag = 200
+    for label, delay, expect in (("abort_mid", 300, True), ("abort_same_tag", 0, True),
+                                 ("abort_same_tag_again", 0, True)):
+        K, N, _ = polar.code_params(140, 1728)
+        payload = rng.integers(0, 2, 140)
+        code = polar.encode(polar.crc_attach(payload, 0x4A21), K, N, 1728)
+        writer.trial(label, 140, 1728, L, single, llr_e=channel(rng, code, 0.5),
+                     tag=payload_tag, abort_delay=delay, expect_abort=expect)
+    coded_trial(writer, rng, "abort_next_tag", 140, 1728, L, 0.5, single, 0)
+    writer.close()
+    print(f"wrote {writer.count} trials to {args.out}")
+
+
+if __name__ == "__main__":
+    main()

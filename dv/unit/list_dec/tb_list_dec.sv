@@ -1,0 +1,484 @@
+// List decoder, sorter and CRC check testbench
+
+module tb_list_dec #(
+  parameter int unsigned CRC_QUEUE_DEPTH = 4
+);
+
+  import plw_pkg::*;
+  import plw_dec_pkg::*;
+
+  localparam int unsigned LIST_MAX = LIST_SIZE_MAX;
+  localparam int unsigned CANDIDATES = 2 * LIST_MAX;
+  localparam int unsigned TRIAL_WATCHDOG = 20000;
+  localparam int unsigned ABORT_BOUND = 16;
+  localparam int unsigned WORST_BUDGET = 1250;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // Context side
+  logic                [              1:0] ctx_valid;
+  plw_ctx_info_t       [              1:0] ctx_info;
+  logic                [              1:0] ctx_release;
+  logic                                    llr_rd_en;
+  logic                                    llr_rd_sel;
+  logic                [CTX_ROW_WIDTH-1:0] llr_rd_addr;
+  llr_t                [LLRS_PER_BEAT-1:0] llr_rd_data;
+  logic                                    pi_rd_en;
+  logic                                    pi_rd_sel;
+  logic                [              7:0] pi_rd_addr;
+  logic                [              7:0] pi_rd_data;
+  logic                                    abort_valid;
+  occ_tag_t                                abort_tag;
+  logic                                    outcome_valid;
+  plw_outcome_t                            outcome;
+  logic                                    outcome_ready;
+  logic                                    busy;
+
+  // Sorter and CRC check
+  logic                                    sort_valid;
+  logic                [   CANDIDATES-1:0] sort_cand_valid;
+  pm_t                 [   CANDIDATES-1:0] sort_metric;
+  path_count_t                             sort_keep;
+  logic                                    sort_out_valid;
+  logic                [     LIST_MAX-1:0] sort_survivor_valid;
+  cand_t               [     LIST_MAX-1:0] sort_survivor;
+  pm_t                 [     LIST_MAX-1:0] sort_survivor_metric;
+  logic                                    crc_start;
+  logic                                    crc_clear;
+  payload_len_t                            crc_payload_size;
+  bit_idx_t                                crc_k;
+  rnti_mask_t                              crc_rnti_mask;
+  rnti_t               [    NUM_RNTIS-1:0] crc_rnti_value;
+  logic                                    crc_pi_rd_en;
+  logic                [              7:0] crc_pi_rd_addr;
+  logic                [              7:0] crc_pi_rd_data;
+  logic                                    crc_event_valid;
+  plw_dec_event_t                          crc_event;
+  logic                                    crc_event_ready;
+  logic                                    crc_early_stop;
+  logic                                    crc_result_valid;
+  plw_dec_crc_result_t                     crc_result;
+
+  plw_list_dec #(
+    .LIST_MAX(LIST_MAX)
+  ) u_list_dec (
+    .clk_i                (clk),
+    .rst_ni               (rst_n),
+    .ctx_valid_i          (ctx_valid),
+    .ctx_info_i           (ctx_info),
+    .ctx_release_o        (ctx_release),
+    .ctx_llr_rd_en_o      (llr_rd_en),
+    .ctx_llr_rd_sel_o     (llr_rd_sel),
+    .ctx_llr_rd_addr_o    (llr_rd_addr),
+    .ctx_llr_rd_data_i    (llr_rd_data),
+    .ctx_pi_rd_en_o       (pi_rd_en),
+    .ctx_pi_rd_sel_o      (pi_rd_sel),
+    .ctx_pi_rd_addr_o     (pi_rd_addr),
+    .ctx_pi_rd_data_i     (pi_rd_data),
+    .abort_valid_i        (abort_valid),
+    .abort_tag_i          (abort_tag),
+    .outcome_valid_o      (outcome_valid),
+    .outcome_o            (outcome),
+    .outcome_ready_i      (outcome_ready),
+    .busy_o               (busy),
+    .sort_valid_o         (sort_valid),
+    .sort_cand_valid_o    (sort_cand_valid),
+    .sort_metric_o        (sort_metric),
+    .sort_keep_o          (sort_keep),
+    .sort_valid_i         (sort_out_valid),
+    .sort_survivor_valid_i(sort_survivor_valid),
+    .sort_survivor_i      (sort_survivor),
+    .sort_metric_i        (sort_survivor_metric),
+    .crc_start_o          (crc_start),
+    .crc_clear_o          (crc_clear),
+    .crc_payload_size_o   (crc_payload_size),
+    .crc_k_o              (crc_k),
+    .crc_rnti_mask_o      (crc_rnti_mask),
+    .crc_rnti_value_o     (crc_rnti_value),
+    .crc_pi_rd_en_i       (crc_pi_rd_en),
+    .crc_pi_rd_addr_i     (crc_pi_rd_addr),
+    .crc_pi_rd_data_o     (crc_pi_rd_data),
+    .crc_event_valid_o    (crc_event_valid),
+    .crc_event_o          (crc_event),
+    .crc_event_ready_i    (crc_event_ready),
+    .crc_early_stop_i     (crc_early_stop),
+    .crc_result_valid_i   (crc_result_valid),
+    .crc_result_i         (crc_result)
+  );
+
+  plw_pm_sort #(
+    .LIST_MAX(LIST_MAX)
+  ) u_pm_sort (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .valid_i         (sort_valid),
+    .cand_valid_i    (sort_cand_valid),
+    .metric_i        (sort_metric),
+    .keep_i          (sort_keep),
+    .valid_o         (sort_out_valid),
+    .survivor_valid_o(sort_survivor_valid),
+    .survivor_o      (sort_survivor),
+    .metric_o        (sort_survivor_metric)
+  );
+
+  plw_crc_check #(
+    .LIST_MAX   (LIST_MAX),
+    .QUEUE_DEPTH(CRC_QUEUE_DEPTH)
+  ) u_crc_check (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .start_i       (crc_start),
+    .clear_i       (crc_clear),
+    .payload_size_i(crc_payload_size),
+    .k_i           (crc_k),
+    .rnti_mask_i   (crc_rnti_mask),
+    .rnti_value_i  (crc_rnti_value),
+    .pi_rd_en_o    (crc_pi_rd_en),
+    .pi_rd_addr_o  (crc_pi_rd_addr),
+    .pi_rd_data_i  (crc_pi_rd_data),
+    .event_valid_i (crc_event_valid),
+    .event_i       (crc_event),
+    .event_ready_o (crc_event_ready),
+    .early_stop_o  (crc_early_stop),
+    .result_valid_o(crc_result_valid),
+    .result_o      (crc_result)
+  );
+
+  // Trials read from the vector file
+  typedef struct {
+    string              label;
+    int                 tag;
+    int                 cand;
+    int                 payload;
+    int                 k;
+    int                 n_log2;
+    int                 list_log2;
+    int                 rnti_mask;
+    int                 rnti[NUM_RNTIS];
+    int                 abort_delay;
+    int                 result;
+    int                 rnti_idx;
+    int                 metric;
+    int                 selections;
+    logic [N_MAX-1:0]   frozen;
+    logic [K_MAX*8-1:0] pi;
+    logic [N_MAX*8-1:0] llr;
+    info_bits_t         bits;
+  } trial_t;
+
+  trial_t trials        [$];
+  int     passed;
+  int     failed;
+  longint cycle;
+  int     seed;
+  int     ready_percent;
+  int     worst_cycles  [4];
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s", what);
+    end
+  endfunction
+
+  task automatic read_vectors(string path);
+    int     fd;
+    int     code;
+    string  kind;
+    trial_t trial;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("FAIL cannot open %s", path);
+      $display("0 passed, 1 failed");
+      $finish;
+    end
+    while (!$feof(
+        fd
+    )) begin
+      code = $fscanf(fd, "%s", kind);
+      if (code != 1) begin
+        break;
+      end
+      if (kind == "T") begin
+        code = $fscanf(
+            fd,
+            "%s %d %d %d %d %d %d %d",
+            trial.label,
+            trial.tag,
+            trial.cand,
+            trial.payload,
+            trial.k,
+            trial.n_log2,
+            trial.list_log2,
+            trial.rnti_mask
+        );
+        for (int r = 0; r < NUM_RNTIS; r++) begin
+          code += $fscanf(fd, "%d", trial.rnti[r]);
+        end
+        code += $fscanf(
+            fd,
+            "%d %d %d %d %d",
+            trial.abort_delay,
+            trial.result,
+            trial.rnti_idx,
+            trial.metric,
+            trial.selections
+        );
+        if (code != 21) begin
+          $display("FAIL unparsed trial line in %s", path);
+          failed++;
+        end
+      end else if (kind == "F") begin
+        code = $fscanf(fd, "%h", trial.frozen);
+      end else if (kind == "P") begin
+        code = $fscanf(fd, "%h", trial.pi);
+      end else if (kind == "L") begin
+        code = $fscanf(fd, "%h", trial.llr);
+      end else if (kind == "B") begin
+        code = $fscanf(fd, "%h", trial.bits);
+        trials.push_back(trial);
+      end else begin
+        $display("FAIL unknown record %s", kind);
+        failed++;
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic plw_ctx_info_t context_info(trial_t trial);
+    plw_ctx_info_t info;
+    info = '0;
+    info.trial.occ_tag = occ_tag_t'(trial.tag);
+    info.trial.cand_idx = cand_idx_t'(trial.cand);
+    info.trial.payload_size = payload_len_t'(trial.payload);
+    info.trial.list_log2 = 2'(trial.list_log2);
+    info.trial.rnti_mask = rnti_mask_t'(trial.rnti_mask);
+    for (int r = 0; r < NUM_RNTIS; r++) begin
+      info.trial.rnti_value[r] = rnti_t'(trial.rnti[r]);
+    end
+    info.n_log2 = 4'(trial.n_log2);
+    info.k = 8'(trial.k);
+    info.frozen = trial.frozen;
+    return info;
+  endfunction
+
+  // Context memories and their read ports, one cycle latency
+  logic [N_MAX*8-1:0] ctx_llr[2];
+  logic [K_MAX*8-1:0] ctx_pi [2];
+
+  always_ff @(posedge clk) begin
+    if (llr_rd_en) begin
+      llr_rd_data <= ctx_llr[llr_rd_sel][int'(llr_rd_addr)*LLR_BEAT_WIDTH+:LLR_BEAT_WIDTH];
+    end else begin
+      llr_rd_data <= 'x;
+    end
+    if (pi_rd_en) begin
+      pi_rd_data <= ctx_pi[pi_rd_sel][int'(pi_rd_addr)*8+:8];
+    end else begin
+      pi_rd_data <= 'x;
+    end
+  end
+
+  // Count cycles in which the CRC queue holds the decoder back, and selections per trial
+  longint queue_stalls;
+  int     selections;
+
+  always @(posedge clk) begin
+    if (busy !== 1'b1) begin
+      selections <= 0;
+    end else if (sort_out_valid === 1'b1) begin
+      selections <= selections + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n === 1'b1 && crc_event_valid === 1'b1 && crc_event_ready === 1'b0) begin
+      queue_stalls <= queue_stalls + 1;
+    end
+  end
+
+  // Fill the two contexts alternately, as the rate recovery does
+  int feed_index;
+  int feed_slot;
+  int reset_count;
+
+  task automatic feed();
+    int delay;
+    int generation;
+    feed_index = 0;
+    feed_slot  = 0;
+    while (feed_index < trials.size()) begin
+      if (rst_n === 1'b1 && !ctx_valid[feed_slot]) begin
+        delay = $urandom_range(0, 3);
+        generation = reset_count;
+        repeat (delay) @(posedge clk);
+        if (generation == reset_count && rst_n === 1'b1 && !ctx_valid[feed_slot]) begin
+          ctx_llr[feed_slot] = trials[feed_index].llr;
+          ctx_pi[feed_slot]  = trials[feed_index].pi;
+          ctx_info[feed_slot]  <= context_info(trials[feed_index]);
+          ctx_valid[feed_slot] <= 1'b1;
+          feed_index++;
+          feed_slot = 1 - feed_slot;
+        end
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Reset the decoder path and both contexts, as a block reset does
+  task automatic reset_during(int index);
+    rst_n <= 1'b0;
+    reset_count++;
+    @(posedge clk);
+    ctx_valid <= '0;
+    repeat (3) @(posedge clk);
+    check(busy === 1'b0 && outcome_valid === 1'b0 && crc_event_ready === 1'b0, $sformatf(
+          "%s idle in reset", trials[index].label));
+    feed_index = index + 1;
+    feed_slot  = 0;
+    rst_n <= 1'b1;
+    $display("trial %0d %-28s reset after %0d cycles, no outcome expected", index,
+             trials[index].label, -trials[index].abort_delay);
+  endtask
+
+  always @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (ctx_release[s]) begin
+        ctx_valid[s] <= 1'b0;
+      end
+    end
+  end
+
+  // Check the outcomes in issue order
+  task automatic collect();
+    int     index;
+    longint start_cycle;
+    longint abort_cycle;
+    int     elapsed;
+    trial_t trial;
+    bit     good;
+    index = 0;
+    foreach (trials[i]) begin
+      trial = trials[i];
+      while (!(busy === 1'b1)) begin
+        @(posedge clk);
+      end
+      start_cycle = cycle;
+      abort_cycle = -1;
+      elapsed = 0;
+      while (!(outcome_valid === 1'b1)) begin
+        @(posedge clk);
+        elapsed++;
+        if (trial.abort_delay < 0 && elapsed == -trial.abort_delay) begin
+          break;
+        end
+        if (trial.abort_delay > 0 && elapsed == trial.abort_delay) begin
+          abort_valid <= 1'b1;
+          abort_tag   <= occ_tag_t'(trial.tag);
+          abort_cycle = cycle;
+          @(posedge clk);
+          abort_valid <= 1'b0;
+          elapsed++;
+        end
+        if (elapsed > TRIAL_WATCHDOG) begin
+          $display("FAIL %s: no outcome within %0d cycles", trial.label, TRIAL_WATCHDOG);
+          $display("%0d passed, %0d failed", passed, failed + 1);
+          $finish;
+        end
+      end
+      if (trial.abort_delay < 0) begin
+        reset_during(i);
+        continue;
+      end
+      elapsed = int'(cycle - start_cycle) + 1;
+      good = (outcome.occ_tag == occ_tag_t'(trial.tag))
+             && (outcome.cand_idx == cand_idx_t'(trial.cand))
+             && (outcome.result == plw_result_e'(trial.result))
+             && (outcome.rnti_idx == rnti_idx_t'(trial.rnti_idx))
+             && (outcome.metric == pm_t'(trial.metric))
+             && (outcome.bits == trial.bits);
+      $display("trial %0d %-28s L=%0d cycles=%0d selections=%0d result=%0d/%0d %s", i, trial.label,
+               1 << trial.list_log2, elapsed, selections, outcome.result, trial.result,
+               good ? "ok" : "MISMATCH");
+      $display("  rnti=%0d/%0d metric=%0d/%0d", outcome.rnti_idx, trial.rnti_idx, outcome.metric,
+               trial.metric);
+      if (!good && outcome.bits != trial.bits) begin
+        $display("  bits got %h", outcome.bits);
+        $display("  bits exp %h", trial.bits);
+      end
+      check(good, $sformatf("%s outcome", trial.label));
+      if (trial.selections >= 0) begin
+        check(selections == trial.selections, $sformatf(
+              "%s made %0d selections, model %0d", trial.label, selections, trial.selections));
+      end
+      if (abort_cycle >= 0) begin
+        check(cycle - abort_cycle <= ABORT_BOUND, $sformatf(
+              "%s abort took %0d cycles", trial.label, cycle - abort_cycle));
+      end
+      if (trial.label.substr(trial.label.len() - 5, trial.label.len() - 1) == "worst") begin
+        worst_cycles[trial.list_log2] = elapsed;
+        check(elapsed <= WORST_BUDGET, $sformatf(
+              "%s took %0d cycles, budget %0d", trial.label, elapsed, WORST_BUDGET));
+      end
+      while (!(outcome_valid === 1'b1 && outcome_ready === 1'b1)) begin
+        @(posedge clk);
+      end
+      @(posedge clk);
+      index++;
+    end
+  endtask
+
+  always_ff @(posedge clk) begin
+    outcome_ready <= ($urandom_range(0, 99) < ready_percent);
+  end
+
+  initial begin
+    string path;
+    if (!$value$plusargs("vectors=%s", path)) begin
+      path = "vectors.txt";
+    end
+    if (!$value$plusargs("ready=%d", ready_percent)) begin
+      ready_percent = 70;
+    end
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    ctx_valid = '0;
+    ctx_info = '0;
+    abort_valid = 1'b0;
+    abort_tag = '0;
+    reset_count = 0;
+    queue_stalls = 0;
+    for (int l = 0; l < 4; l++) begin
+      worst_cycles[l] = -1;
+    end
+    read_vectors(path);
+    $display("read %0d trials from %s", trials.size(), path);
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    fork
+      feed();
+      collect();
+    join
+    for (int l = 0; l < 4; l++) begin
+      if (worst_cycles[l] >= 0) begin
+        $display("worst trial L=%0d: %0d cycles", 1 << l, worst_cycles[l]);
+      end
+    end
+    $display("CRC queue full for %0d decoder cycles", queue_stalls);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,38 @@
+# List decoder, sorter and CRC check unit test
+
+LIST_DEC_BUILD := $(BUILD)/list_dec
+LIST_DEC_TB := dv/unit/list_dec/tb_list_dec.sv
+LIST_DEC_RTL := rtl/plw_pkg.sv rtl/plw_dec_pkg.sv rtl/plw_crc_rom.sv rtl/plw_pm_sort.sv \
+  rtl/plw_crc_check.sv rtl/plw_list_dec_sched.sv rtl/plw_list_dec_bank.sv \
+  rtl/plw_list_dec_fg.sv rtl/plw_list_dec_leaf.sv rtl/plw_list_dec_paths.sv rtl/plw_list_dec.sv
+LIST_DEC_LISTS ?= 1,2,4,8
+LIST_DEC_RANDOM ?= 24
+
+.PHONY: test-list_dec
+
+# Product queue depth, and a two-entry CRC queue that makes the decoder wait on it
+$(LIST_DEC_BUILD)/obj_q%/Vtb_list_dec: $(LIST_DEC_RTL) $(LIST_DEC_TB) dv/unit/list_dec/test.mk
+	@echo "== build list decoder testbench, CRC queue depth $*"
+	mkdir -p $(LIST_DEC_BUILD)
+	$(VERILATOR) $(VSIM_FLAGS) --timescale 1ns/1ps --top-module tb_list_dec -GCRC_QUEUE_DEPTH=$* \
+	  -Mdir $(LIST_DEC_BUILD)/obj_q$* -o Vtb_list_dec $(LIST_DEC_RTL) $(LIST_DEC_TB) \
+	  > $(LIST_DEC_BUILD)/build_q$*.log 2>&1 || { tail -40 $(LIST_DEC_BUILD)/build_q$*.log; exit 1; }
+
+$(LIST_DEC_BUILD)/vectors.txt: dv/unit/list_dec/gen_vectors.py $(wildcard dv/model/plw_model/*.py) $(VENV)/.done
+	@echo "== list decoder vectors"
+	mkdir -p $(LIST_DEC_BUILD)
+	$(PYTHON) dv/unit/list_dec/gen_vectors.py --out $@ --seed $(SEED) --lists $(LIST_DEC_LISTS) \
+	  --random $(LIST_DEC_RANDOM)
+
+test-list_dec: $(LIST_DEC_BUILD)/obj_q4/Vtb_list_dec $(LIST_DEC_BUILD)/obj_q2/Vtb_list_dec \
+  $(LIST_DEC_BUILD)/vectors.txt
+	@for depth in 4 2; do \
+	  echo "== list decoder test, CRC queue depth $$depth"; \
+	  set -o pipefail; $(LIST_DEC_BUILD)/obj_q$$depth/Vtb_list_dec \
+	    +vectors=$(LIST_DEC_BUILD)/vectors.txt $(VSIM_RUN_FLAGS) \
+	    2>&1 | tee $(LIST_DEC_BUILD)/sim_q$$depth.log || exit 1; \
+	  grep -Eq '^[0-9]+ passed, 0 failed$$' $(LIST_DEC_BUILD)/sim_q$$depth.log || \
+	    { echo "test-list_dec failed at CRC queue depth $$depth"; exit 1; }; \
+	done
+
+UNIT_TESTS += test-list_dec
