@@ -1,0 +1,310 @@
+Plaster-WUS verification
+========================
+
+The top-level testbench runs ``plw_top`` against vector files that the
+transaction-level reference model (the Python package ``plw_model`` in
+``dv/model``) writes at build time. Each test case is a short Python file that
+builds a scenario: the APB program that software runs, the LLR buffer image of
+every occasion, and the records, power decisions and LLR releases that the
+block must produce. The payloads are encoded with py3gpp through the model's
+polar, scrambling and fetch functions, sent as unit-amplitude BPSK through
+AWGN and quantized to 8 bits. Every expected value comes from the model.
+Register values that the case also states from the *Plaster-WUS interface
+specification* are cross-checked against the model when the vectors are
+written, and a disagreement stops the build of the vectors.
+
+Testbench
+---------
+
+The testbench is plain SystemVerilog with classes, built by Verilator with
+``--binary --timing --assert`` once into ``build/top/obj`` and reused for every
+case. All models drive the block on the falling clock edge and sample its
+outputs just before the next rising edge, so combinational ready signals are
+handled and there are no races with the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Component
+     - Behaviour
+   * - APB driver
+     - APB4 master with back-to-back transfers, random ``PPROT`` and random
+       ``PWDATA`` on reads; it tracks ``INT_ENABLE``, ``RING_BASE``,
+       ``RING_SIZE`` and accepted pushes
+   * - Demodulator
+     - LLR buffer of 1,024 beats of 128 bits with a read latency of two cycles
+       and random data on every cycle without a read; an occasion's image is
+       written only after every earlier image that overlaps it has been
+       released, a released region is overwritten with random data, and a
+       read of a beat that holds no occasion waiting for its release fails
+   * - AXI slave
+     - memory with random stalls on AW, W and B, B responses held back until
+       a chosen number are outstanding, and ``SLVERR`` or ``DECERR`` on chosen
+       bursts; a failed burst writes a poison pattern into its slot
+   * - Power controller
+     - random ``ready``, always ready, or ``ready`` held low
+   * - Software
+     - polls ``LLR_RELEASE`` and ``RING_WR_PTR``, reads new records from the
+       AXI memory, checks them and advances ``RING_RD_PTR``; reading can stop
+       for a set number of cycles to fill the ring
+   * - Scoreboard
+     - compares every record (eight words), every accepted power decision and
+       every release tag in order with the expected files
+   * - Interrupt monitor
+     - on every ``INT_STATUS`` read, ``irq_o`` must equal
+       ``INT_STATUS & INT_ENABLE`` being non-zero, at the read or one cycle
+       later
+   * - Watchdog
+     - fails the test when no program step completes and no output arrives
+       for a set number of cycles (200,000 unless the case sets another)
+
+The concurrent assertions, all with the prefix ``plw_``, check that no port is
+active while the block is in reset (from the first rising edge in reset until
+two rising edges after ``rst_ni`` rises), that control outputs are never
+unknown, that AW, W and the power decision hold their payload while valid and
+not accepted, that every burst is one 64-byte aligned 8-beat INCR burst with
+ID 0 and every strobe set, and that the APB response is known. The AXI slave
+also checks ``WLAST`` and that no more than four bursts are outstanding.
+
+Releases are polled, so when several come between two polls only their count
+and the newest tag are visible. The scoreboard advances over the expected
+releases by the count and checks the newest tag.
+
+Test cases
+----------
+
+The cases run in the order of the table. Each prints its progress and ends
+with ``N passed, N failed``; its make target fails on any mismatch, watchdog
+expiry or assertion.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it checks
+     - Review findings
+   * - ``registers``
+     - reset value and read-back of every register, byte strobes, ``PSLVERR``
+       on unmapped addresses and read-only registers, every configuration
+       check code and index with its interrupt, passing commits at the limits
+       of the checks, a push in the first cycle after reset, ``INT_STATUS``
+       write-one-to-clear with ``irq_o``, ``RING_BASE`` and ``RING_SIZE``
+       refused while the writer is busy
+     -
+   * - ``commit_order``
+     - commands pushed before and after a commit decoded with the old and new
+       payload sizes, shadow writes right after a commit kept out of it, a
+       commit into a full queue and a second commit refused, a pending commit
+       reported before a failing check, a push to a full queue dropped
+     - R2
+   * - ``e2e_list1``
+     - list size 1 end to end: every aggregation level, payloads of 12, 25,
+       40, 57, 70, 99, 128 and 140 bits, common and UE-specific sets,
+       non-interleaved and interleaved CORESETs of duration 1 to 3,
+       UE-specific scrambling, five RNTIs, noise-only candidates, candidates
+       that wrap the CORESET end, candidates shared by two sets, two payload
+       sizes on one CCE set, infeasible candidates, a buffer region reused
+       after its release
+     - R1
+   * - ``traffic``
+     - reset during a decode followed by a push in the first cycle after
+       reset, AXI stalls on every channel, the ring full over several
+       occasions while the demodulator waits for releases, an error response
+       in the middle of four outstanding bursts and a decode error on a
+       summary, both replayed after ``AXI_ERROR_CLEAR``
+     - R8, R9
+   * - ``list_sizes``
+     - list sizes 2, 4 and 8 at high and low SNR, a configuration change
+       committed while an occasion decodes
+     - R1
+   * - ``wake_modes``
+     - budget learning, two occasions per window with the 2_6 DCI in the
+       second, back-to-back windows, a normal candidate merged with a 2_6
+       candidate, 2_0 and 2_6 on one size class with an SFI-RNTI hit, a
+       commit changing the 2_6 set while a 2_6 trial is in flight, the
+       decision queue full while the power controller holds ``ready`` low,
+       default decisions with and without wake-up
+     - R3, R5, R6, R7, R9, R10
+   * - ``abort``
+     - abort of a command whose list is built, abort in the middle of a
+       decode, abort of an absent tag
+     -
+   * - ``flush``
+     - flush with a commit marker in the queue while the block is stalled
+     -
+   * - ``limits``
+     - a common set of 10 and two UE-specific sets of 30 on one CORESET
+       accepted at commit and decoded per occasion, the over-limit mask, every
+       command error code, the buffer footprint at its limit, ten common sets
+       of one CORESET merged to seven decodes, the raw limit
+     - R4, R14
+   * - ``throughput``
+     - 32 decodes with A = 140 at aggregation level 16 and list size 8, every
+       one a hit, from the push of the command to the 32nd record accepted by
+       AXI, against the 46,080-cycle target
+     - R11, R12
+   * - ``wake_steady``
+     - mean decodes per wake-up occasion over 24 windows with the 2_6 DCI
+       always at the same placement, against the target of 1.3
+     - R6
+
+R13 (the statistical targets in CI) is covered by the model's own checks, not
+by a top-level case.
+
+Measurements
+------------
+
+The throughput is measured by ``make test-top-throughput`` from the cycle in
+which the push of the command completes to the cycle of the 32nd OKAY write
+response. The start is no later than the first command pop and the end is
+later than the acceptance of the last record, so the figure is an upper
+bound. The mean
+decodes per wake-up occasion is measured by ``make test-top-wake_steady`` from
+the decoded counts of the summary records the software reads. Both tests
+print the figure and fail when it misses the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - cycles for 32 worst-case decodes
+     - at most 46,080
+     - 32,999
+     - ``test-top-throughput``
+   * - decodes per wake-up occasion, steady pattern
+     - at most 1.3
+     - 1.125 (27 decodes in 24 occasions)
+     - ``test-top-wake_steady``
+
+The measured values are from runs with ``SEED`` 1, 2 and 3, which gave the
+same figures.
+
+Vector format
+-------------
+
+The writer ``dv/top/write_vectors.py`` runs a case from ``dv/tests/cases``
+and writes its directory under ``build/top/<case>``. Every file is plain
+text, one item per line. APB addresses, register data, masks, command words,
+record words, tags and LLR beat data are hexadecimal, and every other number
+(counts, cycles, percentages, indices and beat addresses) is decimal.
+
+``program.txt`` holds the operations that the testbench runs in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``write A D S E``
+     - APB write of D to address A with strobes S; E is the expected
+       ``PSLVERR``
+   * - ``read A D M E``
+     - APB read; the data must equal D where mask M is set, E is the expected
+       ``PSLVERR``
+   * - ``poll A D M N``
+     - read A until the masked data equals D, failing after N cycles
+   * - ``load I``
+     - the demodulator writes image I once its region is free; the next
+       accepted push is taken as the command that owns it
+   * - ``fill G L N T C0 C1``
+     - with the ring reader stopped, push the command (C0, C1) until
+       ``QUEUE_STATUS.LEVEL`` reaches L (8 with a refused push when L is 9)
+       and holds for 3,000 cycles, at most N times; expected entries of group
+       G that belong to pushes not made are dropped, keeping the last T
+   * - ``sync R D L``
+     - wait until the first R records, D decisions and L releases of the
+       expected files have been seen
+   * - ``wait N``, ``waitllr N``, ``waitrec N``
+     - wait N cycles, N LLR reads, or until N records have been seen
+   * - ``reset N``
+     - assert ``rst_ni`` in the middle of a cycle for N cycles; the next
+       operation starts in the first cycle after the internal reset ends
+   * - ``ring E``, ``ringpause N``, ``poller E``
+     - software reads the ring or not, stops reading for N cycles, or stops
+       polling altogether
+   * - ``axi AW W B G``
+     - stall percentages of AW and W, largest B delay, and the number of
+       bursts to gather before B responses are returned
+   * - ``axierr K R``
+     - answer the burst K places after the last accepted one with response R
+   * - ``pwr M P``
+     - power controller mode (0 random with P percent ready, 1 ``ready``
+       held low, 2 always ready)
+   * - ``irq E``
+     - ``irq_o`` must equal E
+   * - ``tstart``, ``tstop N T``
+     - start the throughput clock, then wait for N OKAY write responses and
+       check the cycles against T
+   * - ``statreset``, ``wakemean T``
+     - clear the wake-up statistics, then check the mean decodes per wake-up
+       occasion against T / 1,000
+   * - ``watchdog N``, ``say text``, ``end``
+     - watchdog limit, a progress message, the end of the program
+
+``images.txt`` holds each image as a line ``image I B N`` (index, first beat,
+number of beats) followed by N lines ``address data``, data being the 128-bit
+beat with LLR lane j in bits 8j + 7 to 8j.
+
+``records.txt``, ``decisions.txt`` and ``releases.txt`` are split into
+segments by ``seg`` lines, one segment per reset in the program plus one. A
+``seg prefix`` segment ends with a reset during traffic, so any leading part
+of it may be seen. The entries are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Meaning
+   * - ``rec W0 .. W7``
+     - a record, word 0 first
+   * - ``orec G K W0 .. W7``
+     - a record of the K-th push of fill group G
+   * - ``alt W0 .. W7``
+     - another record that is accepted in place of the previous one (the
+       summary of a command aborted at a point the test does not pin down)
+   * - ``dec W D V T H``
+     - a power decision: wake, dormancy, dormancy valid, window tag, from hit
+   * - ``rel T``, ``orel G K T``
+     - an LLR release tag, plain or of a fill group
+
+Running the tests
+-----------------
+
+``make test`` runs the unit tests and then every top-level case. One case runs
+with ``make test-top-<case>``, for example ``make test-top-registers``. The
+Python environment comes from ``make venv``. The simulation starts from random
+initial state (``+verilator+rand+reset+2``) with the seed given by ``SEED``
+(default 1), and each case fixes its own NumPy seed. You can run the binary by
+hand on a vector directory:
+
+.. code-block:: sh
+
+   build/top/obj/Vplw_tb_top +vectors=build/top/registers +apb_trace=1 +port_trace=100
+
+``+apb_trace=1`` prints every APB transfer and ``+port_trace=N`` prints the APB
+and LLR ports for the first N cycles. ``TOP_RUN_FLAGS`` passes such options
+through a make target, for example
+``make test-top-traffic TOP_RUN_FLAGS=+apb_trace=1``.
+
+Limitations
+-----------
+
+The following are not checked at the top level:
+
+* the ports between power-up and the first rising clock edge in reset, because
+  a synchronized reset that starts low from random initial state has no
+  falling edge in simulation; the gate-level run that starts from X covers
+  power-up;
+
+* that a running decode ends within 16 cycles of an abort, and that a decision
+  reaches the decision queue before the summary of its command;
+* abort of a command that shares its tag with another in the block;
+* the decoder clock gate and ``CLK_CTRL`` other than by read-back;
+* ``RING_RD_PTR`` written more than the ring size behind ``RING_WR_PTR``.
+
+The queue-fill steps take the block as stalled once the queue level has held
+for 3,000 cycles with the ring reader stopped. A block that pops a command
+later than that fails the checks of the queue level that follow.

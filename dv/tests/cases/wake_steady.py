@@ -1,0 +1,29 @@
+# Wake-up decodes per occasion under a steady pattern
+
+from plw_vectors import Command, Scenario
+from wake_modes import PS_RNTI, config
+
+WINDOWS = 24
+TARGET = 1.3
+
+
+def build():
+    sc = Scenario("wake_steady", seed=111)
+    sc.watchdog(600000)
+    sc.start(ring_size=6)
+    sc.power(0, 70)
+    cfg = config()
+    sc.configure(cfg)
+    sc.wait_commit()
+
+    sc.say(f"{WINDOWS} windows, the 2_6 DCI always at AL4 m = 1 of set 0")
+    sc.wake_statistics_reset()
+    for window in range(WINDOWS):
+        cmd = Command(tag=window, slot=(2 * window) % 20, coreset=0, search_space_mask=0b1,
+                      llr_base=64 * (window % 8), wake_occasion=True, window_tag=window,
+                      window_last=True)
+        sends = sc.pick(cfg, cmd, [(PS_RNTI, dict(ss=0, al=4, m=1))])
+        sc.push(cmd, sc.image(cfg, cmd, sends))
+    sc.sync()
+    sc.wake_mean(TARGET)
+    return sc

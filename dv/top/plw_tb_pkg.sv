@@ -1,0 +1,926 @@
+// Top-level testbench classes
+
+package plw_tb_pkg;
+  import plw_pkg::*;
+
+  localparam int unsigned SETTLE = 200;
+  localparam int unsigned LLR_BEATS = 1 << LLR_ADDR_BITS;
+  localparam int unsigned AXI_RESP_OKAY = 0;
+
+  longint unsigned cycle;
+  longint unsigned progress_cycle;
+  int unsigned checks_passed;
+  int unsigned checks_failed;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      checks_passed++;
+    end else begin
+      checks_failed++;
+      $display("[%0d] FAIL: %s", cycle, what);
+    end
+  endfunction
+
+  // Protocol checks that run all the time count only when they fail
+  function automatic void assure(bit ok, string what);
+    if (!ok) check(0, what);
+  endfunction
+
+  function automatic void progress();
+    progress_cycle = cycle;
+  endfunction
+
+  function automatic logic [127:0] random_beat();
+    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  // Expected results, one segment per reset
+  class scoreboard;
+    localparam int DROPPED = -1;
+
+    logic [511:0] exp_record[$];
+    int exp_record_segment[$];
+    int exp_record_group[$];
+    int exp_record_index[$];
+    logic [511:0] alternatives[int][$];
+    int record_pos;
+    logic [16:0] exp_decision[$];
+    int exp_decision_segment[$];
+    int decision_pos;
+    logic [7:0] exp_release[$];
+    int exp_release_segment[$];
+    int exp_release_group[$];
+    int exp_release_index[$];
+    int release_pos;
+    bit segment_prefix[$];
+    int segment;
+
+    int unsigned records_seen;
+    int unsigned decisions_seen;
+    int unsigned releases_seen;
+    int unsigned wake_occasions;
+    int unsigned wake_decodes;
+
+    function int remaining_records();
+      int count = 0;
+      for (int i = record_pos; i < exp_record.size(); i++) begin
+        if (exp_record_segment[i] == segment) count++;
+      end
+      return count;
+    endfunction
+
+    function int remaining_decisions();
+      int count = 0;
+      for (int i = decision_pos; i < exp_decision.size(); i++) begin
+        if (exp_decision_segment[i] == segment) count++;
+      end
+      return count;
+    endfunction
+
+    function int remaining_releases();
+      int count = 0;
+      for (int i = release_pos; i < exp_release.size(); i++) begin
+        if (exp_release_segment[i] == segment) count++;
+      end
+      return count;
+    endfunction
+
+    function int pending();
+      return remaining_records() + remaining_decisions() + remaining_releases();
+    endfunction
+
+    // A queue fill made fewer pushes than the model: drop the surplus before the last tail
+    function void drop_group(int group, int accepted, int tail, int limit);
+      int first = accepted - tail;
+      int last = limit - tail;
+      foreach (exp_record[i]) begin
+        if (exp_record_group[i] == group && exp_record_index[i] >= first &&
+            exp_record_index[i] < last) begin
+          exp_record_segment[i] = DROPPED;
+        end
+      end
+      foreach (exp_release[i]) begin
+        if (exp_release_group[i] == group && exp_release_index[i] >= first &&
+            exp_release_index[i] < last) begin
+          exp_release_segment[i] = DROPPED;
+        end
+      end
+    endfunction
+
+    // Every expected entry before these positions was seen or dropped
+    function bit reached(int records, int decisions, int releases);
+      skip_dropped();
+      return record_pos >= records && decision_pos >= decisions && release_pos >= releases;
+    endfunction
+
+    function void skip_dropped();
+      while (record_pos < exp_record.size() && exp_record_segment[record_pos] == DROPPED) begin
+        record_pos++;
+      end
+      while (release_pos < exp_release.size() && exp_release_segment[release_pos] == DROPPED) begin
+        release_pos++;
+      end
+    endfunction
+
+    function void check_record(logic [511:0] seen);
+      logic [511:0] expected;
+      bit match;
+      records_seen++;
+      progress();
+
+      // Collect wake-up statistics from the summaries seen
+      if (seen[7:0] == REC_SUMMARY && seen[64+8]) begin
+        wake_occasions++;
+        wake_decodes += seen[54:48];
+      end
+
+      skip_dropped();
+      if (record_pos >= exp_record.size() || exp_record_segment[record_pos] != segment) begin
+        check(0, $sformatf("unexpected record %0d: %0128h", records_seen - 1, seen));
+        return;
+      end
+      expected = exp_record[record_pos];
+      match = (seen === expected);
+      if (!match && alternatives.exists(record_pos)) begin
+        foreach (alternatives[record_pos][a]) begin
+          if (seen === alternatives[record_pos][a]) begin
+            match = 1;
+            expected = seen;
+          end
+        end
+      end
+      record_pos++;
+      if (!match) begin
+        for (int w = 0; w < RECORD_BEATS; w++) begin
+          if (seen[64*w+:64] !== expected[64*w+:64]) begin
+            $display("  record %0d word %0d: seen %016h expected %016h", records_seen - 1, w,
+                     seen[64*w+:64], expected[64*w+:64]);
+          end
+        end
+      end
+      check(match, $sformatf(
+            "record %0d (type %0d, tag %02h)", records_seen - 1, expected[7:0], expected[15:8]));
+    endfunction
+
+    function void check_decision(logic [16:0] seen);
+      decisions_seen++;
+      progress();
+      if (decision_pos >= exp_decision.size() ||
+          exp_decision_segment[decision_pos] != segment) begin
+        check(0, $sformatf("unexpected power decision %05h", seen));
+        return;
+      end
+      check(seen === exp_decision[decision_pos], $sformatf(
+            "power decision %0d: seen %05h expected %05h",
+            decisions_seen - 1,
+            seen,
+            exp_decision[decision_pos]
+            ));
+      decision_pos++;
+    endfunction
+
+    // Releases are polled, so only the count and the newest tag are visible
+    function void check_releases(int unsigned count, logic [7:0] last_tag);
+      if (count == 0) return;
+      releases_seen += count;
+      progress();
+      if (remaining_releases() < int'(count)) begin
+        check(0, $sformatf("%0d releases seen, %0d expected", count, remaining_releases()));
+        release_pos = exp_release.size();
+        return;
+      end
+      for (int i = 0; i < int'(count); i++) begin
+        skip_dropped();
+        release_pos++;
+      end
+      check(exp_release[release_pos-1] == last_tag, $sformatf(
+            "LLR release %0d: tag %02h expected %02h",
+            releases_seen - 1,
+            last_tag,
+            exp_release[release_pos-1]
+            ));
+    endfunction
+
+    // Close the segment at a reset
+    function void next_segment();
+      if (segment < segment_prefix.size() && !segment_prefix[segment]) begin
+        check(pending() == 0, $sformatf(
+              "segment %0d ended with %0d expected items unseen", segment, pending()));
+      end
+      segment++;
+      while (record_pos < exp_record.size() && exp_record_segment[record_pos] < segment) begin
+        record_pos++;
+      end
+      while (decision_pos < exp_decision.size() &&
+             exp_decision_segment[decision_pos] < segment) begin
+        decision_pos++;
+      end
+      while (release_pos < exp_release.size() && exp_release_segment[release_pos] < segment) begin
+        release_pos++;
+      end
+    endfunction
+
+    // Read the expected files
+    function bit load(string dir);
+      int fd;
+      string line;
+      string op;
+      int seg;
+      int group;
+      int index;
+      logic [63:0] word[8];
+      logic [31:0] value[5];
+
+      seg = -1;
+      fd  = $fopen({dir, "/records.txt"}, "r");
+      if (fd == 0) return 0;
+      while ($fgets(
+          line, fd
+      )) begin
+        if ($sscanf(line, "%s", op) != 1) continue;
+        group = -1;
+        index = 0;
+        if (op == "seg") begin
+          seg++;
+          segment_prefix.push_back(line.substr(4, 9) == "prefix");
+          continue;
+        end else if (op == "rec") begin
+          void'($sscanf(
+              line,
+              "rec %h %h %h %h %h %h %h %h",
+              word[0],
+              word[1],
+              word[2],
+              word[3],
+              word[4],
+              word[5],
+              word[6],
+              word[7]
+          ));
+        end else if (op == "orec") begin
+          void'($sscanf(
+              line,
+              "orec %d %d %h %h %h %h %h %h %h %h",
+              group,
+              index,
+              word[0],
+              word[1],
+              word[2],
+              word[3],
+              word[4],
+              word[5],
+              word[6],
+              word[7]
+          ));
+        end else if (op == "alt") begin
+          void'($sscanf(
+              line,
+              "alt %h %h %h %h %h %h %h %h",
+              word[0],
+              word[1],
+              word[2],
+              word[3],
+              word[4],
+              word[5],
+              word[6],
+              word[7]
+          ));
+          alternatives[exp_record.size()-1].push_back(
+              {word[7], word[6], word[5], word[4], word[3], word[2], word[1], word[0]});
+          continue;
+        end else begin
+          return 0;
+        end
+        exp_record.push_back({word[7], word[6], word[5], word[4], word[3], word[2], word[1], word[0]
+                             });
+        exp_record_segment.push_back(seg);
+        exp_record_group.push_back(group);
+        exp_record_index.push_back(index);
+      end
+      $fclose(fd);
+
+      seg = -1;
+      fd  = $fopen({dir, "/decisions.txt"}, "r");
+      if (fd == 0) return 0;
+      while ($fgets(
+          line, fd
+      )) begin
+        if ($sscanf(line, "%s", op) != 1) continue;
+        if (op == "seg") begin
+          seg++;
+        end else if (op == "dec") begin
+          void'($sscanf(
+              line, "dec %h %h %h %h %h", value[0], value[1], value[2], value[3], value[4]
+          ));
+          exp_decision.push_back(
+              {value[0][0], value[1][4:0], value[2][0], value[3][7:0], value[4][0]});
+          exp_decision_segment.push_back(seg);
+        end else begin
+          return 0;
+        end
+      end
+      $fclose(fd);
+
+      seg = -1;
+      fd  = $fopen({dir, "/releases.txt"}, "r");
+      if (fd == 0) return 0;
+      while ($fgets(
+          line, fd
+      )) begin
+        if ($sscanf(line, "%s", op) != 1) continue;
+        group = -1;
+        index = 0;
+        if (op == "seg") begin
+          seg++;
+          continue;
+        end else if (op == "rel") begin
+          void'($sscanf(line, "rel %h", value[0]));
+        end else if (op == "orel") begin
+          void'($sscanf(line, "orel %d %d %h", group, index, value[0]));
+        end else begin
+          return 0;
+        end
+        exp_release.push_back(value[0][7:0]);
+        exp_release_segment.push_back(seg);
+        exp_release_group.push_back(group);
+        exp_release_index.push_back(index);
+      end
+      $fclose(fd);
+      $display("expected: %0d records, %0d decisions, %0d releases in %0d segments",
+               exp_record.size(), exp_decision.size(), exp_release.size(), segment_prefix.size());
+      return 1;
+    endfunction
+  endclass
+
+  // APB4 master
+  class apb_item;
+    bit write;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+    logic [3:0] strb;
+    logic [31:0] rdata;
+    bit slverr;
+    bit done;
+  endclass
+
+  class apb_driver;
+    virtual plw_tb_if vif;
+    mailbox #(apb_item) requests;
+    semaphore bus;
+    logic [31:0] int_enable;
+    logic [31:0] ring_base;
+    logic [31:0] ring_size;
+    bit ring_changed;
+    int unsigned pushes;
+    bit trace;
+    bit irq_check;
+    bit irq_expected;
+    bit irq_seen;
+
+    function new(virtual plw_tb_if vif);
+      this.vif = vif;
+      requests = new();
+      bus = new(1);
+      reset_state();
+    endfunction
+
+    function void reset_state();
+      int_enable = '0;
+      ring_base = '0;
+      ring_size = '0;
+      ring_changed = 1'b1;
+      pushes = 0;
+      irq_check = 1'b0;
+    endfunction
+
+    function logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+      logic [31:0] result = old;
+      for (int b = 0; b < 4; b++) begin
+        if (strb[b]) result[8*b+:8] = data[8*b+:8];
+      end
+      return result;
+    endfunction
+
+    // Track what software knows about the block
+    function void snoop(apb_item item);
+      if (item.slverr) return;
+      if (item.write) begin
+        case (item.addr)
+          REG_INT_ENABLE: int_enable = merge(int_enable, item.wdata, item.strb) & 32'h7f;
+          REG_RING_BASE: begin
+            ring_base = merge(ring_base, item.wdata, item.strb) & 32'hffff_ffc0;
+            ring_changed = 1'b1;
+          end
+          REG_RING_SIZE: begin
+            ring_size = merge(ring_size, item.wdata, item.strb) & 32'hf;
+            ring_changed = 1'b1;
+          end
+          REG_CMD_PUSH: if (item.strb[0] && item.wdata[0]) pushes++;
+          default: ;
+        endcase
+      end else if (item.addr == REG_INT_STATUS) begin
+        irq_expected = |(item.rdata & int_enable & 32'h7f);
+        irq_seen = vif.irq;
+        irq_check = 1'b1;
+      end
+    endfunction
+
+    task run();
+      apb_item current;
+      bit setup;
+      bit access;
+      setup = 0;
+      access = 0;
+      vif.apb_req = '0;
+      forever begin
+        @(negedge vif.clk);
+        if (access) begin
+          // hold the access phase
+        end else if (setup) begin
+          vif.apb_req.penable = 1'b1;
+          setup = 0;
+          access = 1;
+        end else if (requests.try_get(current)) begin
+          vif.apb_req.psel = 1'b1;
+          vif.apb_req.penable = 1'b0;
+          vif.apb_req.pwrite = current.write;
+          vif.apb_req.paddr = current.addr;
+          vif.apb_req.pwdata = current.write ? current.wdata : $urandom();
+          vif.apb_req.pstrb = current.write ? current.strb : 4'h0;
+          vif.apb_req.pprot = 3'($urandom());
+          setup = 1;
+        end else begin
+          vif.apb_req.psel = 1'b0;
+          vif.apb_req.penable = 1'b0;
+        end
+        #(SETTLE);
+
+        // Interrupt follows INT_STATUS & INT_ENABLE within a cycle
+        if (irq_check && !access) begin
+          assure(irq_seen == irq_expected || vif.irq == irq_expected, $sformatf(
+                 "irq_o %0b does not follow INT_STATUS & INT_ENABLE (%0b)", vif.irq, irq_expected));
+          irq_check = 1'b0;
+        end
+
+        if (access && vif.apb_rsp.pready) begin
+          current.rdata = vif.apb_rsp.prdata;
+          current.slverr = vif.apb_rsp.pslverr;
+          current.done = 1'b1;
+          access = 0;
+          snoop(current);
+          if (trace) begin
+            $display("[%0d] APB %s %03h %08h%s", cycle, current.write ? "write" : "read ",
+                     current.addr, current.write ? current.wdata : current.rdata,
+                     current.slverr ? " PSLVERR" : "");
+          end
+        end
+      end
+    endtask
+
+    task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                            input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
+      apb_item item = new();
+      item.write = write;
+      item.addr  = addr;
+      item.wdata = wdata;
+      item.strb  = strb;
+      bus.get(1);
+      requests.put(item);
+      while (!item.done) @(posedge vif.clk);
+      bus.put(1);
+      rdata  = item.rdata;
+      slverr = item.slverr;
+    endtask
+
+    task automatic write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hf,
+                         bit expect_error = 0);
+      logic [31:0] rdata;
+      bit slverr;
+      transfer(1, addr, data, strb, rdata, slverr);
+      check(slverr == expect_error, $sformatf(
+            "write %03h <- %08h strb %0h: PSLVERR %0b expected %0b",
+            addr,
+            data,
+            strb,
+            slverr,
+            expect_error
+            ));
+    endtask
+
+    task automatic read(input logic [11:0] addr, output logic [31:0] data, output bit slverr);
+      transfer(0, addr, '0, 4'h0, data, slverr);
+    endtask
+  endclass
+
+  // Demodulator: LLR buffer, image loading and release tracking
+  class llr_image;
+    int id;
+    int base;
+    int beats;
+    int release_index;
+    logic [127:0] data[];
+  endclass
+
+  class llr_demod;
+    virtual plw_tb_if vif;
+    int unsigned latency;
+    logic [127:0] mem[LLR_BEATS];
+    int owner[LLR_BEATS];
+    llr_image images[int];
+    llr_image live[$];
+    int unsigned releases;
+    longint unsigned reads;
+    bit pipe_en[$];
+    int pipe_addr[$];
+
+    function new(virtual plw_tb_if vif, int unsigned latency);
+      this.vif = vif;
+      this.latency = latency;
+      for (int a = 0; a < LLR_BEATS; a++) begin
+        mem[a]   = random_beat();
+        owner[a] = -1;
+      end
+    endfunction
+
+    function bit load_images(string dir);
+      int fd;
+      string line;
+      int id;
+      int base;
+      int beats;
+      int address;
+      logic [127:0] data;
+      llr_image image;
+      fd = $fopen({dir, "/images.txt"}, "r");
+      if (fd == 0) return 0;
+      while ($fgets(
+          line, fd
+      )) begin
+        if ($sscanf(line, "image %d %d %d", id, base, beats) == 3) begin
+          image = new();
+          image.id = id;
+          image.base = base;
+          image.beats = beats;
+          image.release_index = -1;
+          image.data = new[beats];
+          images[id] = image;
+        end else if ($sscanf(line, "%d %h", address, data) == 2) begin
+          image.data[address-image.base] = data;
+        end
+      end
+      $fclose(fd);
+      $display("loaded %0d LLR buffer images", images.size());
+      return 1;
+    endfunction
+
+    function bit overlaps(llr_image a, llr_image b);
+      return a.base < b.base + b.beats && b.base < a.base + a.beats;
+    endfunction
+
+    function bit is_released(llr_image image);
+      return image.release_index < 0 || releases > image.release_index;
+    endfunction
+
+    // Poison a released region so that a late read decodes garbage
+    function void note_releases(int unsigned total);
+      llr_image still[$];
+      releases = total;
+      foreach (live[i]) begin
+        if (is_released(live[i])) begin
+          for (int b = 0; b < live[i].beats; b++) begin
+            int a = (live[i].base + b) % LLR_BEATS;
+            if (owner[a] == live[i].id) begin
+              mem[a]   = random_beat();
+              owner[a] = -1;
+            end
+          end
+        end else begin
+          still.push_back(live[i]);
+        end
+      end
+      live = still;
+    endfunction
+
+    // Write an occasion only after every earlier occupant of its region was released
+    task automatic load(int id, int unsigned push_index);
+      llr_image image;
+      bit busy;
+      if (!images.exists(id)) begin
+        check(0, $sformatf("image %0d missing from the vectors", id));
+        return;
+      end
+      image = images[id];
+      forever begin
+        busy = 0;
+        foreach (live[i]) begin
+          if (overlaps(live[i], image) && !is_released(live[i])) busy = 1;
+        end
+        if (!busy) break;
+        @(posedge vif.clk);
+      end
+      image.release_index = push_index;
+      for (int b = 0; b < image.beats; b++) begin
+        mem[(image.base+b)%LLR_BEATS]   = image.data[b];
+        owner[(image.base+b)%LLR_BEATS] = id;
+      end
+      live.push_back(image);
+    endtask
+
+    function void reset_state();
+      live.delete();
+      foreach (owner[a]) owner[a] = -1;
+      releases = 0;
+      pipe_en.delete();
+      pipe_addr.delete();
+    endfunction
+
+    task run();
+      forever begin
+        @(negedge vif.clk);
+        if (!vif.rst_ni) begin
+          pipe_en.delete();
+          pipe_addr.delete();
+        end
+        pipe_en.push_back(vif.rst_ni && vif.llr_req.en === 1'b1);
+        pipe_addr.push_back(int'(vif.llr_req.addr));
+        if (vif.rst_ni && vif.llr_req.en === 1'b1) begin
+          reads++;
+
+          // Every read must fall in an occasion that is loaded and not yet released
+          assure(owner[int'(vif.llr_req.addr)] >= 0, $sformatf(
+                 "LLR read of beat %0d, which holds no occasion waiting for its release",
+                 vif.llr_req.addr
+                 ));
+        end
+        if (pipe_en.size() > latency) begin
+          bit en = pipe_en.pop_front();
+          int addr = pipe_addr.pop_front();
+          vif.llr_rsp.data = en ? mem[addr] : random_beat();
+        end else begin
+          vif.llr_rsp.data = random_beat();
+        end
+      end
+    endtask
+  endclass
+
+  // AXI4 write slave with stalls and injected error responses
+  class axi_slave;
+    virtual plw_tb_if vif;
+    int unsigned max_outstanding;
+    logic [63:0] mem[longint unsigned];
+    int unsigned aw_stall;
+    int unsigned w_stall;
+    int unsigned b_stall;
+    int unsigned b_gather;
+    int unsigned error_resp[int unsigned];
+    int unsigned bursts;
+    int unsigned outstanding;
+    int unsigned okay_count;
+    longint unsigned okay_cycle[$];
+
+    logic [31:0] aw_addr[$];
+    int unsigned aw_number[$];
+    logic [63:0] w_data[$];
+    bit w_last[$];
+    int unsigned beat;
+    int unsigned b_number[$];
+    int unsigned b_resp[$];
+    longint unsigned b_time[$];
+    bit b_active;
+
+    function new(virtual plw_tb_if vif, int unsigned max_outstanding);
+      this.vif = vif;
+      this.max_outstanding = max_outstanding;
+      aw_stall = 0;
+      w_stall = 0;
+      b_stall = 0;
+      b_gather = 1;
+    endfunction
+
+    function void reset_state();
+      aw_addr.delete();
+      aw_number.delete();
+      w_data.delete();
+      w_last.delete();
+      b_number.delete();
+      b_resp.delete();
+      b_time.delete();
+      beat = 0;
+      outstanding = 0;
+      b_active = 0;
+    endfunction
+
+    function logic [63:0] read_word(longint unsigned address);
+      longint unsigned index = address >> 3;
+      return mem.exists(index) ? mem[index] : 64'hdead_beef_dead_beef;
+    endfunction
+
+    function logic [511:0] read_record(longint unsigned address);
+      logic [511:0] record;
+      for (int w = 0; w < RECORD_BEATS; w++) record[64*w+:64] = read_word(address + 8 * w);
+      return record;
+    endfunction
+
+    // Pair W beats with addresses in order
+    function void assemble();
+      while (aw_addr.size() > 0 && w_data.size() > 0) begin
+        logic [63:0] data = w_data.pop_front();
+        bit last = w_last.pop_front();
+        int unsigned number = aw_number[0];
+        bit error = error_resp.exists(number);
+        assure(last == (beat == RECORD_BEATS - 1), $sformatf(
+               "burst %0d: WLAST %0b on beat %0d", number, last, beat));
+        mem[(longint'(aw_addr[0])>>3)+beat] = error ? 64'hbad0_bad0_bad0_bad0 : data;
+        beat++;
+        if (last || beat == RECORD_BEATS) begin
+          void'(aw_addr.pop_front());
+          void'(aw_number.pop_front());
+          b_number.push_back(number);
+          b_resp.push_back(error ? error_resp[number] : AXI_RESP_OKAY);
+          b_time.push_back(cycle + (b_stall > 0 ? $urandom_range(b_stall) : 0));
+          beat = 0;
+        end
+      end
+    endfunction
+
+    task run();
+      vif.axi_rsp = '0;
+      forever begin
+        @(negedge vif.clk);
+        if (!vif.rst_ni) begin
+          reset_state();
+          vif.axi_rsp = '0;
+          continue;
+        end
+        vif.axi_rsp.aw_ready = $urandom_range(99) >= aw_stall;
+        vif.axi_rsp.w_ready  = $urandom_range(99) >= w_stall;
+
+        // Present the oldest response once its delay and the gathering allow
+        if (!b_active && b_number.size() > 0 && b_time[0] <= cycle &&
+            (b_number.size() >= b_gather || cycle - b_time[0] > 400 || aw_addr.size() == 0 &&
+             outstanding < b_gather && cycle - b_time[0] > 200)) begin
+          b_active = 1;
+        end
+        vif.axi_rsp.b_valid = b_active;
+        vif.axi_rsp.b.id = '0;
+        vif.axi_rsp.b.resp = b_active ? 2'(b_resp[0]) : 2'($urandom());
+        #(SETTLE);
+
+        if (vif.axi_req.aw_valid && vif.axi_rsp.aw_ready) begin
+          aw_addr.push_back(vif.axi_req.aw.addr);
+          aw_number.push_back(bursts);
+          bursts++;
+          outstanding++;
+          assure(outstanding <= max_outstanding, $sformatf(
+                 "%0d bursts outstanding, limit %0d", outstanding, max_outstanding));
+        end
+        if (vif.axi_req.w_valid && vif.axi_rsp.w_ready) begin
+          w_data.push_back(vif.axi_req.w.data);
+          w_last.push_back(vif.axi_req.w.last);
+        end
+        if (b_active && vif.axi_req.b_ready) begin
+          if (b_resp[0] == AXI_RESP_OKAY) begin
+            okay_count++;
+            okay_cycle.push_back(cycle + 1);
+          end
+          void'(b_number.pop_front());
+          void'(b_resp.pop_front());
+          void'(b_time.pop_front());
+          outstanding--;
+          b_active = 0;
+          progress();
+        end
+        assemble();
+      end
+    endtask
+  endclass
+
+  // Power controller
+  class power_ctrl;
+    virtual plw_tb_if vif;
+    scoreboard board;
+    int unsigned mode;
+    int unsigned ready_percent;
+
+    function new(virtual plw_tb_if vif, scoreboard board);
+      this.vif = vif;
+      this.board = board;
+      mode = 0;
+      ready_percent = 50;
+    endfunction
+
+    task run();
+      vif.pwr_rsp = '0;
+      forever begin
+        @(negedge vif.clk);
+        if (!vif.rst_ni) begin
+          vif.pwr_rsp.ready = 1'b0;
+          continue;
+        end
+        case (mode)
+          1: vif.pwr_rsp.ready = 1'b0;
+          2: vif.pwr_rsp.ready = 1'b1;
+          default: vif.pwr_rsp.ready = $urandom_range(99) < ready_percent;
+        endcase
+        #(SETTLE);
+        if (vif.pwr_req.valid && vif.pwr_rsp.ready) begin
+          board.check_decision({
+                               vif.pwr_req.wake,
+                               vif.pwr_req.dormancy,
+                               vif.pwr_req.dormancy_valid,
+                               vif.pwr_req.window_tag,
+                               vif.pwr_req.from_hit
+                               });
+        end
+      end
+    endtask
+  endclass
+
+  // Software: release polling and ring reading
+  class software;
+    apb_driver apb;
+    axi_slave axi;
+    llr_demod demod;
+    scoreboard board;
+    bit polling;
+    bit reading;
+    bit busy;
+    longint unsigned resume_cycle;
+    logic [15:0] read_ptr;
+    logic [7:0] release_count;
+    int unsigned release_total;
+
+    function new(apb_driver apb, axi_slave axi, llr_demod demod, scoreboard board);
+      this.apb = apb;
+      this.axi = axi;
+      this.demod = demod;
+      this.board = board;
+      polling = 0;
+      reading = 1;
+      reset_state();
+    endfunction
+
+    function void reset_state();
+      read_ptr = '0;
+      release_count = '0;
+      release_total = 0;
+    endfunction
+
+    task automatic poll_once();
+      logic [31:0] data;
+      bit slverr;
+      logic [15:0] write_ptr;
+      logic [7:0] delta;
+      int unsigned slots;
+      logic [15:0] start_ptr;
+
+      // Collect releases
+      apb.read(REG_LLR_RELEASE, data, slverr);
+      assure(!slverr, "LLR_RELEASE read PSLVERR");
+      delta = data[15:8] - release_count;
+      if (delta != 0) begin
+        board.check_releases(delta, data[7:0]);
+        release_count = data[15:8];
+        release_total += delta;
+        demod.note_releases(release_total);
+      end
+      if (!reading || cycle < resume_cycle) return;
+
+      // Read new records
+      if (apb.ring_changed) begin
+        read_ptr = '0;
+        apb.ring_changed = 0;
+      end
+      apb.read(REG_RING_WR_PTR, data, slverr);
+      assure(!slverr, "RING_WR_PTR read PSLVERR");
+      write_ptr = data[15:0];
+      slots = 1 << apb.ring_size[3:0];
+      if (32'(16'(write_ptr - read_ptr)) > slots) begin
+        check(0, $sformatf(
+              "RING_WR_PTR %0d more than %0d slots past RING_RD_PTR %0d", write_ptr, slots, read_ptr
+              ));
+        read_ptr = write_ptr;
+      end
+      start_ptr = read_ptr;
+      while (read_ptr != write_ptr) begin
+        longint unsigned address;
+        address = longint'(apb.ring_base) + 64 * longint'(read_ptr % slots);
+        board.check_record(axi.read_record(address));
+        read_ptr++;
+      end
+      if (read_ptr != start_ptr) apb.write(REG_RING_RD_PTR, {16'h0, read_ptr});
+    endtask
+
+    task run(virtual plw_tb_if vif);
+      forever begin
+        if (polling && vif.rst_ni) begin
+          busy = 1;
+          poll_once();
+          busy = 0;
+        end
+        repeat (8) @(posedge vif.clk);
+      end
+    endtask
+  endclass
+
+endpackage

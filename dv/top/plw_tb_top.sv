@@ -1,0 +1,510 @@
+// Top-level testbench
+
+module plw_tb_top;
+  import plw_pkg::*;
+  import plw_tb_pkg::*;
+
+  localparam int unsigned HALF_PERIOD = 1356;
+  localparam int unsigned LLR_READ_LATENCY = 2;
+  localparam int unsigned AXI_MAX_OUTSTANDING = 4;
+  localparam int unsigned OCC_QUEUE_DEPTH = 8;
+  localparam int unsigned FILL_SETTLE = 3000;
+
+  logic clk;
+  logic rst_n;
+  longint unsigned watchdog_limit;
+
+  plw_tb_if bus_if (.clk(clk));
+
+  apb_driver apb;
+  llr_demod  demod;
+  axi_slave  axi;
+  power_ctrl power;
+  software   sw;
+  scoreboard board;
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  assign bus_if.rst_ni = rst_n;
+
+  plw_top #(
+      .LLR_READ_LATENCY(LLR_READ_LATENCY),
+      .AXI_MAX_OUTSTANDING(AXI_MAX_OUTSTANDING)
+  ) u_dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .test_enable_i(1'b0),
+      .apb_req_i(bus_if.apb_req),
+      .apb_rsp_o(bus_if.apb_rsp),
+      .llr_req_o(bus_if.llr_req),
+      .llr_rsp_i(bus_if.llr_rsp),
+      .axi_req_o(bus_if.axi_req),
+      .axi_rsp_i(bus_if.axi_rsp),
+      .pwr_req_o(bus_if.pwr_req),
+      .pwr_rsp_i(bus_if.pwr_rsp),
+      .irq_o(bus_if.irq)
+  );
+
+  // Cycle count and watchdog
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle - progress_cycle > watchdog_limit) begin
+      check(0, $sformatf("watchdog: no progress for %0d cycles", watchdog_limit));
+      finish_test();
+    end
+  end
+
+  function automatic void finish_test();
+    $display("checks done at cycle %0d: %0d records, %0d decisions, %0d releases seen", cycle,
+             board.records_seen, board.decisions_seen, board.releases_seen);
+    $display("port activity: %0d LLR reads, %0d AXI bursts, %0d pushes accepted", demod.reads,
+             axi.bursts, apb.pushes);
+    $display("%0d passed, %0d failed", checks_passed, checks_failed);
+    $finish;
+  endfunction
+
+  // Port trace for debugging
+  int unsigned trace_cycles;
+  initial begin
+    if (!$value$plusargs("port_trace=%d", trace_cycles)) trace_cycles = 0;
+  end
+
+  always @(posedge clk) begin
+    if (cycle < trace_cycles) begin
+      $display("[%0d] rst %b psel %b pen %b pwr %b addr %03h pready %b prdata %08h err %b en %b",
+               cycle, rst_n, bus_if.apb_req.psel, bus_if.apb_req.penable, bus_if.apb_req.pwrite,
+               bus_if.apb_req.paddr, bus_if.apb_rsp.pready, bus_if.apb_rsp.prdata,
+               bus_if.apb_rsp.pslverr, bus_if.llr_req.en);
+    end
+  end
+
+  // Reset: asserted mid-cycle, released on a falling edge
+  task automatic apply_reset(int unsigned cycles);
+    while (sw.busy) @(posedge clk);
+    apb.bus.get(1);
+    @(negedge clk);
+    #(HALF_PERIOD / 2);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    apb.reset_state();
+    demod.reset_state();
+    sw.reset_state();
+
+    // Leave right after the second rising edge, so the next access starts in the first cycle
+    @(posedge clk);
+    @(posedge clk);
+    apb.bus.put(1);
+  endtask
+
+  // Push one command until the queue holds level entries, or refuses a push (level 9), and
+  // the level stays there for a while: the block may still drain into its own buffers.
+  task automatic fill_queue(int group, int unsigned level, int unsigned limit, int unsigned tail,
+                            logic [31:0] cmd0, logic [31:0] cmd1);
+    logic [31:0] rdata;
+    bit slverr;
+    bit refused;
+    bit reached;
+    int unsigned accepted;
+    int unsigned target;
+    target   = level > OCC_QUEUE_DEPTH ? OCC_QUEUE_DEPTH : level;
+    refused  = 0;
+    reached  = 0;
+    accepted = 0;
+    apb.write(REG_CMD0, cmd0);
+    apb.write(REG_CMD1, cmd1);
+    for (int unsigned i = 0; i < limit && !reached; i++) begin
+      apb.transfer(1, REG_CMD_PUSH, 32'h1, 4'hf, rdata, slverr);
+      if (slverr) refused = 1;
+      else accepted++;
+
+      // Check that the level holds before stopping
+      apb.read(REG_QUEUE_STATUS, rdata, slverr);
+      if (rdata[3:0] >= target && (level <= OCC_QUEUE_DEPTH || refused)) begin
+        repeat (FILL_SETTLE) @(posedge clk);
+        apb.read(REG_QUEUE_STATUS, rdata, slverr);
+        reached = rdata[3:0] >= target;
+      end
+    end
+    $display("[%0d] queue fill: %0d pushes accepted, refused %0b", cycle, accepted, refused);
+    check(reached, $sformatf("queue fill: level %0d not held after %0d pushes", target, limit));
+    if (level > OCC_QUEUE_DEPTH) check(refused, "queue fill: no push was refused");
+    else check(!refused, "queue fill: a push was refused");
+    board.drop_group(group, accepted, tail, limit);
+  endtask
+
+  // Program interpreter
+  task automatic run_program(string dir);
+    int fd;
+    string line;
+    string op;
+    int unsigned line_number;
+    logic [31:0] addr;
+    logic [31:0] data;
+    logic [31:0] mask;
+    logic [31:0] rdata;
+    int unsigned arg[4];
+    bit slverr;
+    longint unsigned start_cycle;
+    int unsigned start_okay;
+    longint unsigned start_reads;
+    longint unsigned poll_start;
+    real mean;
+
+    fd = $fopen({dir, "/program.txt"}, "r");
+    if (fd == 0) begin
+      check(0, {"cannot open ", dir, "/program.txt"});
+      return;
+    end
+    start_cycle = cycle;
+    start_okay  = 0;
+    line_number = 0;
+    while ($fgets(
+        line, fd
+    )) begin
+      line_number++;
+      if ($sscanf(line, "%s", op) != 1) continue;
+      if (op.substr(0, 0) == "#") continue;
+      case (op)
+        "say":   $display("[%0d] %s", cycle, line.substr(4, line.len() - 2));
+        "write": begin
+          void'($sscanf(line, "write %h %h %h %d", addr, data, mask, arg[0]));
+          apb.write(addr[11:0], data, mask[3:0], arg[0][0]);
+        end
+        "read": begin
+          void'($sscanf(line, "read %h %h %h %d", addr, data, mask, arg[0]));
+          apb.read(addr[11:0], rdata, slverr);
+          check(slverr == arg[0][0], $sformatf(
+                "line %0d: read %03h PSLVERR %0b expected %0b", line_number, addr, slverr, arg[0][0]
+                ));
+          if (!arg[0][0]) begin
+            check((rdata & mask) === (data & mask), $sformatf(
+                  "line %0d: read %03h = %08h expected %08h mask %08h",
+                  line_number,
+                  addr,
+                  rdata,
+                  data,
+                  mask
+                  ));
+          end
+        end
+        "poll": begin
+          void'($sscanf(line, "poll %h %h %h %d", addr, data, mask, arg[0]));
+          poll_start = cycle;
+          forever begin
+            apb.read(addr[11:0], rdata, slverr);
+            if ((rdata & mask) === (data & mask) || cycle - poll_start > arg[0]) break;
+            repeat (4) @(posedge clk);
+          end
+          check((rdata & mask) === (data & mask), $sformatf(
+                "line %0d: poll %03h = %08h, waited for %08h mask %08h",
+                line_number,
+                addr,
+                rdata,
+                data,
+                mask
+                ));
+        end
+        "wait": begin
+          void'($sscanf(line, "wait %d", arg[0]));
+          repeat (arg[0]) @(posedge clk);
+        end
+        "load": begin
+          void'($sscanf(line, "load %d", arg[0]));
+          demod.load(arg[0], apb.pushes);
+        end
+        "reset": begin
+          void'($sscanf(line, "reset %d", arg[0]));
+          sw.polling = 0;
+          apply_reset(arg[0]);
+          board.next_segment();
+        end
+        "fill": begin
+          void'($sscanf(
+              line, "fill %d %d %d %d %h %h", arg[0], arg[1], arg[2], arg[3], data, mask
+          ));
+          fill_queue(arg[0], arg[1], arg[2], arg[3], data, mask);
+        end
+        "ring": begin
+          void'($sscanf(line, "ring %d", arg[0]));
+          sw.reading = arg[0][0];
+        end
+        "ringpause": begin
+          void'($sscanf(line, "ringpause %d", arg[0]));
+          sw.resume_cycle = cycle + arg[0];
+        end
+        "poller": begin
+          void'($sscanf(line, "poller %d", arg[0]));
+          sw.polling = arg[0][0];
+          while (!sw.polling && sw.busy) @(posedge clk);
+        end
+        "axi": begin
+          void'($sscanf(line, "axi %d %d %d %d", arg[0], arg[1], arg[2], arg[3]));
+          axi.aw_stall = arg[0];
+          axi.w_stall  = arg[1];
+          axi.b_stall  = arg[2];
+          axi.b_gather = arg[3];
+        end
+        "axierr": begin
+          void'($sscanf(line, "axierr %d %d", arg[0], arg[1]));
+          axi.error_resp[axi.bursts+arg[0]] = arg[1];
+        end
+        "pwr": begin
+          void'($sscanf(line, "pwr %d %d", arg[0], arg[1]));
+          power.mode = arg[0];
+          power.ready_percent = arg[1];
+        end
+        "sync": begin
+          void'($sscanf(line, "sync %d %d %d", arg[0], arg[1], arg[2]));
+          while (!board.reached(arg[0], arg[1], arg[2])) @(posedge clk);
+        end
+        "irq": begin
+          void'($sscanf(line, "irq %d", arg[0]));
+          @(negedge clk);
+          #(SETTLE);
+          check(bus_if.irq === arg[0][0], $sformatf(
+                "line %0d: irq_o %b expected %0d", line_number, bus_if.irq, arg[0]));
+        end
+        "waitllr": begin
+          void'($sscanf(line, "waitllr %d", arg[0]));
+          start_reads = demod.reads;
+          while (demod.reads < start_reads + arg[0]) @(posedge clk);
+        end
+        "waitrec": begin
+          void'($sscanf(line, "waitrec %d", arg[0]));
+          while (board.records_seen < arg[0]) @(posedge clk);
+        end
+        "tstart": begin
+          start_cycle = cycle;
+          start_okay  = axi.okay_count;
+        end
+        "tstop": begin
+          void'($sscanf(line, "tstop %d %d", arg[0], arg[1]));
+          while (axi.okay_count < start_okay + arg[0]) @(posedge clk);
+          $display("[%0d] throughput: %0d records accepted %0d cycles after the push (target %0d)",
+                   cycle, arg[0], axi.okay_cycle[start_okay+arg[0]-1] - start_cycle, arg[1]);
+          check(axi.okay_cycle[start_okay+arg[0]-1] - start_cycle <= arg[1], "throughput target");
+        end
+        "statreset": begin
+          board.wake_occasions = 0;
+          board.wake_decodes   = 0;
+        end
+        "wakemean": begin
+          void'($sscanf(line, "wakemean %d", arg[0]));
+          mean = real'(board.wake_decodes) / real'(board.wake_occasions > 0 ?
+                                                   board.wake_occasions : 1);
+          $display("[%0d] wake-up decodes per occasion: %0d / %0d = %0.3f (target %0.3f)", cycle,
+                   board.wake_decodes, board.wake_occasions, mean, real'(arg[0]) / 1000.0);
+          check(
+              board.wake_occasions > 0 &&
+                board.wake_decodes * 1000 <= arg[0] * board.wake_occasions,
+              "mean wake-up decodes per occasion");
+        end
+        "watchdog": begin
+          void'($sscanf(line, "watchdog %d", arg[0]));
+          watchdog_limit = arg[0];
+        end
+        "end":   break;
+        default: check(0, $sformatf("line %0d: cannot parse '%s'", line_number, op));
+      endcase
+      progress();
+    end
+    $fclose(fd);
+  endtask
+
+  // Main sequence
+  initial begin
+    string dir;
+
+    // Start high and fall at once, so the asynchronous reset sees an edge
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    cycle = 0;
+    progress_cycle = 0;
+    watchdog_limit = 200000;
+    if (!$value$plusargs("vectors=%s", dir)) begin
+      check(0, "no +vectors=<directory> given");
+      finish_test();
+    end
+    $display("vectors: %s", dir);
+
+    board = new();
+    apb   = new(bus_if);
+    if (!$value$plusargs("apb_trace=%d", apb.trace)) apb.trace = 0;
+    demod = new(bus_if, LLR_READ_LATENCY);
+    axi = new(bus_if, AXI_MAX_OUTSTANDING);
+    power = new(bus_if, board);
+    sw = new(apb, axi, demod, board);
+    if (!board.load(dir) || !demod.load_images(dir)) begin
+      check(0, "expected files missing");
+      finish_test();
+    end
+
+    fork
+      apb.run();
+      demod.run();
+      axi.run();
+      power.run();
+      sw.run(bus_if);
+    join_none
+
+    // Power-on reset
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+
+    run_program(dir);
+
+    // Let late extra outputs show up before the final count
+    while (board.pending() != 0) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    check(board.pending() == 0, "expected outputs left unseen");
+    finish_test();
+  end
+
+  // Reset window as seen at the ports
+  logic [1:0] release_edges;
+  logic in_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_edges <= '0;
+    end else if (release_edges != 2'd2) begin
+      release_edges <= release_edges + 2'd1;
+    end
+  end
+
+  assign in_reset = !rst_n || release_edges != 2'd2;
+
+  // Skip the first edge after power-up: a synchronized reset that starts low from random
+  // initial state has no falling edge, so in simulation only that edge clears its flops.
+  logic first_edge_done;
+
+  assign first_edge_done = cycle != 0;
+
+  // Assertions
+  plw_reset_quiet :
+  assert property (@(posedge clk) first_edge_done && in_reset |-> !bus_if.apb_rsp.pready &&
+                   !bus_if.llr_req.en &&
+                   !bus_if.axi_req.aw_valid && !bus_if.axi_req.w_valid &&
+                   !bus_if.pwr_req.valid && !bus_if.irq)
+  else
+    check(0, $sformatf(
+          "a port is active in reset: PREADY %b, LLR %b, AW %b, W %b, power %b, irq %b",
+          $sampled(
+              bus_if.apb_rsp.pready
+          ),
+          $sampled(
+              bus_if.llr_req.en
+          ),
+          $sampled(
+              bus_if.axi_req.aw_valid
+          ),
+          $sampled(
+              bus_if.axi_req.w_valid
+          ),
+          $sampled(
+              bus_if.pwr_req.valid
+          ),
+          $sampled(
+              bus_if.irq
+          )
+          ));
+
+  plw_outputs_known :
+  assert property (@(posedge clk) !in_reset |-> !$isunknown(
+      {
+        bus_if.apb_rsp.pready,
+        bus_if.llr_req.en,
+        bus_if.axi_req.aw_valid,
+        bus_if.axi_req.w_valid,
+        bus_if.axi_req.b_ready,
+        bus_if.pwr_req.valid,
+        bus_if.irq
+      }
+  ))
+  else check(0, "a control output is unknown");
+
+  plw_apb_response_known :
+  assert property (@(posedge clk) disable iff (in_reset)
+                   bus_if.apb_req.psel && bus_if.apb_req.penable && bus_if.apb_rsp.pready |->
+                   !$isunknown(
+      bus_if.apb_rsp.pslverr
+  ) && (bus_if.apb_req.pwrite || !$isunknown(
+      bus_if.apb_rsp.prdata
+  )))
+  else check(0, "APB response unknown");
+
+  plw_apb_master_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+                   bus_if.apb_req.psel && !bus_if.apb_rsp.pready |=> $stable(
+      bus_if.apb_req.paddr
+  ) && $stable(
+      bus_if.apb_req.pwrite
+  ) && bus_if.apb_req.psel)
+  else check(0, "APB request changed before PREADY");
+
+  plw_llr_address_known :
+  assert property (@(posedge clk) disable iff (in_reset) bus_if.llr_req.en |-> !$isunknown(
+      bus_if.llr_req.addr
+  ))
+  else check(0, "LLR read address unknown");
+
+  plw_aw_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+                   bus_if.axi_req.aw_valid && !bus_if.axi_rsp.aw_ready |=>
+                   bus_if.axi_req.aw_valid && $stable(
+      bus_if.axi_req.aw
+  ))
+  else check(0, "AW changed while waiting for AWREADY");
+
+  plw_w_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+                   bus_if.axi_req.w_valid && !bus_if.axi_rsp.w_ready |=>
+                   bus_if.axi_req.w_valid && $stable(
+      bus_if.axi_req.w
+  ))
+  else check(0, "W changed while waiting for WREADY");
+
+  plw_aw_attributes :
+  assert property (@(posedge clk) disable iff (in_reset)
+                   bus_if.axi_req.aw_valid |-> bus_if.axi_req.aw.len == 8'd7 &&
+                   bus_if.axi_req.aw.size == 3'd3 && bus_if.axi_req.aw.burst == 2'd1 &&
+                   bus_if.axi_req.aw.cache == '0 && bus_if.axi_req.aw.prot == '0 &&
+                   bus_if.axi_req.aw.id == '0 && bus_if.axi_req.aw.addr[5:0] == '0 &&
+                   !$isunknown(
+      bus_if.axi_req.aw
+  ))
+  else check(0, "AW attributes differ from one aligned 8-beat INCR burst");
+
+  plw_w_strobes :
+  assert property (@(posedge clk) disable iff (in_reset)
+                   bus_if.axi_req.w_valid |-> &bus_if.axi_req.w.strb &&
+                   !$isunknown(
+      bus_if.axi_req.w
+  ))
+  else check(0, "W beat without every strobe");
+
+  plw_power_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+                   bus_if.pwr_req.valid && !bus_if.pwr_rsp.ready |=>
+                   bus_if.pwr_req.valid && $stable(
+      bus_if.pwr_req
+  ))
+  else check(0, "power decision changed while waiting for ready");
+
+  plw_power_known :
+  assert property (@(posedge clk) disable iff (in_reset) bus_if.pwr_req.valid |-> !$isunknown(
+      bus_if.pwr_req
+  ))
+  else check(0, "power decision unknown");
+
+endmodule

@@ -1,0 +1,508 @@
+# Top-level test scenario and vector files
+
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+
+from plw_model import candidates, fetch, polar, scramble  # noqa: E402
+from plw_model.config import (ClassCfg, Command, Config, CoresetCfg, FieldCfg,  # noqa: E402,F401
+                              RntiCfg, SearchSpaceCfg, WakeCfg)
+
+# Register map
+ID = 0x000
+CTRL = 0x004
+STATUS = 0x008
+INT_STATUS = 0x00C
+INT_ENABLE = 0x010
+CFG_ERROR = 0x014
+LLR_RELEASE = 0x018
+QUEUE_STATUS = 0x01C
+CMD0 = 0x020
+CMD1 = 0x024
+CMD_PUSH = 0x02C
+RING_BASE = 0x040
+RING_SIZE = 0x044
+RING_RD_PTR = 0x048
+RING_WR_PTR = 0x04C
+AXI_ERROR = 0x050
+CLK_CTRL = 0x054
+CNT_OCCASIONS = 0x060
+CNT_TRIALS = 0x064
+CNT_HITS = 0x068
+CNT_DECISIONS = 0x06C
+GLOBAL = 0x100
+C_RNTI = 0x104
+WAKE_CTRL = 0x108
+
+CTRL_COMMIT = 1 << 0
+CTRL_FLUSH = 1 << 1
+CTRL_ABORT = 1 << 2
+CTRL_AXI_ERROR_CLEAR = 1 << 3
+
+INT_OCC_DONE = 1 << 0
+INT_LLR_RELEASE = 1 << 1
+INT_QUEUE_OVERFLOW = 1 << 2
+INT_CFG_ERROR = 1 << 3
+INT_AXI_ERROR = 1 << 4
+INT_RING_FULL = 1 << 5
+INT_WAKE = 1 << 6
+
+REC_DCI = 1
+REC_SUMMARY = 2
+STATUS_OK = 0
+STATUS_CMD_ERROR = 1
+STATUS_FLUSHED = 2
+STATUS_ABORTED = 3
+
+AXI_SLVERR = 2
+AXI_DECERR = 3
+
+# Channel model: unit-amplitude BPSK, LLR = 96 x received value, clipped to 8 bits
+LLR_SCALE = 96.0
+NOISE_SIGMA = 0.35
+
+
+def cs_cfg(p):
+    return 0x140 + 16 * p
+
+
+def ss_cfg(s):
+    return 0x200 + 16 * s
+
+
+def class_cfg(c):
+    return 0x300 + 32 * c
+
+
+def rnti_reg(r):
+    return 0x380 + 4 * r
+
+
+def summary_words(tag, status=STATUS_OK, error=0, epoch=0, slot=0, raw=0, decoded=0, hits=0,
+                  window_tag=0, wake=False, last=False, dispositions=()):
+    """Summary record words, laid out as in the interface specification."""
+    word0 = (REC_SUMMARY | (tag & 0xFF) << 8 | (status & 3) << 16 | (error & 0xF) << 20
+             | (epoch & 0xFF) << 24 | (slot & 0x7F) << 32 | (raw & 0x7F) << 40
+             | (decoded & 0x7F) << 48 | (hits & 0x7F) << 56)
+    word1 = (window_tag & 0xFF) | int(wake) << 8 | int(last) << 9
+    words = [word0, word1] + [0] * 6
+    for i, disposition in enumerate(dispositions):
+        words[2 + i // 16] |= (disposition & 0xF) << (4 * (i % 16))
+    return words
+
+
+def matching(occasion, ss=None, al=None, m=None, cls=None):
+    return [c.raw_idx for c in occasion.candidates
+            if c.kind == candidates.NORMAL and (ss is None or c.ss_idx == ss)
+            and (al is None or c.level == al) and (m is None or c.m == m)
+            and (cls is None or c.size_class == cls)]
+
+
+def find(occasion, ss=None, al=None, m=None, cls=None):
+    """Raw index of the one non-duplicate feasible candidate that matches."""
+    found = matching(occasion, ss, al, m, cls)
+    if len(found) != 1:
+        raise ValueError(f"{len(found)} candidates match ss={ss} al={al} m={m} class={cls}")
+    return found[0]
+
+
+def cce_span(occasion, raw_idx):
+    cand = occasion.candidates[raw_idx]
+    return set(range(cand.first_cce, cand.first_cce + cand.level))
+
+
+class Segment:
+    def __init__(self, prefix=False):
+        self.prefix = prefix
+        self.records = []
+        self.decisions = []
+        self.releases = []
+
+
+class Scenario:
+    """A program for the testbench and the outputs it must produce."""
+
+    def __init__(self, name, seed=1, model=True):
+        self.name = name
+        self.rng = np.random.default_rng(seed)
+        self.lines = []
+        self.images = {}
+        self.segments = [Segment()]
+        self.fill_groups = 0
+        self.fills = []
+        self.alternatives = {}
+        self.model = None
+        if model:
+            from plw_model_adapter import ModelBlock
+            self.model = ModelBlock()
+
+    # Program operations
+    def op(self, text):
+        self.lines.append(text)
+
+    def say(self, text):
+        self.op(f"say {text}")
+
+    def write(self, addr, data, strb=0xF, err=None, **observed):
+        """APB write; err is the expected PSLVERR (from the model when None)."""
+        if self.model:
+            model_err = self.model.write(addr, data, strb, dut_pslverr=err, **observed)
+            if err is not None and model_err != err:
+                raise AssertionError(f"write {addr:03x}: PSLVERR {err} expected, model {model_err}")
+            err = model_err
+        if err is None:
+            raise ValueError(f"write {addr:03x} needs an expected PSLVERR")
+        self.op(f"write {addr:03x} {data & 0xFFFFFFFF:08x} {strb:x} {int(err)}")
+
+    def read(self, addr, data=None, mask=0xFFFFFFFF, err=None, progress=False):
+        """APB read; expected data and PSLVERR from the model unless given. Set progress for
+        a value that depends on how far the design has got, which the model cannot predict.
+        """
+        if self.model and not progress:
+            model_data, model_err, model_mask = self.model.read(addr)
+            if data is not None and (data ^ model_data) & mask & model_mask:
+                raise AssertionError(f"read {addr:03x}: {data:08x} expected, model {model_data:08x}")
+            if err is not None and err != model_err:
+                raise AssertionError(f"read {addr:03x}: PSLVERR {err} expected, model {model_err}")
+            data = model_data if data is None else data
+            err = model_err if err is None else err
+            mask &= model_mask
+        if progress and err is None:
+            err = 0
+        if data is None or err is None:
+            raise ValueError(f"read {addr:03x} needs an expected value")
+        self.op(f"read {addr:03x} {data & 0xFFFFFFFF:08x} {mask & 0xFFFFFFFF:08x} {int(err)}")
+
+    def poll(self, addr, data, mask=0xFFFFFFFF, cycles=100000):
+        self.op(f"poll {addr:03x} {data:08x} {mask:08x} {cycles}")
+
+    def wait(self, cycles):
+        self.op(f"wait {cycles}")
+
+    def sync(self):
+        """Wait until the outputs of everything pushed so far have been seen."""
+        if self.model:
+            self.model.drain()
+            self.collect()
+        records = sum(len(s.records) for s in self.segments)
+        decisions = sum(len(s.decisions) for s in self.segments)
+        releases = sum(len(s.releases) for s in self.segments)
+        self.op(f"sync {records} {decisions} {releases}")
+
+    def drain(self):
+        """Let the model finish everything pushed so far, without waiting in the testbench."""
+        if self.model:
+            self.model.drain()
+            self.collect()
+
+    def ring(self, enable):
+        if self.model:
+            self.model.reading = bool(enable)
+        self.op(f"ring {int(enable)}")
+
+    def poller(self, enable):
+        self.op(f"poller {int(enable)}")
+
+    def axi(self, aw_stall=0, w_stall=0, b_stall=0, b_gather=1):
+        self.op(f"axi {aw_stall} {w_stall} {b_stall} {b_gather}")
+
+    def axi_error(self, offset, resp=AXI_SLVERR):
+        """Answer the burst offset places after the last one accepted so far with resp."""
+        self.op(f"axierr {offset} {resp}")
+
+    def ring_pause(self, cycles):
+        """Software stops reading the ring for cycles, then reads on by itself."""
+        self.op(f"ringpause {cycles}")
+
+    def power(self, mode, ready_percent=50):
+        self.op(f"pwr {mode} {ready_percent}")
+
+    def irq(self, level=None):
+        """Check irq_o; the level comes from the model unless given."""
+        if level is None:
+            level = self.model.irq()
+        self.op(f"irq {int(level)}")
+
+    def wait_llr(self, reads):
+        self.op(f"waitllr {reads}")
+
+    def wait_records(self, count):
+        self.op(f"waitrec {count}")
+
+    def watchdog(self, cycles):
+        self.op(f"watchdog {cycles}")
+
+    def reset(self, cycles=4, prefix=False):
+        """Reset pulse; the outputs expected so far may be cut short when prefix is set."""
+        if self.model:
+            self.model.drain()
+            self.collect()
+            self.model.reset()
+        self.segments[-1].prefix = prefix
+        self.segments.append(Segment())
+        self.op(f"reset {cycles}")
+
+    # Configuration
+    def configure(self, cfg, commit=True, previous=None):
+        """Write every shadow register that differs from previous, then commit."""
+        old = previous.to_registers() if previous else {}
+        for addr, value in sorted(cfg.to_registers().items()):
+            if previous is None or old.get(addr) != value:
+                self.write(addr, value, err=0)
+        if commit:
+            self.commit()
+
+    def commit(self, err=0):
+        self.write(CTRL, CTRL_COMMIT, err=err)
+
+    def flush(self, in_queue):
+        """CTRL.FLUSH while in_queue commands wait in the queue."""
+        self.write(CTRL, CTRL_FLUSH, err=0, flush_in_queue=in_queue)
+
+    def abort_any(self, tag):
+        """CTRL.ABORT of tag at a moment that is not pinned down: its summary may show any
+        number of decodes done before the abort, or none at all when the abort came too late.
+        The other records of the command must not depend on that number."""
+        import copy
+        outcomes = []
+        for completed in [None] + list(range(65)):
+            trial = copy.deepcopy(self.model)
+            trial.write(CTRL, CTRL_ABORT | (tag & 0xFF) << 8, dut_pslverr=0,
+                        abort_completed=completed)
+            trial.drain()
+            records = [r.words for r in trial.block.records[trial.taken[0]:] if r.tag == tag]
+            if len(outcomes) > 1 and records == outcomes[-1]:
+                break
+            outcomes.append(records)
+        outcomes = outcomes[1:] + outcomes[:1]
+        others = {tuple(map(tuple, records[:-1])) for records in outcomes}
+        if len(others) != 1:
+            raise AssertionError(f"abort of {tag:#x}: DCI records depend on the abort point")
+        summaries = []
+        for records in outcomes:
+            if records[-1] not in summaries:
+                summaries.append(records[-1])
+        self.alternatives[tag] = summaries[1:]
+        self.write(CTRL, CTRL_ABORT | (tag & 0xFF) << 8, err=0, abort_completed=0)
+
+    def abort(self, tag, completed):
+        """CTRL.ABORT of tag after completed decodes of it have returned (None: no effect)."""
+        self.write(CTRL, CTRL_ABORT | (tag & 0xFF) << 8, err=0, abort_completed=completed)
+
+    def wait_commit(self):
+        self.drain()
+        self.poll(STATUS, 0, 1)
+
+    # Occasions
+    def push(self, cmd, image=None, err=None):
+        """Load the occasion's LLR image when its region is free, then push the command."""
+        if image is not None:
+            self.op(f"load {image}")
+            if self.model:
+                self.model.load(*self.images[image])
+        cmd0, cmd1 = cmd.to_registers()
+        self.write(CMD0, cmd0, err=0)
+        self.write(CMD1, cmd1, err=0)
+        self.write(CMD_PUSH, 1, err=0 if err is None else err)
+
+    def fill(self, cmd, level, limit):
+        """Push copies of cmd until QUEUE_STATUS.LEVEL reaches level, or until a push is
+        refused when level is 9; at most limit pushes. The queue must be empty and the
+        pipeline stalled, so the last pushes (level, or 8) stay in the queue.
+
+        The model takes limit pushes; the testbench drops the expected outputs of the
+        pushes it did not make. The tag of cmd must be unique in the segment.
+        """
+        group = self.fill_groups
+        self.fill_groups += 1
+        tail = min(level, 8)
+        if self.model:
+            cmd0, cmd1 = cmd.to_registers()
+            self.model.write(CMD0, cmd0)
+            self.model.write(CMD1, cmd1)
+            for _ in range(limit):
+                self.model.write(CMD_PUSH, 1, dut_pslverr=False)
+        cmd0, cmd1 = cmd.to_registers()
+        if self.model and level > 8:
+            self.model.block.int_status |= INT_QUEUE_OVERFLOW
+        self.op(f"fill {group} {level} {limit} {tail} {cmd0:08x} {cmd1:08x}")
+        self.fills.append((group, cmd.tag, limit))
+
+    def image(self, cfg, cmd, sends=(), sigma=NOISE_SIGMA):
+        """LLR buffer image of one occasion: noise over the CORESET rows, and for each send
+        (raw candidate index, payload bits, RNTI value) its encoded, scrambled soft bits.
+        """
+        cs = cfg.coresets[cmd.coreset]
+        beats = cs.duration * cs.row_stride
+        buffer = fetch.new_buffer()
+        noise = np.rint(self.rng.normal(0.0, sigma, (beats, 16)) * LLR_SCALE)
+        rows = np.arange(cmd.llr_base, cmd.llr_base + beats) % fetch.BUFFER_BEATS
+        buffer[rows] = np.clip(noise, -128, 127).astype(np.int8)
+        occasion = candidates.generate(cfg, cmd)
+        used = set()
+        for raw_idx, _, _ in sends:
+            span = cce_span(occasion, raw_idx)
+            if span & used:
+                raise ValueError(f"candidate {raw_idx} overlaps another transmission")
+            used |= span
+        for raw_idx, payload, rnti in sends:
+            cand = occasion.candidates[raw_idx]
+            assert cand.kind == candidates.NORMAL, f"candidate {raw_idx} is {cand.kind}"
+            A = cfg.size_classes[cand.size_class].payload_size
+            E = candidates.E_PER_CCE << cand.al_log2
+            K, N, _ = polar.code_params(A, E)
+            bits = polar.encode(polar.crc_attach(payload, rnti), K, N, E)
+            c_init = occasion.c_init_ue if cand.ue_scrambling else occasion.c_init_common
+            symbols = 1.0 - 2.0 * scramble.scramble_bits(bits, c_init)
+            received = symbols + self.rng.normal(0.0, sigma, E)
+            llrs = np.clip(np.rint(received * LLR_SCALE), -128, 127).astype(np.int8)
+            fetch.write_candidate(buffer, cfg, cmd, cand.first_cce, cand.al_log2, llrs)
+        index = len(self.images)
+        self.images[index] = (cmd.llr_base, buffer[rows])
+        return index
+
+    def payload(self, size):
+        return self.rng.integers(0, 2, size)
+
+    def send(self, cfg, cmd, rnti, **where):
+        """(raw index, random payload, RNTI value) for the one decode that matches where."""
+        occasion = candidates.generate(cfg, cmd)
+        found = find(occasion, **where)
+        size = cfg.size_classes[occasion.candidates[found].size_class].payload_size
+        return found, self.payload(size), rnti
+
+    def pick(self, cfg, cmd, wanted, strict=True):
+        """Sends for (RNTI, where) pairs, each on the first matching decode whose CCEs are
+        free of the ones picked before it; without strict, a pair with no free decode is
+        left out."""
+        occasion = candidates.generate(cfg, cmd)
+        used = set()
+        sends = []
+        for rnti, where in wanted:
+            for raw_idx in matching(occasion, **where):
+                span = cce_span(occasion, raw_idx)
+                if not span & used:
+                    break
+            else:
+                if not strict:
+                    print(f"occasion {cmd.tag:#x}: no free candidate for {where}, left out")
+                    continue
+                raise ValueError(f"no free candidate for {where} in occasion {cmd.tag:#x}")
+            used |= span
+            size = cfg.size_classes[occasion.candidates[raw_idx].size_class].payload_size
+            sends.append((raw_idx, self.payload(size), rnti))
+        return sends
+
+    def start(self, ring_base=0x10000, ring_size=6, int_enable=0x7F):
+        """Ring, interrupts and background software for a traffic case."""
+        self.write(RING_BASE, ring_base, err=0)
+        self.write(RING_SIZE, ring_size, err=0)
+        self.write(INT_ENABLE, int_enable, err=0)
+        self.ring(True)
+        self.poller(True)
+
+    # Measurements
+    def throughput(self, records, target):
+        self.op("tstart")
+        self.op(f"tstop {records} {target}")
+
+    def wake_statistics_reset(self):
+        self.op("statreset")
+
+    def wake_mean(self, target):
+        self.op(f"wakemean {int(round(target * 1000))}")
+
+    def check_outputs(self, records, releases):
+        """Cross-check the model's outputs of this segment against ones written by hand."""
+        segment = self.segments[-1]
+        model_records = [entry[0] for entry in segment.records]
+        model_releases = [tag for tag, _, _ in segment.releases]
+        if model_records != [list(r) for r in records] or model_releases != list(releases):
+            raise AssertionError(f"model outputs {model_records} {model_releases} differ from "
+                                 f"the specification's {records} {releases}")
+
+    # Expected outputs written by hand from the interface specification
+    def expect_record(self, words, group=None, index=0):
+        self.segments[-1].records.append((words, group, index, []))
+
+    def expect_release(self, tag, group=None, index=0):
+        self.segments[-1].releases.append((tag, group, index))
+
+    def expect_decision(self, wake, dormancy, dormancy_valid, window_tag, from_hit):
+        self.segments[-1].decisions.append((wake, dormancy, dormancy_valid, window_tag, from_hit))
+
+    def collect(self):
+        """Move the model's new outputs into the current segment."""
+        records, tags, decisions, releases = self.model.take()
+        segment = self.segments[-1]
+        seen = {}
+        fill_of = {tag: (group, limit) for group, tag, limit in self.fills}
+        for words, tag in zip(records, tags):
+            if tag in fill_of and words[0] & 0xFF == 2:
+                group, _ = fill_of[tag]
+                index = seen.get(("rec", tag), 0)
+                seen[("rec", tag)] = index + 1
+                segment.records.append((words, group, index, []))
+            elif tag in self.alternatives and words[0] & 0xFF == 2:
+                segment.records.append((words, None, 0, self.alternatives.pop(tag)))
+            else:
+                segment.records.append((words, None, 0, []))
+        for tag in releases:
+            if tag in fill_of:
+                group, _ = fill_of[tag]
+                index = seen.get(("rel", tag), 0)
+                seen[("rel", tag)] = index + 1
+                segment.releases.append((tag, group, index))
+            else:
+                segment.releases.append((tag, None, 0))
+        segment.decisions.extend(decisions)
+        self.fills = [f for f in self.fills if f[0] not in {g for g, _ in fill_of.values()}]
+
+    # Files
+    def finish(self, out):
+        if self.model:
+            self.model.drain()
+            self.collect()
+        os.makedirs(out, exist_ok=True)
+        with open(os.path.join(out, "program.txt"), "w") as f:
+            f.write(f"# {self.name}\n")
+            for line in self.lines:
+                f.write(line + "\n")
+            f.write("end\n")
+        with open(os.path.join(out, "images.txt"), "w") as f:
+            for index, (base, rows) in self.images.items():
+                f.write(f"image {index} {base} {len(rows)}\n")
+                for offset, row in enumerate(rows):
+                    value = int.from_bytes(row.astype(np.int8).tobytes(), "little")
+                    f.write(f"{(base + offset) % fetch.BUFFER_BEATS} {value:032x}\n")
+        with open(os.path.join(out, "records.txt"), "w") as f:
+            for segment in self.segments:
+                f.write("seg prefix\n" if segment.prefix else "seg full\n")
+                for words, group, index, alternatives in segment.records:
+                    text = " ".join(f"{w & (2**64 - 1):016x}" for w in words)
+                    if group is None:
+                        f.write(f"rec {text}\n")
+                    else:
+                        f.write(f"orec {group} {index} {text}\n")
+                    for other in alternatives:
+                        f.write("alt " + " ".join(f"{w & (2**64 - 1):016x}" for w in other) + "\n")
+        with open(os.path.join(out, "decisions.txt"), "w") as f:
+            for segment in self.segments:
+                f.write("seg\n")
+                for wake, dormancy, valid, window_tag, from_hit in segment.decisions:
+                    f.write(f"dec {int(wake)} {dormancy:02x} {int(valid)} {window_tag:02x} "
+                            f"{int(from_hit)}\n")
+        with open(os.path.join(out, "releases.txt"), "w") as f:
+            for segment in self.segments:
+                f.write("seg\n")
+                for tag, group, index in segment.releases:
+                    if group is None:
+                        f.write(f"rel {tag:02x}\n")
+                    else:
+                        f.write(f"orel {group} {index} {tag:02x}\n")
+        counts = [(len(s.records), len(s.decisions), len(s.releases)) for s in self.segments]
+        print(f"{self.name}: {len(self.lines)} operations, {len(self.images)} images, "
+              f"expected (records, decisions, releases) per segment {counts}")

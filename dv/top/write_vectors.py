@@ -1,0 +1,33 @@
+#!/usr/bin/env python3
+# Write the vector directory of one top-level case
+
+import argparse
+import importlib.util
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="write top-level test vectors")
+    parser.add_argument("--case", required=True, help="case name in dv/tests/cases")
+    parser.add_argument("--out", required=True, help="vector directory")
+    args = parser.parse_args()
+
+    cases = os.path.join(HERE, "..", "tests", "cases")
+    sys.path.insert(0, cases)
+    path = os.path.join(cases, f"{args.case}.py")
+    spec = importlib.util.spec_from_file_location(f"case_{args.case}", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+
+    print(f"building case {args.case}")
+    scenario = module.build()
+    scenario.finish(args.out)
+    print(f"vectors written to {args.out}")
+
+
+if __name__ == "__main__":
+    main()
