@@ -26,7 +26,7 @@ LLRs inside the decoder are 8-bit values from −127 to +127. The hard decision
 HD(α) is 1 when α < 0 and 0 otherwise. For an internal node with LLRs α of
 length 2m, the left child gets
 
-   f(α_i, α_(i+m)) = s × min(|α_i|, |α_(i+m)|), i < m
+   f(α_i, α_(i+m)) = s × min(abs(α_i), abs(α_(i+m))), i < m
 
 with s = −1 when exactly one of the two is negative and +1 otherwise. Once the
 left child has returned its partial sums β_l, the right child gets
@@ -74,25 +74,25 @@ own α. Where the node splits the list, the candidates are formed from every
 active path, selected (see List selection), and the survivors carry on with
 the node from their parent's state.
 
-**Rate-0.** β = 0 and PM_p += Σ |α_i| over the i with α_i < 0. No bits are
+**Rate-0.** β = 0 and PM_p += Σ abs(α_i) over the i with α_i < 0. No bits are
 decoded.
 
-**Repetition.** Two candidates per path: bit b = 0 with metric PM_p + Σ |α_i|
-over α_i < 0, and b = 1 with metric PM_p + Σ |α_i| over α_i > 0. Candidate
+**Repetition.** Two candidates per path: bit b = 0 with metric PM_p + Σ abs(α_i)
+over α_i < 0, and b = 1 with metric PM_p + Σ abs(α_i) over α_i > 0. Candidate
 2p + b. After selection β is all b, and the one decoded bit (the last
 position) is b.
 
 **Rate-1.** β_i = HD(α_i), metric unchanged. The positions are ordered by
-increasing |α_i|, equal values by increasing i, giving q_0, q_1, and so on.
+increasing abs(α_i), equal values by increasing i, giving q_0, q_1, and so on.
 Then for t = 0 to T − 1 with T = min(L − 1, Nv), one split: candidate 2p keeps
-β (metric unchanged), candidate 2p + 1 flips β at q_t (metric + |α_(q_t)|).
+β (metric unchanged), candidate 2p + 1 flips β at q_t (metric + abs(α_(q_t))).
 Each split is a separate selection, and survivors keep their parent's order q.
 
 **SPC.** β_i = HD(α_i) and the positions are ordered as for Rate-1. When the
-parity of β is odd, β at q_0 is flipped and PM_p += |α_(q_0)|. Then for t = 1
+parity of β is odd, β at q_0 is flipped and PM_p += abs(α_(q_0)). Then for t = 1
 to T − 1 with T = min(L, Nv), one split: candidate 2p keeps β, candidate
-2p + 1 flips β at q_t and at q_0, with metric PM_p + |α_(q_t)| + |α_(q_0)|
-when β at q_0 currently equals HD(α_(q_0)), and PM_p + |α_(q_t)| − |α_(q_0)|
+2p + 1 flips β at q_t and at q_0, with metric PM_p + abs(α_(q_t)) + abs(α_(q_0))
+when β at q_0 currently equals HD(α_(q_0)), and PM_p + abs(α_(q_t)) − abs(α_(q_0))
 otherwise.
 
 For Rate-1, SPC and repetition nodes the decoded bits are u = β G_Nv, with
