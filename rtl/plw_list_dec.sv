@@ -553,11 +553,11 @@ module plw_list_dec
   assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o |-> ctx_valid_i[ctx_sel_q])
   else $error("context withdrawn during its decode");
 
+  // A stop withdraws a waiting event, because it clears the CRC check too
   plw_dec_event_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    crc_event_valid_o && !crc_event_ready_i && !stop |=> crc_event_valid_o && $stable(
-      crc_event_o
-  ))
+    crc_event_valid_o && !crc_event_ready_i && !stop |=>
+        stop || (crc_event_valid_o && $stable(crc_event_o)))
   else $error("CRC event changed while waiting");
 
   plw_dec_abort_bound :

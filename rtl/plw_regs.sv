@@ -163,6 +163,11 @@ module plw_regs
   logic                                   transfer_done;
   logic                                   write_done;
   logic                                   mapped;
+  logic                                   apb_setup;
+  logic                                   mapped_q;
+  logic                                   read_only_q;
+  logic                                   ring_select_q;
+  logic [APB_DATA_WIDTH-1:0]              read_data_q;
   logic                                   ring_select;
   logic                                   ring_busy;
   logic                                   register_write;
@@ -321,9 +326,9 @@ module plw_regs
   assign transfer_done = apb_ready;
   assign write_done = transfer_done && pwrite;
 
-  assign apb_error = transfer_done && (!mapped
-                                    || (pwrite && read_only)
-                                    || (pwrite && ring_busy)
+  assign apb_error = transfer_done && (!mapped_q
+                                    || (pwrite && read_only_q)
+                                    || (pwrite && ring_select_q && !ring_idle_i)
                                     || (push_request && queue_full)
                                     || (commit_request && commit_pending_q)
                                     || (commit_request && queue_full));
@@ -345,12 +350,25 @@ module plw_regs
   assign push_accept = write_done && push_request && !queue_full;
   assign push_overflow = write_done && push_request && queue_full;
 
+  // Sample read data and address decode in the setup phase, so no port-to-port
+  // path runs from PADDR through the read multiplexers to PRDATA.
+  assign apb_setup = psel && !penable;
+
+  always_ff @(posedge clk_i) begin
+    if (apb_setup) begin
+      read_data_q <= ctrl_status_rdata | shadow_rdata;
+      mapped_q <= mapped;
+      read_only_q <= read_only;
+      ring_select_q <= ring_select;
+    end
+  end
+
   // APB response
   always_comb begin
     apb_rsp_o         = '0;
     apb_rsp_o.pready  = apb_ready;
     apb_rsp_o.pslverr = apb_error;
-    apb_rsp_o.prdata  = ctrl_status_rdata | shadow_rdata;
+    apb_rsp_o.prdata  = apb_ready ? read_data_q : '0;
   end
 
   // Shadow configuration

@@ -96,8 +96,10 @@ module plw_report_wr
   logic replay_start;
   logic replay_hit;
   logic replay_end;
+  ring_ptr_t next_ptr;
   ring_ptr_t slot_index;
   logic [AXI_ADDR_BITS-1:0] burst_addr;
+  logic [AXI_ADDR_BITS-1:0] aw_addr_q;
 
   // Ring occupancy
   assign ring_mask = ring_ptr_t'((32'd1 << ring_cfg_i.size_log2) - 32'd1);
@@ -131,16 +133,23 @@ module plw_report_wr
   assign replay_hit = (issue_state_q == ISSUE_REPLAY) && !halted_q && !replay_end &&
       (entry_state_q[replay_slot] == ENTRY_FAILED);
 
-  // Slot address
-  assign slot_index = burst_ptr_q & ring_mask;
+  // Slot address of the next burst, registered at its start
+  assign next_ptr = (issue_state_q == ISSUE_REPLAY) ? replay_ptr_q : alloc_ptr_q;
+  assign slot_index = next_ptr & ring_mask;
   assign burst_addr = {ring_cfg_i.base, 6'd0} +
       {{(AXI_ADDR_BITS - RING_PTR_WIDTH - 6) {1'b0}}, slot_index, 6'd0};
+
+  always_ff @(posedge clk_i) begin
+    if ((issue_state_q == ISSUE_IDLE && accept) || replay_hit) begin
+      aw_addr_q <= burst_addr;
+    end
+  end
 
   always_comb begin
     axi_req_o = '0;
     axi_req_o.aw_valid = (issue_state_q == ISSUE_BURST) && !aw_done_q;
     axi_req_o.aw.id = AXI_ID;
-    axi_req_o.aw.addr = burst_addr;
+    axi_req_o.aw.addr = aw_addr_q;
     axi_req_o.aw.len = 8'(RECORD_BEATS - 1);
     axi_req_o.aw.size = SIZE_8_BYTES;
     axi_req_o.aw.burst = BURST_INCR;
