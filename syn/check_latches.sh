@@ -2,9 +2,12 @@
 # Fail on any latch other than the decoder clock gate's.
 set -euo pipefail
 list=$1
-[ -f "$list" ] || { echo "latch list $list missing"; exit 1; }
-bad=$(grep -v '^\s*$' "$list" | grep -v 'u_dec_clock_gate' || true)
-if [ -n "$bad" ]; then
-  echo "unintended latches:"; echo "$bad"; exit 1
+count=$2
+[ -f "$list" ] && [ -f "$count" ] || { echo "latch report missing"; exit 1; }
+latches=$(grep -Eo '[0-9]+ objects' "$count" | grep -Eo '[0-9]+' || true)
+[ -n "$latches" ] || { echo "latch count not found in $count"; exit 1; }
+bad=$(grep -v '^\s*$' "$list" | grep -v 'u_dec_clock_gate\.enable_latch$' || true)
+if [ -n "$bad" ] || [ "$latches" -gt 1 ]; then
+  echo "unintended latches ($latches in all):"; echo "$bad"; exit 1
 fi
-echo "latches: only the decoder clock gate"
+echo "latches: $latches, the decoder clock gate's"

@@ -1,0 +1,257 @@
+Plaster-WUS unit synthesis
+==========================
+
+``make synth`` synthesizes each unit of ``plw_top`` on its own with Yosys on
+the ASAP7 standard cells and times the netlist with OpenSTA at the slow corner
+against the 2,713 ps clock of ``syn/constraint.sdc``. The units are taken one
+at a time because the whole design is large and its arrays belong in RAM
+macros, which this step leaves as black boxes.
+
+This is not the release flow. The release flow is ``make pnr``, which runs the
+full OpenROAD flow from ``syn/config.mk`` to a routed layout at both corners,
+and it is not built yet. The figures below are pre-placement estimates and
+must not be read as sign-off timing.
+
+Running it
+----------
+
+You need ``FLOW_HOME`` pointing at the OpenROAD flow, and ``yosys`` and ``sta``
+on the path. Then run::
+
+   make synth
+
+The units are built in parallel, ``SYNTH_JOBS`` at a time (default 4). Most
+units take between a few seconds and five minutes. Yosys is stopped after 30
+minutes and STA after 15 minutes per unit, and a stopped unit counts as a
+failure. ``SYNTH_ABC_SCRIPT`` selects the ABC script (default the flow's
+``abc_speed.script``, empty for the built-in script of Yosys ``abc``).
+
+Every output goes to ``build/synth``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``build/synth/summary.txt``
+     - one line per unit with the figures of the results table
+   * - ``<unit>/netlist.v``
+     - mapped netlist, flops named after their register (``state_q[2]_reg``)
+   * - ``<unit>/stat.txt``
+     - cell count by type and area
+   * - ``<unit>/timing.rpt``
+     - worst setup path of the unit, port budgets included
+   * - ``<unit>/internal.rpt``
+     - worst setup path from a register or macro to a register or macro
+   * - ``<unit>/endpoints.rpt``
+     - the ten worst endpoints
+   * - ``<unit>/check.txt``
+     - Yosys netlist check (undriven and multiply driven nets, loops)
+   * - ``<unit>/ram_macros.lib``
+     - timing models of the unit's RAM black boxes
+
+The target fails if a unit does not finish, if a report is missing or cannot
+be parsed, if the netlist check reports a problem, or if any setup slack is
+negative. It prints the summary table in every case.
+
+Method
+------
+
+Each unit top is read with ``read_slang --ignore-assertions``, keeping the
+hierarchy so that the RAM wrappers can be found. Processes are lowered with
+the individual ``proc`` passes except ``proc_prune``. That pass takes minutes
+on the constant tables of the polar code and only removes redundant
+assignments, so it is left out.
+
+Every instance of ``plw_ram_1p`` and ``plw_ram_1r1w`` is replaced by a black
+box of its own (``plw_ram_1r1w_macro_0`` and so on) with the port widths of
+that instance. A Liberty model is written for each box: read data is launched
+218 ps after the clock, and every input has a 50 ps setup and a 13 ps hold
+time to the clock. These are the figures of the ASAP7 fakeram macros, so the
+read data is treated as coming from a register and the inputs as going into
+one.
+
+The rest is mapped as follows:
+
+#. ``synth -flatten -noabc`` for the generic netlist, with arrays that stay
+   outside the RAM wrappers mapped to flops
+#. ``dfflibmap`` on the slow-corner sequential library
+#. ``abc`` with the flow's own ``abc_speed.script`` at a delay target of
+   2,713 ps, with a ``BUFx2`` driver and a 3.898 fF load, which inserts
+   buffers on high-fanout nets and sizes the cells
+#. tie cells, ``setundef -zero``, ``splitnets`` and ``check``
+
+The libraries are the RVT slow-corner NLDM files that the platform gives as
+``WC_NLDM_LIB_FILES`` (AO, INVBUF, OA, SEQ and SIMPLE), with the platform's
+cells not to use (``*x1p*``, ``*xp*``, ``SDF*``, ``ICG*``).
+
+OpenSTA reads the same libraries, the macro models and the netlist, and stops
+if any instance has no timing model. It applies ``syn/constraint.sdc``
+without its ``current_design`` line, so the unit gets the block's clock
+(2,713 ps with 50 ps uncertainty) and the block's port budgets (40 % of the
+cycle on every input and output). Two paths are reported per unit:
+
+* the worst path overall, which can start or end at a unit port
+* the worst internal path, from a register or macro output to a register or
+  macro input
+
+Note that a unit port is not a port of the block. The 40 % budgets are exact
+for ports that reach ``plw_top`` (APB, LLR read port, AXI, power sideband) and
+pessimistic for ports between units, so a violation at a port between units
+must be checked against the unit on the other side before the RTL is changed.
+A path from a unit input straight to a unit output gets only 20 % of the
+cycle.
+
+What is not covered
+-------------------
+
+* No placement or routing. Net delay is only the pin capacitance given by the
+  library, with no wire load model and no parasitics.
+* Ideal clocks. The decoder units (``plw_list_dec``, ``plw_pm_sort``,
+  ``plw_crc_check``) are timed on ``clk_i`` with no clock gate insertion delay.
+* RAM timing is the fixed macro figures above, not the Liberty of a chosen
+  macro shape. Whether the arrays fit the available fakeram and fakeregfile
+  shapes is not checked.
+* Setup only, at the slow corner only. There is no hold check and no
+  fast-corner run.
+* Each unit is timed alone. Paths that cross units are seen only as their two
+  halves against the port budgets, and ``plw_top`` itself (synchronizer and
+  clock gate) is not timed.
+* Reset is a false path, as the SDC states, and recovery and removal are not
+  checked.
+
+Results
+-------
+
+The table below was measured by ``make synth`` on the RTL as it stood when
+this document was written, with the clock at 2,713 ps. Slack is in
+picoseconds. "Worst path" includes the port budgets of the SDC,
+and "internal path" runs from a register or RAM macro to a register or RAM
+macro.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - RAM boxes
+     - Worst slack
+     - Worst path
+     - Internal slack
+     - Internal path
+   * - ``plw_regs``
+     - 19,047
+     - 3,922
+     - 0
+     - 39.9
+     - ``apb_req_i[41]`` to ``apb_rsp_o[1]``
+     - 1839.8
+     - ``hit_count_q[0]_reg`` to ``hit_count_q[31]_reg``
+   * - ``plw_cand_gen``
+     - 31,425
+     - 4,676
+     - 1
+     - 492.6
+     - ``cfg_i[972]`` to ``occ_o[0]``
+     - 1445.2
+     - ``u_hash.c_rnti_q[1]_reg`` to ``u_hash.product_high[15]_reg``
+   * - ``plw_skip_ctrl``
+     - 42,886
+     - 6,740
+     - 1
+     - 389.2
+     - ``item_ready_i`` to ``outcome_ready_o``
+     - 1467.0
+     - ``issue_bank_reg`` to ``gen_bank[0].u_bank.issue_idx_i[6]_reg``
+   * - ``plw_llr_fetch``
+     - 25,463
+     - 3,606
+     - 0
+     - 1072.5
+     - ``beat_ready_i`` to ``u_pack.pack_q[143]_reg``
+     - 1546.1
+     - ``u_walk.starts_q[31]_reg`` to ``u_walk.ends_q[189]_reg``
+   * - ``plw_descramble``
+     - 2,202
+     - 455
+     - 0
+     - 330.1
+     - ``trial_ready_i`` to ``trial_ready_o``
+     - 2240.8
+     - ``trial_valid_o_reg`` to ``x1_q[10]_reg``
+   * - ``plw_pm_sort``
+     - 10,736
+     - 590
+     - 0
+     - 873.2
+     - ``metric_i[132]`` to ``before_q[251]_reg``
+     - 1702.7
+     - ``before_q[74]_reg`` to ``metric_o[61]_reg``
+   * - ``plw_crc_check``
+     - 20,463
+     - 2,587
+     - 0
+     - 923.4
+     - ``payload_size_i[0]`` to ``syndrome_q[33]_reg``
+     - 1402.3
+     - ``read_ptr_q[0]_reg`` to ``fail_q[1]_reg``
+   * - ``plw_dci_extract``
+     - 12,325
+     - 1,219
+     - 0
+     - 351.4
+     - ``rec_ready_i`` to ``item_ready_o``
+     - 1560.6
+     - ``u_deint.offset_q[3]_reg`` to ``dci_record[326]_reg``
+   * - ``plw_report_wr``
+     - 11,751
+     - 2,256
+     - 0
+     - -98.2
+     - ``ring_cfg_i[6]`` to ``ring_full_event_o``
+     - 1796.4
+     - ``alloc_ptr_q[0]_reg`` to ``entry_record_q[1152]_reg``
+   * - ``plw_rate_recover``
+     - not finished
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``plw_list_dec``
+     - not finished
+     -
+     -
+     -
+     -
+     -
+     -
+
+Every internal path has more than 1,400 ps of slack, so no unit that was timed
+has a register-to-register problem at the slow corner before placement. The
+narrowest internal margin is in ``plw_crc_check`` and ``plw_cand_gen`` (the
+pipelined hashing multiply).
+
+The one negative figure is a port-to-port path of ``plw_report_wr``. The ring
+read pointer from ``plw_regs`` goes through the occupancy subtract and the
+full compare to ``ring_full_event_o``, which returns to ``plw_regs``. Both
+ends are registers in ``plw_regs`` at the top level, where the path carries
+about 600 ps of logic, so it fails only because both unit ports get the 40 %
+budget. Registering the full flag would remove it from the unit report.
+
+Two units did not finish, so they have no figures:
+
+* ``plw_rate_recover`` was stopped by the 30-minute limit inside the coarse
+  ``opt`` and ``memory`` passes, although the flattened unit has only about
+  6,000 word-level cells. The ``check`` pass of the stock ``synth`` script
+  did not finish in nine minutes on the same unit, which is why the script
+  runs the coarse steps itself.
+* ``plw_list_dec`` is about 350,000 generic gates before mapping. ABC did not
+  finish within the 30-minute limit with the flow's ``abc_speed.script``, and
+  a second run with the built-in script was stopped by the same limit.
+
+These two units need a faster mapping (for example per submodule, keeping
+the hierarchy of ``plw_list_dec``) or a smaller netlist before ``make synth``
+passes.

@@ -1,0 +1,119 @@
+# Unit synthesis on ASAP7
+
+yosys -import
+
+set unit $::env(SYNTH_UNIT)
+set out $::env(SYNTH_OUT)
+set libs $::env(SYNTH_LIBS)
+set seq_lib $::env(SYNTH_SEQ_LIB)
+set period $::env(SYNTH_PERIOD)
+set dont_use {}
+foreach pattern $::env(SYNTH_DONT_USE) {
+  lappend dont_use -dont_use $pattern
+}
+
+# Read the cell interfaces so that checks see their pin directions
+foreach lib $libs {
+  read_liberty -lib -overwrite $lib
+}
+
+# Elaborate the unit
+puts "== $unit: elaborate"
+set files {}
+foreach line [split [exec sed -e {s/#.*//} $::env(SYNTH_FILE_LIST)] "\n"] {
+  if {[string trim $line] ne ""} {
+    lappend files [string trim $line]
+  }
+}
+read_slang --ignore-assertions --unroll-limit=65536 --keep-hierarchy --no-proc {*}$files --top $unit
+
+# Lower processes without proc_prune, which takes minutes on the constant
+# tables and only removes redundant assignments.
+proc_clean
+proc_rmdead
+proc_init
+proc_arst
+proc_rom
+proc_mux
+proc_dlatch
+proc_dff
+proc_memwr
+proc_clean
+opt_expr -keepdc
+
+# Replace every RAM wrapper instance with a numbered black box
+tee -q -o $out/ram_modules.txt select -list-mod plw_ram_1p* plw_ram_1r1w*
+set index 0
+set handle [open $out/ram_modules.txt r]
+set ram_modules [split [string trim [read $handle]] "\n"]
+close $handle
+foreach module $ram_modules {
+  set module [string trim $module]
+  if {![regexp {^(plw_ram_1p|plw_ram_1r1w)\$} $module -> kind]} {
+    continue
+  }
+  set macro "${kind}_macro_$index"
+  puts "== $unit: black box $module as $macro"
+  yosys rename $module $macro
+  chtype -map $module $macro
+  blackbox $macro
+  incr index
+}
+hierarchy -top $unit
+if {$index > 0} {
+  select =plw_ram_*_macro_*
+} else {
+  select -none
+}
+write_verilog -blackboxes -selected $out/ram_ports.v
+select -clear
+
+# Map to gates
+puts "== $unit: synthesize"
+# Run the coarse steps of synth without its check passes, which take tens of
+# minutes on the unflattened constant tables. The mapped netlist is checked.
+hierarchy -check -top $unit
+flatten
+opt_expr
+opt_clean
+opt -nodffe -nosdff
+fsm
+opt
+wreduce
+peepopt
+opt_clean
+alumacc
+share
+opt
+memory -nomap
+opt_clean
+synth -top $unit -noabc -run fine:check
+opt -purge
+
+# Name each flop after the register bit it drives, so reports show RTL names
+yosys rename -wire -suffix _reg {t:$_*DFF*}
+dfflibmap -liberty $seq_lib {*}$dont_use
+opt
+set liberty_args {}
+foreach lib $libs {
+  lappend liberty_args -liberty $lib
+}
+set constr [open $out/abc.constr w]
+puts $constr "set_driving_cell $::env(SYNTH_DRIVER_CELL)"
+puts $constr "set_load $::env(SYNTH_LOAD)"
+close $constr
+set abc_script {}
+if {$::env(SYNTH_ABC_SCRIPT) ne ""} {
+  set abc_script [list -script $::env(SYNTH_ABC_SCRIPT)]
+}
+abc {*}$abc_script -constr $out/abc.constr -D $period {*}$liberty_args {*}$dont_use
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+setundef -zero
+splitnets
+opt_clean -purge
+tee -q -o $out/check.txt check
+
+# Write the netlist and the cell count
+puts "== $unit: write netlist"
+tee -q -o $out/stat.txt stat {*}$liberty_args
+write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
