@@ -239,7 +239,9 @@ read pointer from ``plw_regs`` goes through the occupancy subtract and the
 full compare to ``ring_full_event_o``, which returns to ``plw_regs``. Both
 ends are registers in ``plw_regs`` at the top level, where the path carries
 about 600 ps of logic, so it fails only because both unit ports get the 40 %
-budget. Registering the full flag would remove it from the unit report.
+budget. The ring-full event has since been registered in the RTL, which
+removes the compare from that port path; the unit has not been synthesized
+again after that change.
 
 Two units did not finish, so they have no figures:
 

@@ -68,6 +68,7 @@ module plw_report_wr
   logic halted_q;
   ring_ptr_t error_index_q;
   logic waiting_full_q;
+  logic ring_full_event_q;
 
   // Response order queue: bursts answer in issue order
   ring_ptr_t [SLOTS-1:0] resp_ptr_q;
@@ -303,16 +304,18 @@ module plw_report_wr
     end
   end
 
-  // Ring full event
+  // Ring full event, registered
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       waiting_full_q <= 1'b0;
+      ring_full_event_q <= 1'b0;
     end else begin
       waiting_full_q <= rec_valid_i && ring_full;
+      ring_full_event_q <= rec_valid_i && ring_full && !waiting_full_q;
     end
   end
 
-  assign ring_full_event_o = rec_valid_i && ring_full && !waiting_full_q;
+  assign ring_full_event_o = ring_full_event_q;
   assign ring_wr_ptr_o = retire_ptr_q;
   assign ring_idle_o = !rec_valid_i && (entries_used == '0) && !halted_q && !replay_needed_q &&
       (issue_state_q == ISSUE_IDLE);
