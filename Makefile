@@ -16,6 +16,7 @@ VSIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-st
 VSIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS :=
+ELAB_LATCHES := t:$$dlatch t:$$adlatch %u t:$$dlatchsr %u t:$$sr %u
 
 .PHONY: all lint test elab venv clean test-units mutants
 all: lint test elab
@@ -33,11 +34,15 @@ lint:
 	@echo "== slang"
 	slang --top plw_top $(RTL_FILES)
 
+ELAB_READ = read_slang --ignore-assertions --unroll-limit=65536 $(RTL_FILES) --top plw_top
+ELAB_LATCH_LIST = tee -o $(BUILD)/elab/latches.txt select -list $(ELAB_LATCHES) %co:+[Q] w:* %i
+ELAB_LATCH_COUNT = tee -o $(BUILD)/elab/latch_count.txt select -count $(ELAB_LATCHES)
+
 elab:
 	@echo "== yosys elaboration checks"
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -p 'read_slang --ignore-assertions --unroll-limit=65536 $(RTL_FILES) --top plw_top; hierarchy -check -top plw_top; proc; flatten; opt_clean; check -assert -noinit; tee -o $(BUILD)/elab/latches.txt select -list t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr' 
-	syn/check_latches.sh $(BUILD)/elab/latches.txt
+	yosys -q -l $(BUILD)/elab/yosys.log -p '$(ELAB_READ); hierarchy -check -top plw_top; proc; opt_clean; $(ELAB_LATCH_LIST); $(ELAB_LATCH_COUNT); check -assert -noinit'
+	syn/check_latches.sh $(BUILD)/elab/latches.txt $(BUILD)/elab/latch_count.txt
 
 -include dv/unit/*/test.mk
 -include dv/top/test.mk

@@ -148,8 +148,9 @@ expiry or assertion.
        always at the same placement, against the target of 1.3
      - R6
 
-R13 (the statistical targets in CI) is covered by the model's own checks, not
-by a top-level case.
+R13 (the statistical targets in CI) is covered by ``make test-stats``, and
+the full measurement by ``make stats``, which the document *Plaster-WUS
+decoder statistics* describes.
 
 Measurements
 ------------

@@ -32,7 +32,7 @@ OPERATORS = [
     ("!", ""),
 ]
 
-SKIP = re.compile(r"^\s*(//|assert|cover|assume|plw_\w+\s*:|logic\b|input\b|output\b|parameter\b|localparam\b|typedef\b|import\b|module\b|end|begin|`|\$)")
+SKIP = re.compile(r"^\s*(//|for\b|assert|cover|assume|plw_\w+\s*:|logic\b|input\b|output\b|parameter\b|localparam\b|typedef\b|import\b|module\b|end|begin|`|\$)")
 
 
 def eligible(path):

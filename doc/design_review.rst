@@ -1,0 +1,161 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it,
+working concrete cases through it. A second set of cases came from a later
+reading of the plan and the requirements. Each fault below was shown with a
+concrete case. The table gives the fix that the specification now carries and
+the test or run that covers it. The state column says whether that test runs
+and passes today; a row whose test does not yet pass is also in the README's
+known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - Paths that failed a distributed CRC bit were pruned and the list
+       refilled, so on noise about four of eight paths reached the end
+       passing every unmasked bit and false detections rose to about 2^-14
+       per candidate
+     - high
+     - sticky fail flag per path that follows the sorter; the list evolves as
+       in plain CA-SCL; early stop when every path is flagged
+     - ``make test-list_dec`` (noise-only trials end in early stop bit-exact with the model at L = 1 to 8, flagged paths stay in the list) and ``make test-stats`` (8-bit false-detection law); passes
+   * - R2
+     - A commit applied at the next pop, not in queue order, so commands
+       pushed before it were searched with the new sizes, and shadow writes
+       after it leaked in
+     - high
+     - the commit snapshots the shadow into a pending bank and queues a
+       marker; one pending commit; a second one is refused
+     - ``make test-top-commit_order``; passes
+   * - R3
+     - 2_6 handling keyed on the size class, so a 2_0 DCI with SFI-RNTI on a
+       shared class was read as a wake decision
+     - high
+     - a decision only from a hit matched to the PS-RNTI entry in a wake-up
+       occasion
+     - ``make test-top-wake_modes`` (2_0 and 2_6 on one size class, the SFI-RNTI hit makes no decision); passes
+   * - R4
+     - The commit summed every set of a CORESET and refused a legal
+       configuration (a common set of 10 every slot, two UE sets of 30 on
+       alternate slots)
+     - medium
+     - the limit is checked per command against its mask, ``CMD_ERROR``
+     - ``make test-top-limits`` (the common set of 10 with two UE-specific sets of 30, the over-limit mask); passes
+   * - R5
+     - The history cleared at the next pop after a commit, and an old-epoch
+       2_6 hit still in flight wrote a stale entry
+     - low
+     - history entries carry the epoch; hits older than the last clear are
+       ignored
+     - ``make test-top-wake_modes`` (a commit changing the 2_6 set while a 2_6 trial is in flight); passes
+   * - R6
+     - The wake budget stopped the history from learning: with the 2_6 DCI at
+       AL8 m = 1 and a budget of 2, every window missed
+     - high
+     - the budget applies only while the history holds an entry and the
+       previous window was decided by a hit
+     - ``make test-top-wake_modes`` (placement beyond the budget learned in the first window) and ``make test-top-wake_steady``; passes
+   * - R7
+     - A window was decided before an earlier occasion's 2_6 outcome
+       returned, giving two contradicting decisions
+     - high
+     - wake-up tries are serialized across occasions; window changes act once
+       all earlier wake-up outcomes are in
+     - ``make test-top-wake_modes`` (back-to-back occasions of one window and of two windows with the first try still decoding); passes
+   * - R8
+     - An error response in the middle of four outstanding bursts lost a
+       summary or exposed a stale slot
+     - high
+     - the failed record is written again to the same slot after the clear;
+       the write pointer advances in slot order past OKAY slots only
+     - ``make test-top-traffic`` (an error response in the middle of four outstanding bursts, replayed after the clear); passes
+   * - R9
+     - A ring full for longer than a slot let the demodulator overwrite the
+       LLR buffer, so queued candidates decoded the next occasion's LLRs
+     - high
+     - per-occasion ``LLR_RELEASE`` with interrupt and a stated contract; the
+       sideband never stalls the pipeline
+     - ``make test-top-traffic`` (ring full over several occasions, the demodulator writes only after release) and ``make test-top-wake_modes`` (power controller holding ``ready`` low); passes
+   * - R10
+     - A normal candidate merged with a 2_6 set was wake-handled, losing a 1_0
+       DCI or taking a C-RNTI hit as the wake hit
+     - high
+     - wake-up rules apply only to candidates whose sets are all wake-up sets
+     - ``make test-top-wake_modes`` (a 1_0 candidate merged with a 2_6 candidate in a wake-up occasion); passes
+   * - R11
+     - The decoder budget of 1,250 cycles had no margin with splits of four
+       to five cycles
+     - medium
+     - split loop of at most three cycles; node, split and cycle counts from
+       the schedule before the RTL; parallelism chosen from them
+     - ``make test-list_dec`` (worst trial 712 to 1,020 cycles for L = 1 to 8, three cycles per split) and ``make test-top-throughput``; passes
+   * - R12
+     - One-port macros collided on every f/g step, and the list of
+       macro-sized arrays was wrong
+     - medium
+     - no access pattern needs two accesses to a one-port array in a cycle;
+       array sizes restated
+     - the decoder keeps each path's stage memories in flops of 4,088 bits, so no one-port macro is accessed twice in a cycle; ``make test-top-throughput`` passes; no synthesis report of the full design's memories yet
+   * - R13
+     - The statistical targets cannot be shown in CI time (the false
+       detection bound at L = 8 needs about 6.3 million decodes)
+     - medium
+     - CI checks the laws cheaply; a target outside CI states trial counts and
+       bounds
+     - ``make test-stats`` (8-bit false-detection law, two-point BLER) in CI; ``make stats`` outside CI states trial counts and bounds; passes in CI, the full bounds are not yet shown
+   * - R14
+     - A sequential divider in the candidate generator took about 820 cycles
+       for a 64-candidate list
+     - medium
+     - reciprocal constant tables proven exhaustively and a constant power
+       table; no divider
+     - ``make test-cand_gen`` (exhaustive check of the reciprocal tables, 90 cycles for a 64-candidate list); passes
+   * - R15
+     - A per-window try budget missed every second wake-up when the 2_6 DCI
+       always came in the second occasion of a window
+     - high
+     - the budget applies to each occasion, so the remembered candidate is
+       tried in every occasion until the window is decided
+     - ``make test-top-wake_modes`` (two occasions per window with the 2_6 DCI always in the second); passes
+   * - R16
+     - An occasion that reads no LLRs (all ``WINDOW``, command error,
+       flushed) never released the buffer, so reception hung
+     - high
+     - every accepted command is released in queue order once none of its
+       candidates can be fetched and its reads have returned
+     - every top-level test compares each ``LLR_RELEASE`` in order, including commands with no reads (``make test-top-limits``, ``make test-top-flush``, ``make test-top-wake_modes``); passes
+   * - R17
+     - The 64-candidate limit counted duplicates and refused ten common sets
+       that need only seven decodes
+     - medium
+     - the 64 limit applies after duplicate merging; up to 96 candidates each
+       get a disposition in the one summary record
+     - ``make test-cand_gen`` and ``make test-top-limits`` (ten common sets merged to seven decodes); passes
+   * - R18
+     - A waiting wake decision could be overwritten by a later no-wake
+       decision, and the payload changed while valid was high
+     - high
+     - decisions wait in a four-entry queue and are held until accepted; a
+       full queue holds back wake-up tries
+     - ``make test-top-wake_modes`` (decision queue full while the power controller holds ``ready`` low); passes
+   * - R19
+     - A flush with a commit marker in the queue left the behaviour open and
+       could block every later commit
+     - medium
+     - a flush marks only commands; markers take effect in their place
+     - ``make test-top-flush`` (flush with a commit marker in the queue); passes
+   * - R20
+     - An abort named no occasion and could discard the next one when the
+       current one had just finished
+     - medium
+     - the abort carries a tag and acts only on that command while its summary
+       is not yet made
+     - ``make test-top-abort`` (abort of a built list, abort in the middle of a decode, abort of an absent tag); passes
