@@ -11,6 +11,7 @@ package plw_tb_pkg;
   longint unsigned progress_cycle;
   int unsigned checks_passed;
   int unsigned checks_failed;
+  localparam int unsigned MAX_FAILURES = 20;
 
   function automatic void check(bit ok, string what);
     if (ok) begin
@@ -18,6 +19,11 @@ package plw_tb_pkg;
     end else begin
       checks_failed++;
       $display("[%0d] FAIL: %s", cycle, what);
+      // Stop a run whose failures repeat every cycle
+      if (checks_failed >= MAX_FAILURES) begin
+        $display("%0d passed, %0d failed", checks_passed, checks_failed);
+        $fatal(1, "stopping after %0d failures", checks_failed);
+      end
     end
   endfunction
 
