@@ -5,9 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second set of cases came from a later
 reading of the plan and the requirements. Each fault below was shown with a
 concrete case. The table gives the fix that the specification now carries and
-the test or run that covers it. The state column says whether that test runs
-and passes today; a row whose test does not yet pass is also in the README's
-known-issues list.
+the test or run that covers it, with whether it passes. A row whose coverage
+is incomplete is also in the README's known-issues list.
 
 .. list-table::
    :header-rows: 1
