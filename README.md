@@ -63,6 +63,13 @@ The buffer is therefore 1,024 beats of 128 bits, with a 10-bit beat address.
 
 ## Build and test
 
+The reference model takes its CRC, polar encoding, repetition rate matching,
+scrambling sequence and tables from py3gpp 0.6.0. That version has no DCI,
+PDCCH or list-decoding functions and implements only the repetition case of
+polar rate matching, so the model implements search-space hashing, CCE-to-REG
+mapping, puncturing, shortening, the pre-frozen set and the fixed-point
+decoder from the TS sections (`doc/model.rst`).
+
 The tools come with the machine image: Verilator 5.052, slang, Yosys with
 `read_slang`, and Python 3.11. Python packages are pinned in
 `dv/requirements.txt` (NumPy, SciPy, py3gpp 0.6.0) and installed into
@@ -104,7 +111,7 @@ size. The statistical figures and their confidence bounds are in
 | BLER gap not shown at 95% confidence | the point estimates are within 0.25 dB, but showing the bound needs about six times the trials of the last `make stats` run (about 3.5 hours) |
 | Full-CRC false-detection bound not shown | it needs about 6.3 million noise-only decodes at L = 8; only 10,000 were run |
 | Wake-up miss rate against full search not measured statistically | the top-level steady pattern is noiseless, so every window is decided by a hit in both modes |
-| CI takes longer than the ten-minute aim | `make elab` alone takes about ten minutes, mostly in Yosys on the decoder's unrolled partial-sum logic, and the top-level mutants rebuild the testbench |
+| CI takes longer than the ten-minute aim | `.ci/run` took 22 minutes on 8 cores: `make elab` takes about eleven minutes, mostly in Yosys on the decoder's unrolled partial-sum logic, and the top-level mutants rebuild the testbench |
 | No coverage target and no gate-level simulation | `make coverage`, the synthesized-netlist test in Icarus and `make pnr` are not built yet |
 | RAM wrappers are behavioural | `plw_ram_1p` and `plw_ram_1r1w` have no ASAP7 macro mapping yet, so the full design cannot go through the flow |
 | N = 32 and 64 never occur through the ports | with K of at least 36 and E = 108 × AL, the mother code is 128 or more; those paths are checked only in the rate-recovery unit's N-selection sweep and the decoder's direct N = 64 trial |
