@@ -54,7 +54,7 @@ is incomplete is also in the README's known-issues list.
      - low
      - history entries carry the epoch; hits older than the last clear are
        ignored
-     - ``make test-top-wake_modes`` (a commit changing the 2_6 set while a 2_6 trial is in flight); passes
+     - ``make test-top-wake_modes`` (a commit changing the 2_6 set while a 2_6 trial is in flight) and ``make test-top-wake_history`` (a commit changing only the PS-RNTI value); passes
    * - R6
      - The wake budget stopped the history from learning: with the 2_6 DCI at
        AL8 m = 1 and a budget of 2, every window missed

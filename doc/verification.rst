@@ -143,6 +143,11 @@ expiry or assertion.
        one a hit, from the push of the command to the 32nd record accepted by
        AXI, against the 46,080-cycle target
      - R11, R12
+   * - ``wake_history``
+     - a commit that changes only the PS-RNTI value clears the wake-up
+       history, so the next budget-limited window searches in full and finds
+       a moved placement
+     - R5
    * - ``wake_steady``
      - mean decodes per wake-up occasion over 24 windows with the 2_6 DCI
        always at the same placement, against the target of 1.3

@@ -118,4 +118,4 @@ size. The statistical figures and their confidence bounds are in
 | `make formal` fails on one task | the sorter proof at L = 8, beyond the L = 2 and 4 that the plan asks for, was still undecided after 28 minutes; the other 39 properties pass (`doc/formal.rst`) |
 | Decode length proved only as a stop bound | a whole decode needs several hundred cycles on the full datapath, beyond what the engines reached; the proof covers the end of a decode within 16 cycles of an abort or early stop, bounded at 24 cycles |
 | `make synth` fails for two units | `plw_rate_recover` and `plw_list_dec` do not finish Yosys synthesis within 30 minutes, so they have no timing figures; the nine other units meet 2.713 ns before placement (`doc/synthesis.rst`) |
-| Eleven mutants survive | M01, M05, M16, M18, M21, M22, M23, M26, M28, M29 and M30 of `dv/mutants/mutants.tsv` survive their tests; the reasons are in `dv/mutants/known_survivors.txt`; M23 shows a missing top-level case (a change of the PS-RNTI value alone must clear the wake-up history) |
+| Ten mutants survive | M01, M05, M16, M18, M21, M22, M26, M28, M29 and M30 of `dv/mutants/mutants.tsv` survive their tests and are not yet shown equivalent; the reasons are in `dv/mutants/known_survivors.txt` |
