@@ -1,30 +1,7 @@
 # Flush with a commit marker in the queue
 
-from plw_vectors import (QUEUE_STATUS, RING_SIZE, STATUS, Command, Config, CoresetCfg,
-                         RntiCfg, Scenario, SearchSpaceCfg, candidates)
-
-C_RNTI = 0x2468
-
-
-def config(payload=100, list_size=8):
-    cfg = Config(numerology=0, list_size=list_size, cell_id=600, c_rnti=C_RNTI)
-    cfg.coresets[0] = CoresetCfg(enable=True, num_groups=45, duration=1, bundle_size=6)
-    cfg.search_spaces[0] = SearchSpaceCfg(enable=True, coreset=0, common=True, class_mask=0b11,
-                                          rnti_mask=0b1, num_candidates=[0, 4, 4, 2, 1])
-    cfg.size_classes[0].payload_size = payload
-    cfg.size_classes[0].rnti_mask = 0b1
-    cfg.size_classes[1].payload_size = 30
-    cfg.size_classes[1].rnti_mask = 0b1
-    cfg.rntis[0] = RntiCfg(enable=True, value=C_RNTI)
-    return cfg
-
-
-def occasion(sc, cfg, tag, base, hits=True):
-    cmd = Command(tag=tag, slot=tag % 10, coreset=0, search_space_mask=0b1, llr_base=base)
-    wanted = [(C_RNTI, dict(al=8, cls=0)), (C_RNTI, dict(al=2, cls=1))] if hits else []
-    sc.say(f"occasion {tag:#04x}: {len(candidates.generate(cfg, cmd).decodes())} decodes, "
-           f"{len(wanted)} sent")
-    sc.push(cmd, sc.image(cfg, cmd, sc.pick(cfg, cmd, wanted)))
+from abort import config, occasion
+from plw_vectors import QUEUE_STATUS, RING_SIZE, STATUS, Command, Scenario
 
 
 def build():
