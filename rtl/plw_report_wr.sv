@@ -89,6 +89,7 @@ module plw_report_wr
   logic [SLOT_BITS-1:0] resp_slot;
   logic aw_fire;
   logic w_fire;
+  logic last_beat;
   logic w_last_fire;
   logic burst_done;
   logic b_fire;
@@ -122,7 +123,8 @@ module plw_report_wr
   // Burst handshakes
   assign aw_fire = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
   assign w_fire = axi_req_o.w_valid && axi_rsp_i.w_ready;
-  assign w_last_fire = w_fire && (beat_q == BEAT_BITS'(RECORD_BEATS - 1));
+  assign last_beat = beat_q == BEAT_BITS'(RECORD_BEATS - 1);
+  assign w_last_fire = w_fire && last_beat;
   assign burst_done = w_last_fire && (aw_done_q || aw_fire);
   assign b_fire = axi_rsp_i.b_valid && axi_req_o.b_ready;
   assign b_error = axi_rsp_i.b.resp != RESP_OKAY;
@@ -157,7 +159,7 @@ module plw_report_wr
     axi_req_o.w_valid = issue_state_q == ISSUE_BURST;
     axi_req_o.w.data = entry_record_q[burst_slot][beat_q];
     axi_req_o.w.strb = '1;
-    axi_req_o.w.last = beat_q == BEAT_BITS'(RECORD_BEATS - 1);
+    axi_req_o.w.last = last_beat;
     axi_req_o.b_ready = resp_count_q != '0;
   end
 
