@@ -48,6 +48,7 @@ elab:
 -include dv/top/test.mk
 -include dv/formal/test.mk
 -include syn/synth.mk
+-include dv/cover/test.mk
 
 test-units: $(UNIT_TESTS)
 

@@ -35,7 +35,7 @@ $(FORMAL_SIM_BIN): $(FORMAL_SIM_RTL) $(FORMAL_SIM_TB) $(FORMAL_DIR)/test.mk
 test-formal-sim: $(FORMAL_SIM_BIN)
 	@for seed in $(FORMAL_SIM_SEEDS); do \
 	  echo "== formal harnesses in simulation, seed $$seed"; \
-	  $(FORMAL_SIM_BIN) +cycles=$(FORMAL_SIM_CYCLES) +verilator+rand+reset+2 +verilator+seed+$$seed \
+	  $(FORMAL_SIM_BIN) +cycles=$(FORMAL_SIM_CYCLES) +verilator+rand+reset+2 +verilator+seed+$$seed $(COVER_RUN_FLAGS) \
 	    > $(FORMAL_BUILD)/sim/seed$$seed.log 2>&1; \
 	  status=$$?; cat $(FORMAL_BUILD)/sim/seed$$seed.log; \
 	  [ $$status -eq 0 ] || { echo "test-formal-sim seed $$seed failed"; exit 1; }; \

@@ -47,7 +47,7 @@ test-cand_gen: venv $(CAND_GEN_LIST_BIN) $(CAND_GEN_ARITH_BIN)
 	  { echo "test-cand_gen arithmetic failed"; exit 1; }
 	@for seed in $(CAND_GEN_SEEDS); do \
 	  echo "== candidate generator lists, seed $$seed"; \
-	  $(CAND_GEN_LIST_BIN) +vectors=$(CAND_GEN_BUILD)/seed$$seed/vectors.txt +verilator+rand+reset+2 \
+	  $(CAND_GEN_LIST_BIN) +vectors=$(CAND_GEN_BUILD)/seed$$seed/vectors.txt +verilator+rand+reset+2 $(COVER_RUN_FLAGS) \
 	    +verilator+seed+$$seed > $(CAND_GEN_BUILD)/seed$$seed/sim.log 2>&1; \
 	  status=$$?; cat $(CAND_GEN_BUILD)/seed$$seed/sim.log; \
 	  [ $$status -eq 0 ] || { echo "test-cand_gen seed $$seed failed"; exit 1; }; \
