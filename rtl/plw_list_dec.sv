@@ -90,6 +90,7 @@ module plw_list_dec
   logic                             start;
   logic                             abort_hit;
   logic                             abort_start;
+  logic                             walk_start;
   logic                             running;
   logic                             stop;
   plw_outcome_t                     stop_outcome;
@@ -103,6 +104,10 @@ module plw_list_dec
                        || (abort_valid_i && abort_tag_i == ctx.trial.occ_tag);
   assign stop = running && (abort_hit || crc_early_stop_i);
 
+  // Leave the walker idle for a trial that ends at once, so that no walk of
+  // its context is left behind when the next context is selected
+  assign walk_start = start && !abort_start;
+
   // Schedule
   logic           instr_valid;
   plw_dec_instr_t instr;
@@ -113,7 +118,7 @@ module plw_list_dec
   plw_list_dec_sched u_sched (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .start_i      (start),
+    .start_i      (walk_start),
     .stop_i       (stop),
     .n_log2_i     (ctx.n_log2),
     .frozen_i     (ctx.frozen),
