@@ -1,0 +1,63 @@
+# Flush at every queue state, abort of a command with only decodes in flight, window closed by a new tag
+
+from abort import config as abort_config, occasion
+from cover_dispositions import PS_RNTI, ROUNDS, Occasions, config as wake_config
+from plw_vectors import QUEUE_STATUS, RING_SIZE, Command, Scenario, SearchSpaceCfg
+
+
+def build():
+    sc = Scenario("cover_queue", seed=131)
+    sc.watchdog(600000)
+    sc.start(ring_size=6)
+    cfg = abort_config()
+    # Set 1 holds one AL16 candidate, so its command has a single decode
+    cfg.search_spaces[1] = SearchSpaceCfg(enable=True, coreset=0, common=True, class_mask=0b01,
+                                          rnti_mask=0b1, num_candidates=[0, 0, 0, 0, 1])
+    sc.configure(cfg)
+    sc.wait_commit()
+
+    sc.say("flush with an empty queue")
+    sc.flush(in_queue=0)
+    occasion(sc, cfg, 0xC1, 0)
+    sc.sync()
+
+    sc.say("flush of commands only, behind a stalled block")
+    sc.write(RING_SIZE, 1, err=0)
+    sc.ring(False)
+    sc.fill(Command(tag=0xF0, slot=1, coreset=0, search_space_mask=0), level=2, limit=64)
+    sc.wait(3000)
+    occasion(sc, cfg, 0xD1, 0)
+    occasion(sc, cfg, 0xD2, 320)
+    sc.read(QUEUE_STATUS, 4, progress=True)
+    sc.flush(in_queue=4)
+    sc.ring(True)
+    sc.sync()
+
+    sc.say("flush of a full queue")
+    sc.ring(False)
+    sc.fill(Command(tag=0xF1, slot=2, coreset=0, search_space_mask=0), level=8, limit=64)
+    sc.read(QUEUE_STATUS, 8, mask=0xF, progress=True)
+    sc.flush(in_queue=8)
+    sc.ring(True)
+    sc.sync()
+    sc.write(RING_SIZE, 6, err=0)
+
+    sc.say("abort of a command whose one decode is in flight")
+    single = Command(tag=0xE1, slot=4, coreset=0, search_space_mask=0b10, llr_base=640)
+    sc.push(single, sc.image(cfg, single))
+    sc.wait_llr(1)
+    sc.wait(400)
+    sc.abort_any(0xE1)
+    sc.sync()
+
+    sc.say("a new window tag closes an undecided window with the default decision")
+    wake = wake_config(*ROUNDS[3])
+    sc.power(0, 50)
+    sc.configure(wake, previous=cfg)
+    sc.wait_commit()
+    occ = Occasions(sc)
+    occ.push(wake, mask=0b00001, window=70, base=0)
+    occ.push(wake, [(PS_RNTI, dict(ss=0, al=4, m=1))], mask=0b00001, window=71, last=True,
+             base=200)
+    sc.sync()
+    return sc
