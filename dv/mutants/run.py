@@ -52,8 +52,8 @@ def run_one(row, args):
     if lint.returncode != 0:
         return row["id"], "does not build", lint.stdout[-400:] + lint.stderr[-400:]
     try:
-        test = subprocess.run(["make", "-s", row["test"], "JOBS=2"], cwd=root, capture_output=True,
-                              text=True, timeout=args.timeout)
+        test = subprocess.run(["make", "-s", row["test"], "JOBS=2", "COVER=0"], cwd=root,
+                              capture_output=True, text=True, timeout=args.timeout)
     except subprocess.TimeoutExpired:
         return row["id"], "timeout", ""
     output = test.stdout + test.stderr
