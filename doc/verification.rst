@@ -152,6 +152,22 @@ expiry or assertion.
      - mean decodes per wake-up occasion over 24 windows with the 2_6 DCI
        always at the same placement, against the target of 1.3
      - R6
+   * - ``cover_dispositions``
+     - at list sizes 1, 2, 4 and 8 in turn: every disposition, a full
+       search that finds the 2_6 DCI, a learned placement tried first, a
+       budget-limited window ending in the default, a DCI scrambled with an
+       RNTI that passes every early CRC check and fails at the end, an abort
+       of a built list, an abort among the 2_6 tries, and interleaved
+       CORESETs of every duration and bundle size
+     -
+   * - ``cover_queue``
+     - flush with an empty queue, with commands only and with a full queue,
+       abort of a command whose one decode is in flight, a window closed by
+       a new window tag with the default decision
+     -
+   * - ``cover_payloads``
+     - every payload size from 12 to 140 bits decoded once at list size 1
+     -
 
 R13 (the statistical targets in CI) is covered by ``make test-stats``, and
 the full measurement by ``make stats``, which the document *Plaster-WUS
@@ -187,6 +203,107 @@ print the figure and fail when it misses the target.
 
 The measured values are from runs with ``SEED`` 1, 2 and 3, which gave the
 same figures.
+
+Cover points
+------------
+
+The cover points are covergroups in ``dv/top/plw_tb_cover.sv``, which is bound
+into the top-level testbench and samples the design by hierarchical reference.
+Each bin must be hit by some top-level case, unless it is listed as a known gap
+in ``dv/cover/known_gaps.txt`` with its reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins
+     - Sampled
+     - Hit by
+   * - ``plw_cg_disposition``
+     - the nine dispositions crossed with list sizes 1, 2, 4 and 8
+     - every candidate of the summary of a command with status OK
+     - ``cover_dispositions`` hits all 36; others at their own list size
+   * - ``plw_cg_node``
+     - Rate-0, Rate-1, repetition and SPC nodes crossed with the four list
+       sizes
+     - every node the decoder dispatches
+     - ``list_sizes``, ``cover_dispositions``
+   * - ``plw_cg_level``
+     - aggregation levels 1 to 16 crossed with size classes 0 to 3
+     - every trial issued to the fetch
+     - ``e2e_list1``, ``cover_dispositions``
+   * - ``plw_cg_mapping``
+     - non-interleaved CORESETs of duration 1, 2 and 3, interleaved ones of
+       duration 1 and 2 with bundle size 2 and 6 and of duration 3 with
+       bundle size 3 and 6, and interleaver sizes 2, 3 and 6
+     - every trial issued to the fetch
+     - ``e2e_list1``, ``traffic``, ``cover_dispositions``
+   * - ``plw_cg_wake``
+     - a try from the history, a try in configured order, ``FOUND``,
+       ``BUDGET``, ``WINDOW``, the default at the last command of a window,
+       the default for a window closed by a new tag, a try or default
+       waiting for room in the decision queue, a history clear, an abort
+       while a 2_6 try is out
+     - each event in the skip controller
+     - ``wake_modes``, ``wake_history``, ``cover_dispositions``,
+       ``cover_queue``
+   * - ``plw_cg_abort``
+     - the aborted command is not in the skip controller, its list is built,
+       its normal decodes are being issued, its 2_6 tries are being issued,
+       or all its decodes are issued
+     - every ``CTRL.ABORT`` write
+     - ``abort``, ``cover_dispositions``, ``cover_queue``
+   * - ``plw_cg_flush``
+     - the queue is empty, holds commands only, holds a commit marker, is
+       full, or its head leaves in the cycle of the flush
+     - every ``CTRL.FLUSH`` write
+     - ``flush``, ``cover_queue``
+   * - ``plw_cg_event``
+     - the occasion queue full, a refused push, the ring full, ``SLVERR``
+       and ``DECERR`` responses, a replayed burst, the decision queue full, a
+       reset while the decoder runs
+     - each event
+     - ``commit_order``, ``traffic``, ``wake_modes``
+
+The architecture's wake-up overrun does not exist in this design. The
+*Plaster-WUS interface specification* queues up to four decisions and holds a
+2_6 try or a default decision until the queue has room, so the overrun path is
+covered by the ``decision_wait`` and ``decision_queue_full`` bins.
+
+Coverage
+--------
+
+``make coverage`` reports the line and branch coverage of ``rtl/`` and the
+cover points, from the data that ``make test`` leaves behind, so you run it
+after ``make test``. Every Verilator build of ``make test`` carries
+``--coverage-line --coverage-user``, and every run writes its own data file
+into ``build/cover/data``. The target merges the newest data of each unit test
+with a simulation (``test-cand_gen``, ``test-list_dec``, ``test-rate_recover``,
+``test-formal-sim``) and of each top-level case with ``verilator_coverage``,
+writes an annotated copy of the sources into ``build/cover/annotate``, and
+reads the merged database. A line or branch point counts as hit when any
+instance of its module hit it. Points in the testbench are not counted.
+``build/cover/uncovered.txt`` lists every point that was not hit.
+
+The target fails when the line or the branch total of ``rtl/`` is below 90 %,
+when a test left no data, only data older than the sources or an empty file
+(a run that stopped on an assertion), when a line of the database cannot be
+parsed, when an exclusion matches no point, or when a cover point bin is not
+hit and not listed as a known gap. ``make test COVER=0`` builds without
+instrumentation, and ``make coverage`` then fails.
+
+Exclusions are listed in ``dv/cover/exclusions.txt``, one range of lines each
+with its reason. They are of three kinds:
+
+* constant functions that set a localparam (``plw_descramble``,
+  ``plw_dci_extract_deint``), which run at elaboration and never in
+  simulation;
+* the case items of two functions of ``plw_llr_fetch_map`` that each end in a
+  return, which Verilator 5.052 leaves at zero even when they run;
+* the ``default`` items of case statements over a state or a kind that only
+  takes its named values.
+
+COVERAGE_FIGURES
 
 Vector format
 -------------

@@ -37,6 +37,6 @@ coverage:
 	@[ "$(COVER)" = 1 ] || { echo "coverage needs the COVER=1 builds"; exit 1; }
 	@mkdir -p $(COVER_BUILD)
 	@set -o pipefail; python3 $(COVER_DIR)/report.py --data-dir $(COVER_DATA) --out $(COVER_BUILD) \
-	  --tests $(COVER_TESTS) --sources $(RTL_FILES) $(TOP_TB_FILES) \
+	  --tests $(COVER_TESTS) --sources $(RTL_FILES) \
 	  --exclusions $(COVER_DIR)/exclusions.txt --known-gaps $(COVER_DIR)/known_gaps.txt \
 	  --minimum $(COVER_MIN) 2>&1 | tee $(COVER_BUILD)/report.txt

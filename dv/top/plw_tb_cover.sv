@@ -348,13 +348,14 @@ module plw_tb_cover (
   end
 
   // Reset asserted while the decoder works on a trial. The busy flag is taken from the last
-  // rising edge because the asynchronous reset clears it in the same time step.
+  // rising edge because the asynchronous reset clears it in the same time step, and the
+  // power-on reset, which comes before any edge, is left out.
   logic dec_busy_q;
 
   always @(posedge clk) dec_busy_q <= rst_n && plw_tb_top.u_dut.dec_busy;
 
   always @(negedge rst_n) begin
-    if (dec_busy_q === 1'b1) event_cg.sample(EVENT_RESET_IN_DECODE);
+    if (plw_tb_pkg::cycle > 0 && dec_busy_q === 1'b1) event_cg.sample(EVENT_RESET_IN_DECODE);
   end
 
 endmodule
