@@ -227,17 +227,19 @@ in ``dv/cover/known_gaps.txt`` with its reason.
      - Rate-0, Rate-1, repetition and SPC nodes crossed with the four list
        sizes
      - every node the decoder dispatches
-     - ``list_sizes``, ``cover_dispositions``
+     - every case that decodes; ``list_sizes`` and ``cover_dispositions``
+       at every list size
    * - ``plw_cg_level``
      - aggregation levels 1 to 16 crossed with size classes 0 to 3
      - every trial issued to the fetch
-     - ``e2e_list1``, ``cover_dispositions``
+     - ``e2e_list1``, ``cover_dispositions``, ``cover_payloads``
    * - ``plw_cg_mapping``
      - non-interleaved CORESETs of duration 1, 2 and 3, interleaved ones of
        duration 1 and 2 with bundle size 2 and 6 and of duration 3 with
        bundle size 3 and 6, and interleaver sizes 2, 3 and 6
      - every trial issued to the fetch
-     - ``e2e_list1``, ``traffic``, ``cover_dispositions``
+     - ``e2e_list1`` (duration 3, bundle size 3), ``traffic``,
+       ``cover_dispositions``
    * - ``plw_cg_wake``
      - a try from the history, a try in configured order, ``FOUND``,
        ``BUDGET``, ``WINDOW``, the default at the last command of a window,
@@ -245,25 +247,27 @@ in ``dv/cover/known_gaps.txt`` with its reason.
        waiting for room in the decision queue, a history clear, an abort
        while a 2_6 try is out
      - each event in the skip controller
-     - ``wake_modes``, ``wake_history``, ``cover_dispositions``,
-       ``cover_queue``
+     - ``wake_modes`` (decision wait), ``wake_history`` (history clear),
+       ``cover_dispositions`` (abort of a try), ``cover_queue`` (new tag)
    * - ``plw_cg_abort``
      - the aborted command is not in the skip controller, its list is built,
        its normal decodes are being issued, its 2_6 tries are being issued,
        or all its decodes are issued
      - every ``CTRL.ABORT`` write
-     - ``abort``, ``cover_dispositions``, ``cover_queue``
+     - ``abort`` (no match), ``cover_dispositions`` (2_6 tries),
+       ``cover_queue`` (all issued)
    * - ``plw_cg_flush``
      - the queue is empty, holds commands only, holds a commit marker, is
        full, or its head leaves in the cycle of the flush
      - every ``CTRL.FLUSH`` write
-     - ``flush``, ``cover_queue``
+     - ``flush`` (marker), ``cover_queue``
    * - ``plw_cg_event``
      - the occasion queue full, a refused push, the ring full, ``SLVERR``
        and ``DECERR`` responses, a replayed burst, the decision queue full, a
        reset while the decoder runs
      - each event
-     - ``commit_order``, ``traffic``, ``wake_modes``
+     - ``commit_order`` (queue), ``traffic`` (ring, AXI, reset),
+       ``wake_modes`` (decision queue)
 
 The architecture's wake-up overrun does not exist in this design. The
 *Plaster-WUS interface specification* queues up to four decisions and holds a
@@ -303,7 +307,62 @@ with its reason. They are of three kinds:
 * the ``default`` items of case statements over a state or a kind that only
   takes its named values.
 
-COVERAGE_FIGURES
+The exclusions also hold the rows 140 to 163 of the CRC remainder table in
+``plw_crc_rom``, which no index reaches: a payload bit reads row A − 1 − i
+for its position i, at most 139, and a parity bit reads a row below 24.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Make target
+   * - lines of ``rtl/`` hit
+     - at least 90 %
+     - 99.8 % (1,410 of 1,413)
+     - ``coverage``
+   * - branches of ``rtl/`` hit
+     - at least 90 %
+     - 99.1 % (860 of 868)
+     - ``coverage``
+   * - cover point bins hit
+     - every bin that is not a known gap
+     - 141 of 142, one known gap
+     - ``coverage``
+
+The figures are from ``make test`` with ``SEED`` 1 followed by
+``make coverage``, with 52 points excluded. The weakest files are
+``plw_rate_recover_accum`` (15 of 16 branches), ``plw_rate_recover_params``
+(21 of 22 branches), ``plw_cand_gen_enum`` (23 of 24 branches) and
+``plw_skip_ctrl`` (42 of 43 lines, 68 of 70 branches). The 11 points that no
+test reaches yet are listed in ``build/cover/uncovered.txt``.
+
+The only known gap is the flush whose queue head leaves in the same cycle
+(``plw_cg_flush.cp_stage.head_leaving``). It needs the ``CTRL.FLUSH`` write
+to complete in the cycle in which the generator pops the head, and the
+testbench cannot place an APB write on a chosen cycle of the design.
+
+Instrumentation makes the builds and runs of ``make test`` slower, and
+``make coverage`` itself takes about 2 seconds. The figures below were
+measured with ``JOBS=2`` on a shared 8-core machine with a load average near
+15, so they vary by tens of percent between runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Without coverage
+     - With coverage
+   * - build of the top-level testbench
+     - 2 min 8 s
+     - 3 min 5 s
+   * - top-level cases ``e2e_list1``, ``traffic``, ``list_sizes``
+     - 3.7 s, 4.8 s, 5.6 s
+     - 4.8 s, 6.1 s, 7.7 s
+   * - ``make test`` from a clean build directory
+     - BASELINE_TOTAL
+     - 20 min 33 s
 
 Vector format
 -------------
