@@ -163,7 +163,9 @@ expiry or assertion.
    * - ``cover_queue``
      - flush with an empty queue, with commands only and with a full queue,
        abort of a command whose one decode is in flight, a window closed by
-       a new window tag with the default decision
+       a new window tag with the default decision, an abort among the 2_6
+       tries with the next command of the window queued behind it, a
+       decoder clock hold-off of eight cycles
      -
    * - ``cover_payloads``
      - every payload size from 12 to 140 bits decoded once at list size 1
@@ -324,7 +326,7 @@ for its position i, at most 139, and a parity bit reads a row below 24.
      - ``coverage``
    * - branches of ``rtl/`` hit
      - at least 90 %
-     - 99.1 % (860 of 868)
+     - 99.2 % (861 of 868)
      - ``coverage``
    * - cover point bins hit
      - every bin that is not a known gap
@@ -335,7 +337,7 @@ The figures are from ``make test`` with ``SEED`` 1 followed by
 ``make coverage``, with 52 points excluded. The weakest files are
 ``plw_rate_recover_accum`` (15 of 16 branches), ``plw_rate_recover_params``
 (21 of 22 branches), ``plw_cand_gen_enum`` (23 of 24 branches) and
-``plw_skip_ctrl`` (42 of 43 lines, 68 of 70 branches). The 11 points that no
+``plw_skip_ctrl`` (42 of 43 lines, 68 of 70 branches). The 10 points that no
 test reaches yet are listed in ``build/cover/uncovered.txt``.
 
 The only known gap is the flush whose queue head leaves in the same cycle

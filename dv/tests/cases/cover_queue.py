@@ -2,7 +2,7 @@
 
 from abort import config as abort_config, occasion
 from cover_dispositions import PS_RNTI, ROUNDS, Occasions, config as wake_config
-from plw_vectors import QUEUE_STATUS, RING_SIZE, Command, Scenario, SearchSpaceCfg
+from plw_vectors import CLK_CTRL, QUEUE_STATUS, RING_SIZE, Command, Scenario, SearchSpaceCfg
 
 
 def build():
@@ -15,6 +15,8 @@ def build():
                                           rnti_mask=0b1, num_candidates=[0, 0, 0, 0, 1])
     sc.configure(cfg)
     sc.wait_commit()
+    sc.say("decoder clock held for eight cycles after it was last needed")
+    sc.write(CLK_CTRL, 8 << 8, err=0)
 
     sc.say("flush with an empty queue")
     sc.flush(in_queue=0)
@@ -60,4 +62,14 @@ def build():
     occ.push(wake, [(PS_RNTI, dict(ss=0, al=4, m=1))], mask=0b00001, window=71, last=True,
              base=200)
     sc.sync()
+
+    sc.say("abort among the 2_6 tries, the next command of the window waits for the try")
+    aborted = occ.push(wake, mask=0b00001, window=72, base=400)
+    occ.push(wake, [(PS_RNTI, dict(ss=0, al=4, m=1))], mask=0b00001, window=72, last=True,
+             base=600)
+    sc.wait_llr(1)
+    sc.wait(1200)
+    sc.abort_any(aborted)
+    sc.sync()
+    sc.read(CLK_CTRL)
     return sc
