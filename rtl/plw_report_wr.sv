@@ -64,6 +64,7 @@ module plw_report_wr
   logic replay_active_q;
   logic replay_needed_q;
   logic aw_done_q;
+  logic w_done_q;
   logic [BEAT_BITS-1:0] beat_q;
   logic halted_q;
   ring_ptr_t error_index_q;
@@ -125,7 +126,7 @@ module plw_report_wr
   assign w_fire = axi_req_o.w_valid && axi_rsp_i.w_ready;
   assign last_beat = beat_q == BEAT_BITS'(RECORD_BEATS - 1);
   assign w_last_fire = w_fire && last_beat;
-  assign burst_done = w_last_fire && (aw_done_q || aw_fire);
+  assign burst_done = (w_done_q || w_last_fire) && (aw_done_q || aw_fire);
   assign b_fire = axi_rsp_i.b_valid && axi_req_o.b_ready;
   assign b_error = axi_rsp_i.b.resp != RESP_OKAY;
   assign retire = (entries_used != '0) && (entry_state_q[retire_slot] == ENTRY_OKAY);
@@ -156,7 +157,7 @@ module plw_report_wr
     axi_req_o.aw.len = 8'(RECORD_BEATS - 1);
     axi_req_o.aw.size = SIZE_8_BYTES;
     axi_req_o.aw.burst = BURST_INCR;
-    axi_req_o.w_valid = issue_state_q == ISSUE_BURST;
+    axi_req_o.w_valid = (issue_state_q == ISSUE_BURST) && !w_done_q;
     axi_req_o.w.data = entry_record_q[burst_slot][beat_q];
     axi_req_o.w.strb = '1;
     axi_req_o.w.last = last_beat;
@@ -171,6 +172,7 @@ module plw_report_wr
       replay_ptr_q <= '0;
       replay_active_q <= 1'b0;
       aw_done_q <= 1'b0;
+      w_done_q <= 1'b0;
       beat_q <= '0;
     end else if (ring_reset_i) begin
       issue_state_q <= ISSUE_IDLE;
@@ -178,6 +180,7 @@ module plw_report_wr
       replay_ptr_q <= '0;
       replay_active_q <= 1'b0;
       aw_done_q <= 1'b0;
+      w_done_q <= 1'b0;
       beat_q <= '0;
     end else begin
       case (issue_state_q)
@@ -210,8 +213,12 @@ module plw_report_wr
           if (w_fire) begin
             beat_q <= beat_q + 1'b1;
           end
+          if (w_last_fire) begin
+            w_done_q <= 1'b1;
+          end
           if (burst_done) begin
             aw_done_q <= 1'b0;
+            w_done_q <= 1'b0;
             beat_q <= '0;
             issue_state_q <= replay_active_q ? ISSUE_REPLAY : ISSUE_IDLE;
           end
@@ -368,6 +375,10 @@ module plw_report_wr
   plw_entries_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       entries_used <= ring_ptr_t'(SLOTS));
+
+  plw_w_waits_for_aw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_done_q |-> !aw_done_q)
+  else $error("write burst complete while its address is also complete");
 
   plw_no_issue_while_halted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) halted_q |-> !accept);
