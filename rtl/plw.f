@@ -29,6 +29,10 @@ rtl/plw_llr_fetch_walk.sv
 rtl/plw_llr_fetch_pack.sv
 rtl/plw_llr_fetch.sv
 rtl/plw_descramble.sv
+rtl/plw_rate_recover_rom_reliability.sv
+rtl/plw_rate_recover_rom_rank.sv
+rtl/plw_rate_recover_rom_pi.sv
+rtl/plw_rate_recover_rom_subblock.sv
 rtl/plw_rate_recover_params.sv
 rtl/plw_rate_recover_accum.sv
 rtl/plw_rate_recover_frozen.sv

@@ -53,21 +53,45 @@ module plw_rate_recover_copy
     end
   end
 
+  // Look up the buffer block of each codeword block
+  logic [BLOCK_WIDTH-1:0] buffer_block;
+  logic lookup_valid_q;
+  logic [BLOCK_WIDTH-1:0] lookup_block_q;
+
+  plw_rate_recover_rom_subblock u_subblock (
+    .clk_i        (clk_i),
+    .read_enable_i(running_q),
+    .read_addr_i  (block_q),
+    .read_data_o  (buffer_block)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_valid_q <= 1'b0;
+    end else begin
+      lookup_valid_q <= running_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (running_q) begin
+      lookup_block_q <= block_q;
+    end
+  end
+
   // Locate the block in the rate-matching buffer
   logic [2:0] group_log2;
   logic [BLOCK_WIDTH-1:0] group_mask;
-  logic [BLOCK_WIDTH-1:0] buffer_block;
   logic [LANE_WIDTH-1:0] lane_offset;
 
   always_comb begin
-    group_log2   = 3'(4'(N_MAX_LOG2) - n_log2_q);
-    group_mask   = (BLOCK_WIDTH'(1'b1) << group_log2) - BLOCK_WIDTH'(1'b1);
-    buffer_block = SUBBLOCK_INVERSE[block_q];
-    lane_offset  = LANE_WIDTH'((buffer_block & group_mask) << (LANE_WIDTH - 32'(group_log2)));
+    group_log2  = 3'(4'(N_MAX_LOG2) - n_log2_q);
+    group_mask  = (BLOCK_WIDTH'(1'b1) << group_log2) - BLOCK_WIDTH'(1'b1);
+    lane_offset = LANE_WIDTH'((buffer_block & group_mask) << (LANE_WIDTH - 32'(group_log2)));
   end
 
   assign ram_bank_o = bank_q;
-  assign ram_read_enable_o = running_q;
+  assign ram_read_enable_o = lookup_valid_q;
   assign ram_read_addr_o = buffer_block >> group_log2;
 
   logic chunk_valid_q;
@@ -80,16 +104,16 @@ module plw_rate_recover_copy
     if (!rst_ni) begin
       chunk_valid_q <= 1'b0;
     end else begin
-      chunk_valid_q <= running_q;
+      chunk_valid_q <= lookup_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (running_q) begin
-      chunk_row_end_q <= (block_q & group_mask) == group_mask;
-      chunk_last_q <= block_q == BLOCK_WIDTH'(LAST_BLOCK);
+    if (lookup_valid_q) begin
+      chunk_row_end_q <= (lookup_block_q & group_mask) == group_mask;
+      chunk_last_q <= lookup_block_q == BLOCK_WIDTH'(LAST_BLOCK);
       chunk_offset_q <= lane_offset;
-      chunk_row_q <= block_q >> group_log2;
+      chunk_row_q <= lookup_block_q >> group_log2;
     end
   end
 
@@ -140,7 +164,7 @@ module plw_rate_recover_copy
   assign ctx_write_addr_o = {context_q, write_row_q};
   assign ctx_write_data_o = assembled_q;
   assign done_o = write_last_q;
-  assign busy_o = running_q || chunk_valid_q || write_pending_q;
+  assign busy_o = running_q || lookup_valid_q || chunk_valid_q || write_pending_q;
 
   // Assertions
   plw_rate_recover_copy_start_idle :

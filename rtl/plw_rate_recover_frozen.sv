@@ -23,6 +23,7 @@ module plw_rate_recover_frozen
   localparam int unsigned GROUPS = N_MAX / LANES;
   localparam int unsigned GROUP_WIDTH = $clog2(GROUPS);
   localparam int unsigned COUNT_WIDTH = LANE_WIDTH + 1;
+  localparam int unsigned BLOCKS = SUBBLOCK_BLOCKS;
 
   typedef enum logic [1:0] {
     FROZEN_IDLE,
@@ -32,44 +33,96 @@ module plw_rate_recover_frozen
 
   frozen_state_e state_q;
   logic [3:0] n_log2_q;
-  plw_rr_mode_e mode_q;
-  position_t block_threshold_q;
   position_t low_threshold_q;
   logic context_q;
   logic [GROUP_WIDTH-1:0] issue_q;
   logic issue_done_q;
 
+  // Pre-frozen codeword blocks of the trial, from buffer blocks below the threshold
+  logic [BLOCK_WIDTH-1:0] threshold_block;
+  logic [BLOCKS-1:0] buffer_below;
+  logic [BLOCKS-1:0] buffer_equal;
+  logic [BLOCKS-1:0] block_below;
+  logic [BLOCKS-1:0] block_equal;
+  logic [BLOCKS-1:0] block_frozen_q;
+  logic [BLOCKS-1:0] block_partial_q;
+  logic [LANE_WIDTH-1:0] partial_lane_q;
+  logic partial_upper_q;
+
+  assign threshold_block = code_i.block_threshold[POSITION_WIDTH-1-:BLOCK_WIDTH];
+  assign buffer_below = ~({BLOCKS{1'b1}} << threshold_block);
+  assign buffer_equal = BLOCKS'(1'b1) << threshold_block;
+
+  for (genvar block = 0; block < BLOCKS; block++) begin : gen_block
+    assign block_below[block] = buffer_below[SUBBLOCK_INVERSE[block]];
+    assign block_equal[block] = buffer_equal[SUBBLOCK_INVERSE[block]];
+  end
+
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       n_log2_q <= code_i.n_log2;
-      mode_q <= code_i.mode;
-      block_threshold_q <= code_i.block_threshold;
       low_threshold_q <= code_i.low_threshold;
       context_q <= context_i;
+      partial_lane_q <= code_i.block_threshold[LANE_WIDTH-1:0];
+      partial_upper_q <= code_i.mode == MODE_SHORTENING;
+      unique case (code_i.mode)
+        MODE_PUNCTURING: begin
+          block_frozen_q  <= block_below;
+          block_partial_q <= block_equal;
+        end
+        MODE_SHORTENING: begin
+          block_frozen_q  <= ~(block_below | block_equal);
+          block_partial_q <= block_equal;
+        end
+        default: begin
+          block_frozen_q  <= '0;
+          block_partial_q <= '0;
+        end
+      endcase
     end
   end
+
+  // Position below N and not pre-frozen, thresholds in the 512-position frame
+  function automatic logic eligible(position_t position);
+    position_t aligned;
+    logic [BLOCK_WIDTH-1:0] block;
+    logic [LANE_WIDTH-1:0] lane;
+    logic partial_frozen;
+
+    aligned = position << (4'(N_MAX_LOG2) - n_log2_q);
+    block = aligned[POSITION_WIDTH-1-:BLOCK_WIDTH];
+    lane = aligned[LANE_WIDTH-1:0];
+    partial_frozen = block_partial_q[block] && ((lane < partial_lane_q) != partial_upper_q);
+    return ((position >> n_log2_q) == '0) && !block_frozen_q[block] && !partial_frozen
+        && (position >= low_threshold_q);
+  endfunction
 
   // Search: walk from the most reliable position down to the K-th eligible one
   logic search_issue;
   logic search_end;
+  logic [LANES-1:0][POSITION_WIDTH-1:0] sequence_row;
 
   assign search_issue = (state_q == FROZEN_SEARCH) && !issue_done_q && !search_end;
+
+  plw_rate_recover_rom_reliability u_sequence (
+    .clk_i        (clk_i),
+    .read_enable_i(search_issue),
+    .read_addr_i  (~issue_q),
+    .read_data_o  (sequence_row)
+  );
 
   logic s1_valid_q;
   logic s1_last_q;
   logic [GROUP_WIDTH-1:0] s1_group_q;
-  position_t [LANES-1:0] s1_position_q;
 
   always_ff @(posedge clk_i) begin
     if (search_issue) begin
       s1_group_q <= issue_q;
       s1_last_q  <= issue_q == GROUP_WIDTH'(GROUPS - 1);
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        s1_position_q[lane] <= RELIABILITY[{~issue_q, ~LANE_WIDTH'(lane)}];
-      end
     end
   end
 
+  // Lane 0 carries the most reliable position of the row
   logic s2_valid_q;
   logic s2_last_q;
   logic [GROUP_WIDTH-1:0] s2_group_q;
@@ -80,8 +133,7 @@ module plw_rate_recover_frozen
       s2_group_q <= s1_group_q;
       s2_last_q  <= s1_last_q;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        s2_eligible_q[lane] <=
-          rr_eligible(s1_position_q[lane], n_log2_q, mode_q, block_threshold_q, low_threshold_q);
+        s2_eligible_q[lane] <= eligible(sequence_row[LANES-1-lane]);
       end
     end
   end
@@ -137,33 +189,46 @@ module plw_rate_recover_frozen
   logic mark_issue;
   logic m1_valid_q;
   logic m1_last_q;
-  logic [CTX_ROW_WIDTH-1:0] m1_row_q;
+  logic [GROUP_WIDTH-1:0] m1_row_q;
   logic [LANES-1:0] m1_eligible_q;
-  position_t [LANES-1:0] m1_rank_q;
+  logic [LANES-1:0][POSITION_WIDTH-1:0] rank_row;
 
   assign mark_issue = (state_q == FROZEN_MARK) && !issue_done_q;
+
+  plw_rate_recover_rom_rank u_rank (
+    .clk_i        (clk_i),
+    .read_enable_i(mark_issue),
+    .read_addr_i  (issue_q),
+    .read_data_o  (rank_row)
+  );
 
   always_ff @(posedge clk_i) begin
     if (mark_issue) begin
       m1_row_q  <= issue_q;
       m1_last_q <= issue_q == GROUP_WIDTH'(GROUPS - 1);
       for (int unsigned lane = 0; lane < LANES; lane++) begin
-        m1_rank_q[lane] <= RELIABILITY_RANK[{issue_q, LANE_WIDTH'(lane)}];
-        m1_eligible_q[lane] <= rr_eligible(
-          {issue_q, LANE_WIDTH'(lane)}, n_log2_q, mode_q, block_threshold_q, low_threshold_q
-        );
+        m1_eligible_q[lane] <= eligible({issue_q, LANE_WIDTH'(lane)});
       end
     end
   end
 
-  logic [1:0][N_MAX-1:0] frozen_q;
+  logic [LANES-1:0] row_frozen;
 
-  always_ff @(posedge clk_i) begin
-    if (m1_valid_q) begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
-        frozen_q[context_q][{
-          m1_row_q, LANE_WIDTH'(lane)
-        }] <= !(m1_eligible_q[lane] && (m1_rank_q[lane] >= threshold_q));
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      row_frozen[lane] = !(m1_eligible_q[lane] && (rank_row[lane] >= threshold_q));
+    end
+  end
+
+  // Mask rows of both contexts
+  logic [1:0][GROUPS-1:0][LANES-1:0] frozen_q;
+
+  for (genvar slot = 0; slot < 2; slot++) begin : gen_slot
+    for (genvar row = 0; row < GROUPS; row++) begin : gen_row
+      always_ff @(posedge clk_i) begin
+        if (m1_valid_q && context_q == 1'(slot) && m1_row_q == GROUP_WIDTH'(row)) begin
+          frozen_q[slot][row] <= row_frozen;
+        end
       end
     end
   end
@@ -243,5 +308,9 @@ module plw_rate_recover_frozen
   plw_rate_recover_frozen_found :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    state_q == FROZEN_SEARCH ##1 state_q == FROZEN_MARK |-> found_q);
+  plw_rate_recover_frozen_one_partial :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != FROZEN_IDLE |-> $onehot0(
+      block_partial_q
+  ));
 
 endmodule

@@ -18,6 +18,7 @@ module plw_rate_recover_pi
 );
 
   localparam int unsigned LANES = 4;
+  localparam int unsigned LANE_WIDTH = $clog2(LANES);
   localparam int unsigned GROUPS = PI_MAX_LENGTH / LANES;
   localparam int unsigned GROUP_WIDTH = $clog2(GROUPS);
   localparam int unsigned COUNT_WIDTH = $clog2(LANES + 1);
@@ -50,22 +51,32 @@ module plw_rate_recover_pi
     end
   end
 
+  logic [LANES-1:0][PI_WIDTH-1:0] entry;
+
+  plw_rate_recover_rom_pi u_pattern (
+    .clk_i        (clk_i),
+    .read_enable_i(running_q),
+    .read_addr_i  (group_q),
+    .read_data_o  (entry)
+  );
+
+  logic r_valid_q;
+  logic r_last_q;
+
+  always_ff @(posedge clk_i) begin
+    if (running_q) begin
+      r_last_q <= group_q == GROUP_WIDTH'(GROUPS - 1);
+    end
+  end
+
   logic p1_valid_q;
   logic p1_last_q;
   logic [LANES-1:0] p1_keep_q;
   pi_t [LANES-1:0] p1_value_q;
 
-  pi_t [LANES-1:0] entry;
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < LANES; lane++) begin
-      entry[lane] = PI_MAX[LANES*32'(group_q)+lane];
-    end
-  end
-
   always_ff @(posedge clk_i) begin
-    if (running_q) begin
-      p1_last_q <= group_q == GROUP_WIDTH'(GROUPS - 1);
+    if (r_valid_q) begin
+      p1_last_q <= r_last_q;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         p1_keep_q[lane]  <= entry[lane] >= base_q;
         p1_value_q[lane] <= entry[lane] - base_q;
@@ -82,7 +93,7 @@ module plw_rate_recover_pi
     packed_count = '0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       if (p1_keep_q[lane]) begin
-        packed_value[packed_count[COUNT_WIDTH-2:0]] = p1_value_q[lane];
+        packed_value[packed_count[LANE_WIDTH-1:0]] = p1_value_q[lane];
         packed_count = packed_count + COUNT_WIDTH'(1'b1);
       end
     end
@@ -102,16 +113,25 @@ module plw_rate_recover_pi
     end
   end
 
-  // Write the packed lanes at the write pointer
+  // Store in four banks by address modulo four, one write per bank and cycle
   pi_t [1:0][PI_MAX_LENGTH-1:0] store_q;
 
-  always_ff @(posedge clk_i) begin
-    if (p2_valid_q) begin
-      for (int unsigned index = 0; index < PI_MAX_LENGTH; index++) begin
-        for (int unsigned lane = 0; lane < LANES; lane++) begin
-          if (COUNT_WIDTH'(lane) < p2_count_q && write_pointer_q + pi_t'(lane) == pi_t'(index))
-          begin
-            store_q[context_q][index] <= p2_value_q[lane];
+  for (genvar bank = 0; bank < LANES; bank++) begin : gen_bank
+    logic [LANE_WIDTH-1:0] lane;
+    logic write;
+    pi_t address;
+    logic [GROUP_WIDTH-1:0] row;
+
+    assign lane = LANE_WIDTH'(bank) - write_pointer_q[LANE_WIDTH-1:0];
+    assign write = p2_valid_q && (COUNT_WIDTH'(lane) < p2_count_q);
+    assign address = write_pointer_q + pi_t'(lane);
+    assign row = GROUP_WIDTH'(address >> LANE_WIDTH);
+
+    for (genvar slot = 0; slot < 2; slot++) begin : gen_slot
+      for (genvar index = 0; index < GROUPS; index++) begin : gen_row
+        always_ff @(posedge clk_i) begin
+          if (write && context_q == 1'(slot) && row == GROUP_WIDTH'(index)) begin
+            store_q[slot][LANES*index+bank] <= p2_value_q[lane];
           end
         end
       end
@@ -120,11 +140,13 @@ module plw_rate_recover_pi
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      r_valid_q <= 1'b0;
       p1_valid_q <= 1'b0;
       p2_valid_q <= 1'b0;
       write_pointer_q <= '0;
     end else begin
-      p1_valid_q <= running_q;
+      r_valid_q  <= running_q;
+      p1_valid_q <= r_valid_q;
       p2_valid_q <= p1_valid_q;
       if (start_i) begin
         write_pointer_q <= '0;
@@ -135,7 +157,7 @@ module plw_rate_recover_pi
   end
 
   assign done_o = p2_valid_q && p2_last_q;
-  assign busy_o = running_q || p1_valid_q || p2_valid_q;
+  assign busy_o = running_q || r_valid_q || p1_valid_q || p2_valid_q;
 
   // Decoder read port
   always_ff @(posedge clk_i) begin

@@ -3,7 +3,6 @@
 package plw_rate_recover_pkg;
 
   import plw_pkg::*;
-  import plw_polar_tables_pkg::*;
 
   // Sizes
   localparam int unsigned ACC_WIDTH = LLR_WIDTH + 3;
@@ -115,32 +114,6 @@ package plw_rate_recover_pkg;
       return LLR_MIN;
     end
     return llr_t'(value);
-  endfunction
-
-  // Codeword position is below N and not pre-frozen
-  function automatic logic rr_eligible(position_t position, logic [3:0] n_log2, plw_rr_mode_e mode,
-                                       position_t block_threshold, position_t low_threshold);
-    position_t aligned;
-    position_t buffer_aligned;
-    logic in_range;
-    logic pre_frozen;
-
-    in_range = (position >> n_log2) == '0;
-    aligned = position << (4'(N_MAX_LOG2) - n_log2);
-    buffer_aligned = {SUBBLOCK_INVERSE[aligned[POSITION_WIDTH-1-:BLOCK_WIDTH]], aligned[3:0]};
-    pre_frozen = 1'b0;
-    unique case (mode)
-      MODE_REPETITION: begin
-        pre_frozen = 1'b0;
-      end
-      MODE_PUNCTURING: begin
-        pre_frozen = (buffer_aligned < block_threshold) || (position < low_threshold);
-      end
-      MODE_SHORTENING: begin
-        pre_frozen = buffer_aligned >= block_threshold;
-      end
-    endcase
-    return in_range && !pre_frozen;
   endfunction
 
 endpackage

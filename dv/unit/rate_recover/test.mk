@@ -1,10 +1,19 @@
 # Rate recovery unit test
 
 RATE_RECOVER_BUILD = $(BUILD)/rate_recover
+RATE_RECOVER_TABLES := plw_polar_tables_pkg.sv \
+  plw_rate_recover_rom_reliability.sv \
+  plw_rate_recover_rom_rank.sv \
+  plw_rate_recover_rom_pi.sv \
+  plw_rate_recover_rom_subblock.sv
 RATE_RECOVER_RTL := rtl/plw_pkg.sv \
   rtl/plw_polar_tables_pkg.sv \
   rtl/plw_ram_1r1w.sv \
   rtl/plw_rate_recover_pkg.sv \
+  rtl/plw_rate_recover_rom_reliability.sv \
+  rtl/plw_rate_recover_rom_rank.sv \
+  rtl/plw_rate_recover_rom_pi.sv \
+  rtl/plw_rate_recover_rom_subblock.sv \
   rtl/plw_rate_recover_params.sv \
   rtl/plw_rate_recover_accum.sv \
   rtl/plw_rate_recover_copy.sv \
@@ -15,9 +24,12 @@ RATE_RECOVER_RTL := rtl/plw_pkg.sv \
 .PHONY: test-rate_recover
 test-rate_recover: venv
 	@echo "== rate recovery: polar tables against their generator"
-	mkdir -p $(RATE_RECOVER_BUILD)
-	$(PYTHON) rtl/gen/gen_polar_tables.py $(RATE_RECOVER_BUILD)/plw_polar_tables_pkg.sv
-	diff -q rtl/plw_polar_tables_pkg.sv $(RATE_RECOVER_BUILD)/plw_polar_tables_pkg.sv
+	rm -rf $(RATE_RECOVER_BUILD)/tables
+	mkdir -p $(RATE_RECOVER_BUILD)/tables
+	$(PYTHON) rtl/gen/gen_polar_tables.py --out $(RATE_RECOVER_BUILD)/tables
+	for table in $(RATE_RECOVER_TABLES); do \
+	  diff -q rtl/$$table $(RATE_RECOVER_BUILD)/tables/$$table || exit 1; \
+	done
 	@echo "== rate recovery: vectors"
 	$(PYTHON) dv/unit/rate_recover/gen_vectors.py --seed $(SEED) \
 	  --code-params $(RATE_RECOVER_BUILD)/code_params.txt $(RATE_RECOVER_BUILD)/vectors.txt
