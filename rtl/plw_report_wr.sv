@@ -79,7 +79,7 @@ module plw_report_wr
   ring_ptr_t ring_mask;
   ring_ptr_t slots_used;
   ring_ptr_t entries_used;
-  logic ring_full;
+  logic ring_full_q;
   logic entries_full;
   logic accept;
   logic [SLOT_BITS-1:0] alloc_slot;
@@ -107,11 +107,25 @@ module plw_report_wr
   assign ring_mask = ring_ptr_t'((32'd1 << ring_cfg_i.size_log2) - 32'd1);
   assign slots_used = alloc_ptr_q - ring_cfg_i.read_ptr;
   assign entries_used = alloc_ptr_q - retire_ptr_q;
-  assign ring_full = slots_used > ring_mask;
   assign entries_full = entries_used >= ring_ptr_t'(SLOTS);
 
+  // Register the full flag with the allocation of this cycle counted, so the software read
+  // pointer does not reach rec_ready_o in the same cycle. A read pointer that moves on frees
+  // its slot one cycle later, and the ring size changes only together with a ring reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_full_q <= 1'b0;
+    end else if (ring_reset_i) begin
+      ring_full_q <= 1'b0;
+    end else if (accept) begin
+      ring_full_q <= slots_used >= ring_mask;
+    end else begin
+      ring_full_q <= slots_used > ring_mask;
+    end
+  end
+
   // Accept a record into a free entry
-  assign rec_ready_o = !ring_full && !entries_full && !halted_q && !replay_needed_q &&
+  assign rec_ready_o = !ring_full_q && !entries_full && !halted_q && !replay_needed_q &&
       (issue_state_q == ISSUE_IDLE) && !ring_reset_i;
   assign accept = rec_valid_i && rec_ready_o;
   assign alloc_slot = alloc_ptr_q[SLOT_BITS-1:0];
@@ -312,8 +326,8 @@ module plw_report_wr
       waiting_full_q <= 1'b0;
       ring_full_event_q <= 1'b0;
     end else begin
-      waiting_full_q <= rec_valid_i && ring_full;
-      ring_full_event_q <= rec_valid_i && ring_full && !waiting_full_q;
+      waiting_full_q <= rec_valid_i && ring_full_q;
+      ring_full_event_q <= rec_valid_i && ring_full_q && !waiting_full_q;
     end
   end
 
@@ -368,6 +382,9 @@ module plw_report_wr
   plw_entries_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       entries_used <= ring_ptr_t'(SLOTS));
+
+  plw_ring_not_overrun :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> slots_used <= ring_mask);
 
   plw_no_issue_while_halted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) halted_q |-> !accept);
