@@ -123,11 +123,15 @@ What is not covered
 Results
 -------
 
-The table below was measured by ``make synth`` on the RTL as it stood when
-this document was written, with the clock at 2,713 ps. Slack is in
-picoseconds. "Worst path" includes the port budgets of the SDC,
-and "internal path" runs from a register or RAM macro to a register or RAM
-macro.
+The rows of ``plw_regs``, ``plw_cand_gen``, ``plw_skip_ctrl``,
+``plw_llr_fetch``, ``plw_descramble``, ``plw_rate_recover``,
+``plw_dci_extract`` and ``plw_report_wr`` were measured one unit at a time with
+``make build/synth/<unit>/done``, the step that ``make synth`` runs for each
+unit, on the current RTL. The rows of the decoder units (``plw_pm_sort``,
+``plw_crc_check`` and ``plw_list_dec``) come from an earlier ``make synth``
+run. The clock is 2,713 ps and slack is in picoseconds. "Worst path"
+includes the port budgets of the SDC, and "internal path" runs from a register
+or RAM macro to a register or RAM macro.
 
 .. list-table::
    :header-rows: 1
@@ -180,6 +184,14 @@ macro.
      - ``trial_ready_i`` to ``trial_ready_o``
      - 2240.8
      - ``trial_valid_o_reg`` to ``x1_q[10]_reg``
+   * - ``plw_rate_recover``
+     - 45,527
+     - 7,156
+     - 3
+     - 973.5
+     - ``ctx_pi_rd_addr_i[0]`` to ``ctx_pi_rd_data_o[0]_reg``
+     - 1728.0
+     - ``gen_acc_bank[1].u_acc_ram`` to ``gen_acc_bank[0].u_acc_ram``
    * - ``plw_pm_sort``
      - 10,736
      - 590
@@ -205,21 +217,13 @@ macro.
      - 1560.6
      - ``u_deint.offset_q[3]_reg`` to ``dci_record[326]_reg``
    * - ``plw_report_wr``
-     - 11,751
-     - 2,256
+     - 12,747
+     - 2,258
      - 0
-     - -98.2
-     - ``ring_cfg_i[6]`` to ``ring_full_event_o``
-     - 1796.4
-     - ``alloc_ptr_q[0]_reg`` to ``entry_record_q[1152]_reg``
-   * - ``plw_rate_recover``
-     - not finished
-     -
-     -
-     -
-     -
-     -
-     -
+     - 346.3
+     - ``ctx_full_i`` to ``dec_clk_en_o``
+     - 1803.6
+     - ``alloc_ptr_q[5]_reg`` to ``ring_wr_ptr_o[14]_reg``
    * - ``plw_list_dec``
      - not finished
      -
@@ -229,31 +233,32 @@ macro.
      -
      -
 
-Every internal path has more than 1,400 ps of slack, so no unit that was timed
-has a register-to-register problem at the slow corner before placement. The
-narrowest internal margin is in ``plw_crc_check`` and ``plw_cand_gen`` (the
-pipelined hashing multiply).
+Every unit in the table except ``plw_list_dec`` meets 2,713 ps before
+placement, through the port budgets and register to register. Every internal
+path has more than 1,400 ps of slack. The narrowest internal margins are in
+``plw_crc_check``, ``plw_cand_gen`` (the pipelined hashing multiply) and
+``plw_skip_ctrl``. The narrowest overall figure is the APB response of
+``plw_regs``, which goes from ``apb_req_i`` to ``apb_rsp_o`` in the same cycle
+for a zero-wait-state access, so it gets only 20 % of the cycle.
 
-The one negative figure is a port-to-port path of ``plw_report_wr``. The ring
-read pointer from ``plw_regs`` goes through the occupancy subtract and the
-full compare to ``ring_full_event_o``, which returns to ``plw_regs``. Both
-ends are registers in ``plw_regs`` at the top level, where the path carries
-about 600 ps of logic, so it fails only because both unit ports get the 40 %
-budget. The ring-full event has since been registered in the RTL, which
-removes the compare from that port path; the unit has not been synthesized
-again after that change.
+``plw_report_wr`` had a negative port-to-port path from the ring read pointer
+to the ring-full event and to ``rec_ready_o``, which returns to
+``plw_dci_extract``. The ring-full flag is now registered, with the record
+accepted in the same cycle counted, so neither output depends on
+``ring_cfg_i`` within the cycle.
 
-Two units did not finish, so they have no figures:
+``plw_rate_recover`` takes about three minutes, most of it in ABC. It used to
+stay in the coarse ``opt`` and ``memory`` passes past the 30-minute limit. The
+cause was the store of the input interleaver pattern in
+``plw_rate_recover_pi``, which was written in a loop over all 164 entries of
+both contexts with the context as a variable index. The store is now four
+banks with one write each per cycle. The constant tables of
+the polar code (reliability sequence, its rank, input interleaver and
+sub-block de-interleaver) are ROM modules with a registered read of one row
+per cycle.
 
-* ``plw_rate_recover`` was stopped by the 30-minute limit inside the coarse
-  ``opt`` and ``memory`` passes, although the flattened unit has only about
-  6,000 word-level cells. The ``check`` pass of the stock ``synth`` script
-  did not finish in nine minutes on the same unit, which is why the script
-  runs the coarse steps itself.
-* ``plw_list_dec`` is about 350,000 generic gates before mapping. ABC did not
-  finish within the 30-minute limit with the flow's ``abc_speed.script``, and
-  a second run with the built-in script was stopped by the same limit.
-
-These two units need a faster mapping (for example per submodule, keeping
-the hierarchy of ``plw_list_dec``) or a smaller netlist before ``make synth``
-passes.
+``plw_list_dec`` is about 350,000 generic gates before mapping. ABC did not
+finish within the 30-minute limit with the flow's ``abc_speed.script``, and a
+second run with the built-in script was stopped by the same limit. It needs a
+faster mapping (for example per submodule, keeping its hierarchy) or a
+smaller netlist before ``make synth`` passes.
