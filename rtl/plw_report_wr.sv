@@ -3,10 +3,10 @@
 module plw_report_wr
   import plw_pkg::*;
 #(
-  parameter type axi_req_t = plw_axi_req_t,
-  parameter type axi_rsp_t = plw_axi_rsp_t,
-  parameter logic [AXI_ID_BITS-1:0] AXI_ID = '0,
-  parameter int unsigned AXI_MAX_OUTSTANDING = 4
+    parameter type axi_req_t = plw_axi_req_t,
+    parameter type axi_rsp_t = plw_axi_rsp_t,
+    parameter logic [AXI_ID_BITS-1:0] AXI_ID = '0,
+    parameter int unsigned AXI_MAX_OUTSTANDING = 4
 ) (
   input  logic            clk_i,
   input  logic            rst_ni,
@@ -201,17 +201,17 @@ module plw_report_wr
             replay_active_q <= 1'b1;
             issue_state_q <= ISSUE_REPLAY;
           end else if (accept) begin
-            burst_ptr_q <= alloc_ptr_q;
+            burst_ptr_q   <= alloc_ptr_q;
             issue_state_q <= ISSUE_BURST;
           end
         end
         ISSUE_REPLAY: begin
           if (halted_q || replay_end) begin
             replay_active_q <= 1'b0;
-            issue_state_q <= ISSUE_IDLE;
+            issue_state_q   <= ISSUE_IDLE;
           end else if (replay_hit) begin
-            burst_ptr_q <= replay_ptr_q;
-            replay_ptr_q <= replay_ptr_q + 1'b1;
+            burst_ptr_q   <= replay_ptr_q;
+            replay_ptr_q  <= replay_ptr_q + 1'b1;
             issue_state_q <= ISSUE_BURST;
           end else begin
             replay_ptr_q <= replay_ptr_q + 1'b1;
@@ -276,13 +276,13 @@ module plw_report_wr
   // Response order queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      resp_ptr_q <= '0;
-      resp_head_q <= '0;
-      resp_tail_q <= '0;
+      resp_ptr_q   <= '0;
+      resp_head_q  <= '0;
+      resp_tail_q  <= '0;
       resp_count_q <= '0;
     end else if (ring_reset_i) begin
-      resp_head_q <= '0;
-      resp_tail_q <= '0;
+      resp_head_q  <= '0;
+      resp_tail_q  <= '0;
       resp_count_q <= '0;
     end else begin
       if (aw_fire) begin
@@ -367,11 +367,15 @@ module plw_report_wr
 
   plw_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> $stable(axi_req_o.aw));
+      axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> $stable(
+      axi_req_o.aw
+  ));
 
   plw_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.w_valid && !axi_rsp_i.w_ready |=> $stable(axi_req_o.w) && axi_req_o.w_valid);
+      axi_req_o.w_valid && !axi_rsp_i.w_ready |=> $stable(
+      axi_req_o.w
+  ) && axi_req_o.w_valid);
 
   plw_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rsp_i.b_valid |-> resp_count_q != '0);
@@ -380,8 +384,7 @@ module plw_report_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> axi_rsp_i.b.id == AXI_ID);
 
   plw_entries_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      entries_used <= ring_ptr_t'(SLOTS));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entries_used <= ring_ptr_t'(SLOTS));
 
   plw_ring_not_overrun :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> slots_used <= ring_mask);
@@ -390,8 +393,7 @@ module plw_report_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni) halted_q |-> !accept);
 
   plw_resp_queue_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      resp_count_q <= (SLOT_BITS + 1)'(SLOTS));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resp_count_q <= (SLOT_BITS + 1)'(SLOTS));
 
   plw_retire_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
