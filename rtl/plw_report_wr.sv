@@ -3,10 +3,10 @@
 module plw_report_wr
   import plw_pkg::*;
 #(
-  parameter type axi_req_t = plw_axi_req_t,
-  parameter type axi_rsp_t = plw_axi_rsp_t,
-  parameter logic [AXI_ID_BITS-1:0] AXI_ID = '0,
-  parameter int unsigned AXI_MAX_OUTSTANDING = 4
+    parameter type axi_req_t = plw_axi_req_t,
+    parameter type axi_rsp_t = plw_axi_rsp_t,
+    parameter logic [AXI_ID_BITS-1:0] AXI_ID = '0,
+    parameter int unsigned AXI_MAX_OUTSTANDING = 4
 ) (
   input  logic            clk_i,
   input  logic            rst_ni,
@@ -80,7 +80,7 @@ module plw_report_wr
   ring_ptr_t ring_mask;
   ring_ptr_t slots_used;
   ring_ptr_t entries_used;
-  logic ring_full;
+  logic ring_full_q;
   logic entries_full;
   logic accept;
   logic [SLOT_BITS-1:0] alloc_slot;
@@ -108,11 +108,25 @@ module plw_report_wr
   assign ring_mask = ring_ptr_t'((32'd1 << ring_cfg_i.size_log2) - 32'd1);
   assign slots_used = alloc_ptr_q - ring_cfg_i.read_ptr;
   assign entries_used = alloc_ptr_q - retire_ptr_q;
-  assign ring_full = slots_used > ring_mask;
   assign entries_full = entries_used >= ring_ptr_t'(SLOTS);
 
+  // Register the full flag with the allocation of this cycle counted, so the software read
+  // pointer does not reach rec_ready_o in the same cycle. A read pointer that moves on frees
+  // its slot one cycle later, and the ring size changes only together with a ring reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_full_q <= 1'b0;
+    end else if (ring_reset_i) begin
+      ring_full_q <= 1'b0;
+    end else if (accept) begin
+      ring_full_q <= slots_used >= ring_mask;
+    end else begin
+      ring_full_q <= slots_used > ring_mask;
+    end
+  end
+
   // Accept a record into a free entry
-  assign rec_ready_o = !ring_full && !entries_full && !halted_q && !replay_needed_q &&
+  assign rec_ready_o = !ring_full_q && !entries_full && !halted_q && !replay_needed_q &&
       (issue_state_q == ISSUE_IDLE) && !ring_reset_i;
   assign accept = rec_valid_i && rec_ready_o;
   assign alloc_slot = alloc_ptr_q[SLOT_BITS-1:0];
@@ -190,17 +204,17 @@ module plw_report_wr
             replay_active_q <= 1'b1;
             issue_state_q <= ISSUE_REPLAY;
           end else if (accept) begin
-            burst_ptr_q <= alloc_ptr_q;
+            burst_ptr_q   <= alloc_ptr_q;
             issue_state_q <= ISSUE_BURST;
           end
         end
         ISSUE_REPLAY: begin
           if (halted_q || replay_end) begin
             replay_active_q <= 1'b0;
-            issue_state_q <= ISSUE_IDLE;
+            issue_state_q   <= ISSUE_IDLE;
           end else if (replay_hit) begin
-            burst_ptr_q <= replay_ptr_q;
-            replay_ptr_q <= replay_ptr_q + 1'b1;
+            burst_ptr_q   <= replay_ptr_q;
+            replay_ptr_q  <= replay_ptr_q + 1'b1;
             issue_state_q <= ISSUE_BURST;
           end else begin
             replay_ptr_q <= replay_ptr_q + 1'b1;
@@ -269,13 +283,13 @@ module plw_report_wr
   // Response order queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      resp_ptr_q <= '0;
-      resp_head_q <= '0;
-      resp_tail_q <= '0;
+      resp_ptr_q   <= '0;
+      resp_head_q  <= '0;
+      resp_tail_q  <= '0;
       resp_count_q <= '0;
     end else if (ring_reset_i) begin
-      resp_head_q <= '0;
-      resp_tail_q <= '0;
+      resp_head_q  <= '0;
+      resp_tail_q  <= '0;
       resp_count_q <= '0;
     end else begin
       if (aw_fire) begin
@@ -319,8 +333,8 @@ module plw_report_wr
       waiting_full_q <= 1'b0;
       ring_full_event_q <= 1'b0;
     end else begin
-      waiting_full_q <= rec_valid_i && ring_full;
-      ring_full_event_q <= rec_valid_i && ring_full && !waiting_full_q;
+      waiting_full_q <= rec_valid_i && ring_full_q;
+      ring_full_event_q <= rec_valid_i && ring_full_q && !waiting_full_q;
     end
   end
 
@@ -360,11 +374,15 @@ module plw_report_wr
 
   plw_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> $stable(axi_req_o.aw));
+      axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> $stable(
+      axi_req_o.aw
+  ));
 
   plw_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.w_valid && !axi_rsp_i.w_ready |=> $stable(axi_req_o.w) && axi_req_o.w_valid);
+      axi_req_o.w_valid && !axi_rsp_i.w_ready |=> $stable(
+      axi_req_o.w
+  ) && axi_req_o.w_valid);
 
   plw_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rsp_i.b_valid |-> resp_count_q != '0);
@@ -373,8 +391,10 @@ module plw_report_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> axi_rsp_i.b.id == AXI_ID);
 
   plw_entries_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      entries_used <= ring_ptr_t'(SLOTS));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entries_used <= ring_ptr_t'(SLOTS));
+
+  plw_ring_not_overrun :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> slots_used <= ring_mask);
 
   plw_w_waits_for_aw :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_done_q |-> !aw_done_q)
@@ -384,8 +404,7 @@ module plw_report_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni) halted_q |-> !accept);
 
   plw_resp_queue_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      resp_count_q <= (SLOT_BITS + 1)'(SLOTS));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resp_count_q <= (SLOT_BITS + 1)'(SLOTS));
 
   plw_retire_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
