@@ -266,10 +266,11 @@ in ``dv/cover/known_gaps.txt`` with its reason.
    * - ``plw_cg_event``
      - the occasion queue full, a refused push, the ring full, ``SLVERR``
        and ``DECERR`` responses, a replayed burst, the decision queue full, a
-       reset while the decoder runs
+       reset while the decoder runs, a commit marker leaving the queue while
+       the decoder runs (a configuration change in mid-occasion)
      - each event
      - ``commit_order`` (queue), ``traffic`` (ring, AXI, reset),
-       ``wake_modes`` (decision queue)
+       ``wake_modes`` (decision queue), ``list_sizes`` (commit)
 
 The architecture's wake-up overrun does not exist in this design. The
 *Plaster-WUS interface specification* queues up to four decisions and holds a

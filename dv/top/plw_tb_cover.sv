@@ -60,7 +60,8 @@ module plw_tb_cover (
     EVENT_AXI_DECERR,
     EVENT_AXI_REPLAY,
     EVENT_DECISION_QUEUE_FULL,
-    EVENT_RESET_IN_DECODE
+    EVENT_RESET_IN_DECODE,
+    EVENT_COMMIT_IN_DECODE
   } event_e;
 
   covergroup plw_cg_disposition with function sample (plw_disp_e disposition, logic [1:0] list_log2);
@@ -181,6 +182,7 @@ module plw_tb_cover (
       bins axi_replay = {EVENT_AXI_REPLAY};
       bins decision_queue_full = {EVENT_DECISION_QUEUE_FULL};
       bins reset_in_decode = {EVENT_RESET_IN_DECODE};
+      bins commit_in_decode = {EVENT_COMMIT_IN_DECODE};
     }
   endgroup
 
@@ -343,6 +345,10 @@ module plw_tb_cover (
       if (plw_tb_top.u_dut.u_report_wr.replay_hit) event_cg.sample(EVENT_AXI_REPLAY);
       if (plw_tb_top.u_dut.u_dci_extract.decision_full && !decision_full_q) begin
         event_cg.sample(EVENT_DECISION_QUEUE_FULL);
+      end
+      if (plw_tb_top.u_dut.u_regs.u_queue.pop && plw_tb_top.u_dut.u_regs.u_queue.entry_o.marker &&
+          plw_tb_top.u_dut.dec_busy) begin
+        event_cg.sample(EVENT_COMMIT_IN_DECODE);
       end
     end
   end
