@@ -323,15 +323,15 @@ for its position i, at most 139, and a parity bit reads a row below 24.
      - Make target
    * - lines of ``rtl/`` hit
      - at least 90 %
-     - 99.8 % (1,410 of 1,413)
+     - 99.8 % (1,560 of 1,563)
      - ``coverage``
    * - branches of ``rtl/`` hit
      - at least 90 %
-     - 99.2 % (861 of 868)
+     - 99.2 % (875 of 882)
      - ``coverage``
    * - cover point bins hit
      - every bin that is not a known gap
-     - 141 of 142, one known gap
+     - 142 of 143, one known gap
      - ``coverage``
 
 The figures are from ``make test`` with ``SEED`` 1 followed by
@@ -363,9 +363,16 @@ measured with ``JOBS=2`` on a shared 8-core machine with a load average near
    * - top-level cases ``e2e_list1``, ``traffic``, ``list_sizes``
      - 3.7 s, 4.8 s, 5.6 s
      - 4.8 s, 6.1 s, 7.7 s
-   * - ``make test`` from a clean build directory
-     - BASELINE_TOTAL
-     - 20 min 33 s
+   * - ``make test`` with every testbench rebuilt
+     - 22 min 20 s
+     - 19 min 28 s
+
+The two whole runs were made at the same time, and the one without coverage
+also set up its Python environment, so their difference is within the spread
+between runs. The build and case figures, about 45 % and 30 % longer with
+coverage, are the better measure of the cost. Building every testbench twice
+would cost more than the instrumentation, so CI runs ``make coverage`` on the
+builds of ``make test``.
 
 Vector format
 -------------
