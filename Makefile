@@ -4,6 +4,7 @@ SHELL := /bin/bash
 BUILD ?= build
 SEED ?= 1
 JOBS ?= $(shell nproc)
+MUTANT_JOBS ?= 4
 
 RTL_FILES := $(shell sed -e 's/\#.*//' rtl/plw.f)
 VENV := $(BUILD)/venv
@@ -56,7 +57,7 @@ test: test-units $(TOP_TESTS)
 
 mutants:
 	@echo "== mutants of units whose own tests pass"
-	python3 dv/mutants/run.py --workdir $(BUILD)/mutants --jobs 4
+	python3 dv/mutants/run.py --workdir $(BUILD)/mutants --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)
