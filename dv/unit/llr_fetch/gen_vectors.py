@@ -12,8 +12,9 @@ decimal fields:
 
 A group is one occasion command: its candidates are sent as trials with the
 group's tag and CORESET geometry, followed by one release-only trial. mode is
-0 for pipelined trials with random gaps and 1 for trials sent one at a time
-with no gaps, which are the ones measured. beat_ready and trial_ready are the
+0 for pipelined trials with random gaps, 1 for trials sent one at a time with
+no gaps, which are the ones measured, and 2 for pipelined trials during which
+the unit is reset, dropping the rest of the group. beat_ready and trial_ready are the
 percentages of cycles in which the testbench is ready downstream. Each
 candidate is followed by its LLR addresses in transmit order from
 plw_model.fetch.llr_addresses, as runs of consecutive LLRs: run beat lane
@@ -26,6 +27,8 @@ import random
 import sys
 from pathlib import Path
 
+import numpy as np
+
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 from plw_model import config, fetch  # noqa: E402
 
@@ -34,6 +37,7 @@ MAX_SHIFT = 274
 LEVELS_LOG2 = range(5)
 MODE_PIPELINED = 0
 MODE_SERIAL = 1
+MODE_RESET = 2
 MEASURED_AL16 = 24
 
 # Candidates that fail for a reason listed in the known issues:
@@ -76,21 +80,30 @@ def largest_groups(duration, bundle, interleaver):
     return next(g for g in range(MAX_GROUPS, 0, -1) if valid_interleaved(g, duration, bundle, interleaver))
 
 
-def runs_of(cs, llr_base, first_cce, al_log2):
+def runs_of(cfg, cmd, first_cce, al_log2):
     """Model addresses of the candidate's LLRs in transmit order, as (beat, lane, length) runs."""
-    cmd = config.Command(coreset=0, llr_base=llr_base)
-    cfg = config.Config()
-    cfg.coresets[0] = cs
-    addresses = fetch.llr_addresses(cfg, cmd, first_cce, al_log2)
+    addresses = np.array(fetch.llr_addresses(cfg, cmd, first_cce, al_log2), dtype=np.int64)
     assert len(addresses) == fetch.LLRS_PER_PRB * 6 * (1 << al_log2)
-    runs = []
-    for beat, lane in addresses:
-        position = beat * fetch.LLRS_PER_BEAT + lane
-        if runs and runs[-1][0] * fetch.LLRS_PER_BEAT + runs[-1][1] + runs[-1][2] == position:
-            runs[-1][2] += 1
-        else:
-            runs.append([beat, lane, 1])
-    return runs
+    positions = addresses[:, 0] * fetch.LLRS_PER_BEAT + addresses[:, 1]
+    starts = np.flatnonzero(np.diff(positions, prepend=-2) != 1)
+    lengths = np.diff(starts, append=len(positions))
+    return [(int(positions[start]) // fetch.LLRS_PER_BEAT, int(positions[start]) % fetch.LLRS_PER_BEAT, int(length))
+            for start, length in zip(starts, lengths)]
+
+
+def wraps(cs, first_cce, al_log2):
+    """Some of the candidate's interleaved bundles pass the CORESET end and wrap, and some do not.
+
+    Coverage count only: the expected addresses come from the model.
+    """
+    if not cs.interleaved:
+        return False
+    per_cce = 6 // cs.bundle_size
+    bundles = 6 * cs.num_groups * cs.duration // cs.bundle_size
+    columns = bundles // cs.interleaver_size
+    unwrapped = [(x % cs.interleaver_size) * columns + x // cs.interleaver_size + cs.shift_index
+                 for x in range(first_cce * per_cce, (first_cce + (1 << al_log2)) * per_cce)]
+    return any(value >= bundles for value in unwrapped) and any(value < bundles for value in unwrapped)
 
 
 def covered_beats(cs, first_cce, al_log2):
@@ -112,6 +125,7 @@ class Writer:
         self.candidates = 0
         self.tag = 0
         self.sections = {}
+        self.wrapping = 0
 
     def group(self, section, cs, llr_base, cands, mode=MODE_PIPELINED, beat_ready=None, trial_ready=None,
               known=False):
@@ -125,9 +139,13 @@ class Writer:
             f"group {self.tag} {mode} {beat_ready} {trial_ready} {cs.num_groups} {cs.duration} "
             f"{int(cs.interleaved)} {cs.bundle_size} {cs.interleaver_size} {cs.shift_index} {llr_base} "
             f"{cs.row_stride} {cs.num_cces} {len(cands)} {int(known)}")
+        cmd = config.Command(coreset=0, llr_base=llr_base)
+        cfg = config.Config()
+        cfg.coresets[0] = cs
         for first_cce, al_log2 in cands:
             assert first_cce % (1 << al_log2) == 0 and first_cce + (1 << al_log2) <= cs.num_cces
-            runs = runs_of(cs, llr_base, first_cce, al_log2)
+            self.wrapping += wraps(cs, first_cce, al_log2)
+            runs = runs_of(cfg, cmd, first_cce, al_log2)
             self.lines.append(f"cand {first_cce} {al_log2} {len(runs)}")
             self.lines.extend(f"run {beat} {lane} {length}" for beat, lane, length in runs)
         self.tag = (self.tag + 1) % 256
@@ -182,17 +200,16 @@ def small_shift_sweep(writer):
 
 
 def large_shift_sweep(writer):
-    """Every shift on 45-group interleaved CORESETs, an AL16 and a random lower level per shift."""
+    """Every shift on 45-group interleaved CORESETs: an AL16 on even shifts, a random lower level on odd ones."""
     for duration, bundle, interleaver in ((1, 2, 3), (2, 2, 6), (3, 3, 2), (2, 6, 2), (3, 6, 3)):
         groups = largest_groups(duration, bundle, interleaver)
         assert groups == MAX_GROUPS
         for shift in range(MAX_SHIFT + 1):
             cs = coreset(groups, duration, True, bundle, interleaver, shift)
-            last16 = (cs.num_cces // 16 - 1) * 16
-            al_log2 = writer.rng.randint(0, 3)
+            al_log2 = 4 if shift % 2 == 0 else writer.rng.randint(0, 3)
             level = 1 << al_log2
-            lower = level * writer.rng.randrange(cs.num_cces // level)
-            writer.group("45 groups, every shift", cs, writer.random_base(cs), [(last16, 4), (lower, al_log2)])
+            first_cce = level * writer.rng.randrange(cs.num_cces // level)
+            writer.group("45 groups, every shift", cs, writer.random_base(cs), [(first_cce, al_log2)])
 
 
 def large_combo_sweep(writer):
@@ -257,6 +274,18 @@ def random_groups(writer, count):
         writer.group("random", cs, writer.random_base(cs), cands)
 
 
+def reset_groups(writer, count):
+    """Groups of large candidates during which the unit is reset."""
+    for _ in range(count):
+        duration, bundle, interleaver = writer.rng.choice(interleaved_combos())
+        cs = coreset(largest_groups(duration, bundle, interleaver), duration, True, bundle, interleaver,
+                     writer.rng.randint(0, MAX_SHIFT))
+        cands = [(16 * writer.rng.randrange(cs.num_cces // 16), 4) for _ in range(3)]
+        writer.group("reset in mid-traffic", cs, writer.random_base(cs), cands, mode=MODE_RESET)
+        cs = coreset(writer.rng.randint(1, MAX_GROUPS), duration, False, 6, 0, 0)
+        writer.group("after a reset", cs, writer.random_base(cs), writer.rng.sample(every_candidate(cs), 1))
+
+
 def known_failing(writer):
     for groups, duration, interleaved, bundle, interleaver, shift, llr_base, first_cce, al_log2 in KNOWN_FAILING:
         cs = coreset(groups, duration, interleaved, bundle, interleaver, shift)
@@ -281,10 +310,12 @@ def main():
         large_shift_sweep(writer)
         small_shift_sweep(writer)
     random_groups(writer, args.random)
+    reset_groups(writer, 8)
     known_failing(writer)
     writer.write(args.out)
     for section, count in writer.sections.items():
         print(f"gen_vectors: {section}: {count} candidates")
+    print(f"gen_vectors: {writer.wrapping} candidates have interleaved bundles on both sides of the CORESET end")
     print(f"gen_vectors: wrote {writer.groups} groups, {writer.candidates} candidates to {args.out}")
 
 

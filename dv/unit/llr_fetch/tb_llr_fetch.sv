@@ -10,7 +10,10 @@ module tb_llr_fetch;
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned PROGRESS_GROUPS = 1000;
   localparam int unsigned MAX_FAILURE_LINES = 40;
+  localparam int unsigned MAX_FAILURES = 20;
   localparam int unsigned MODE_SERIAL = 1;
+  localparam int unsigned MODE_RESET = 2;
+  localparam int unsigned RESET_DELAY_MAX = 150;
 
   class cand_case;
     int first_cce;
@@ -200,6 +203,11 @@ module tb_llr_fetch;
   bit recovering = 1'b0;
   bit known_active = 1'b0;
   int reset_count = 0;
+  longint unsigned reset_due = 0;
+  int discarded = 0;
+  int discarded_releases = 0;
+  int deliberate_resets = 0;
+  int ready_in_reset = 0;
   longint unsigned recover_start = 0;
 
   // Report one mismatch
@@ -377,6 +385,9 @@ module tb_llr_fetch;
     entry = open_entry(group, trial_index, trial_in);
     if (trace) begin
       $display("tb_llr_fetch: cycle %0d: trial accepted, %s", cycle, entry.describe());
+    end
+    if (group.mode == MODE_RESET && trial_index == 0) begin
+      reset_due = cycle + longint'($urandom_range(1, RESET_DELAY_MAX));
     end
     if (entry.release_only) begin
       releases.push_back(entry);
@@ -618,6 +629,18 @@ module tb_llr_fetch;
     end
   endtask
 
+  // No output is active while the unit is in reset
+  // The skip controller shares the reset, so trial_ready_o in reset is only counted.
+  function automatic void check_in_reset();
+    if (llr_req.en || beat_valid || trial_valid_out || release_valid) begin
+      other_error($sformatf("in reset: read %b, beat valid %b, trial valid %b, release %b",
+                            llr_req.en, beat_valid, trial_valid_out, release_valid));
+    end
+    if (trial_ready_in) begin
+      ready_in_reset++;
+    end
+  endfunction
+
   function automatic bit drained();
     return open_trials.size() == 0 && releases.size() == 0 && expected_out.size() == 0;
   endfunction
@@ -654,14 +677,54 @@ module tb_llr_fetch;
     presenting = 1'b0;
   endtask
 
+  // Reset in mid-traffic: what is in flight is dropped, the rest of the group is skipped
+  task automatic deliberate_reset();
+    group_case group;
+    $display("tb_llr_fetch: cycle %0d: reset with %0d trials and %0d releases in flight", cycle,
+             open_trials.size(), releases.size());
+    discarded += open_trials.size();
+    discarded_releases += releases.size();
+    foreach (open_trials[t]) begin
+      total_needed_reads -= open_trials[t].first_read.num();
+    end
+    open_trials.delete();
+    releases.delete();
+    expected_out.delete();
+    beat_held = 1'b0;
+    trial_held = 1'b0;
+    reset_count = RESET_CYCLES;
+    reset_due = 0;
+    deliberate_resets++;
+    if (presenting) begin
+      presenting = 1'b0;
+    end
+    if (trial_index != 0) begin
+      group = groups[group_index];
+      discarded += group.cands.size() - trial_index;
+      discarded_releases++;
+      trial_index = 0;
+      group_index++;
+    end
+  endtask
+
   // Decide the next trial to present
   task automatic drive();
     group_case group;
+    // Present the next trial in the first cycle after a reset
     if (reset_count != 0) begin
       reset_count--;
-      return;
+      if (reset_count != 0) begin
+        return;
+      end
     end
     if (presenting || done) begin
+      return;
+    end
+
+    // Stop early once the unit is plainly broken
+    if (failed + other_errors >= MAX_FAILURES) begin
+      $display("tb_llr_fetch: stopping after %0d failures", failed + other_errors);
+      done = 1'b1;
       return;
     end
 
@@ -671,6 +734,10 @@ module tb_llr_fetch;
         recovering = 1'b0;
         start_reset("after a failure", 1'b0);
       end
+      return;
+    end
+
+    if (reset_due != 0 && trial_index == 0) begin
       return;
     end
 
@@ -703,6 +770,7 @@ module tb_llr_fetch;
     if (trial_index == 0 && group.index % PROGRESS_GROUPS == 0) begin
       $display("tb_llr_fetch: group %0d of %0d, %0d trials checked, %0d failed", group.index,
                groups.size(), passed + failed, failed);
+      $fflush();
     end
     known_active = group.known;
     trial_next = make_trial(group, trial_index, trial_index == group.cands.size());
@@ -732,7 +800,9 @@ module tb_llr_fetch;
       monitor_trial_out();
       monitor_release();
       check_stability();
-      if (!drained() || presenting) begin
+      if (reset_due != 0 && cycle >= reset_due) begin
+        deliberate_reset();
+      end else if (!drained() || presenting) begin
         if (cycle - last_progress > WATCHDOG_CYCLES) begin
           other_error($sformatf("watchdog: no handshake for %0d cycles", WATCHDOG_CYCLES));
           recovering = 1'b0;
@@ -741,6 +811,8 @@ module tb_llr_fetch;
       end else begin
         last_progress = cycle;
       end
+    end else if (!rst_n && cycle > 1) begin
+      check_in_reset();
     end
     drive();
     rst_n <= reset_count == 0;
@@ -791,7 +863,11 @@ module tb_llr_fetch;
       $display("tb_llr_fetch: known failing cases: %0d trials fail, %0d pass, %0d other errors",
                known_failed, known_passed, known_other_errors);
     end
-    if (candidates_checked != candidates_expected || releases_checked != groups.size()) begin
+    $display("tb_llr_fetch: %0d resets in mid-traffic dropped %0d candidates and %0d releases",
+             deliberate_resets, discarded, discarded_releases);
+    $display("tb_llr_fetch: trial_ready_o was high in %0d cycles of reset", ready_in_reset);
+    if (candidates_checked + discarded != candidates_expected ||
+        releases_checked + discarded_releases != groups.size()) begin
       $display("tb_llr_fetch: %0d of %0d candidates and %0d of %0d releases were checked",
                candidates_checked, candidates_expected, releases_checked, groups.size());
       other_errors++;
