@@ -295,6 +295,110 @@ and LLR ports for the first N cycles. ``TOP_RUN_FLAGS`` passes such options
 through a make target, for example
 ``make test-top-traffic TOP_RUN_FLAGS=+apb_trace=1``.
 
+LLR fetch unit test
+~~~~~~~~~~~~~~~~~~~
+
+``make test-llr_fetch`` runs ``plw_llr_fetch`` alone. The writer
+``dv/unit/llr_fetch/gen_vectors.py`` takes the address (beat and lane) of every
+soft bit of a candidate in transmit order from the model's
+``fetch.llr_addresses``. The testbench sends the candidates of each occasion
+command as trials with the command's tag and CORESET geometry, followed by a
+release-only trial, as the skip controller does. It plays the LLR buffer as a
+read port with the fixed read latency that returns random data on cycles
+without a read. Every LLR of the buffer image is a hash of its own beat and
+lane, so an LLR taken from the wrong place is seen.
+
+The testbench checks these rules:
+
+* The beats of a candidate carry its E soft bits in the model's order, 16 to a
+  beat, with ``count`` 16 on every beat but the last, ``last`` set on the last
+  beat only, and −128 delivered as −128 or −127.
+* Each fetched trial's descriptor comes out unchanged and in order.
+* Every read lies in the footprint (``LLR_BASE`` up to ``LLR_BASE`` +
+  ``DURATION`` × row stride − 1) of a trial that has been taken and whose
+  last beat has not yet been sent, and whose command has not been released.
+  Every beat that holds a soft bit of the candidate is read while the
+  candidate is open.
+* Each release-only trial gives one release, in order, with its tag, no
+  sooner than ``LLR_READ_LATENCY`` cycles after the first read of every beat
+  that the command's candidates cover.
+* The beat and trial outputs hold while valid and not ready. No read, beat,
+  trial or release is presented in reset.
+* A cycle watchdog fails the test after 4,000 cycles with work pending and no
+  handshake.
+
+The trial ready output of the fetch can be high in reset. The skip
+controller shares that reset, so the testbench counts these cycles but does
+not fail on them.
+
+.. list-table:: LLR fetch sweep
+   :header-rows: 1
+
+   * - Part
+     - CORESETs
+     - Candidates
+   * - Non-interleaved
+     - 1, 2, 3, 7, 16, 44 and 45 groups, duration 1 to 3, random (ignored)
+       interleaver size and shift
+     - every aligned position at every aggregation level
+   * - Smallest interleaved
+     - the smallest CORESET of each of the 18 interleaved combinations of
+       duration, bundle size (2 or 6 for durations 1 and 2, 3 or 6 for
+       duration 3) and R (2, 3, 6), every shift index from 0 to 274
+     - all on every fifth shift, otherwise a set that holds every CCE once
+   * - 45 groups, every shift
+     - five interleaved 45-group (270-PRB) geometries, every shift index
+     - an AL16 on even shifts, a lower level on odd ones
+   * - Largest interleaved
+     - the largest CORESET of each of the 18 combinations
+     - every AL8 and AL16, 24 of the lower levels
+   * - Buffer edges
+     - three 45-group geometries with the footprint at the start and at the
+       end of the buffer
+     - every AL16 and the last AL1
+   * - Measured
+     - 45-group CORESETs, sent one at a time without backpressure
+     - the 12 AL16 candidates that cover the most beats in the model, the
+       12 with the most runs of adjacent PRBs, and the first AL16 of each
+       non-interleaved duration
+   * - Random
+     - 400 commands of random geometry, shift and ``LLR_BASE`` (about one in
+       ten with no candidate)
+     - 1 to 10 random candidates
+   * - Reset
+     - 8 commands of three AL16 candidates, with a reset 1 to 150 cycles
+       after the first trial is taken and a trial offered in the first cycle
+       after it
+     - AL16
+
+Every part but the measured one runs with random gaps between trials, the
+beat output ready in 100, 90, 70 or 40 % of cycles and the trial output ready
+in 100, 80 or 50 %. One binary holds a bench at read latency 2 and one at
+latency 3. The whole list runs at latency 2 (16,744 candidates, 1,276 of them
+with interleaved bundles on both sides of the CORESET end). The measured,
+random and reset parts run at latency 3 on another seed (2,094 candidates).
+A candidate that fails for a known reason is listed in the writer and runs
+alone between two resets, and its result is printed without failing the
+target.
+
+.. list-table:: LLR fetch measurements (``make test-llr_fetch``)
+   :header-rows: 1
+
+   * - Figure
+     - Latency 2
+     - Latency 3
+   * - read beats of the worst AL16 candidate (beats it covers)
+     - 126 (126)
+     - 126 (126)
+   * - cycles from the trial handshake to the last beat of the worst AL16
+       candidate
+     - 176
+     - 177
+
+The worst candidate reads exactly the 126 beats it covers, the most that any
+AL16 candidate covers in the model. The target takes about a minute at
+``JOBS=2``, most of it in the Verilator build.
+
 Limitations
 -----------
 

@@ -234,8 +234,14 @@ def buffer_edges(writer):
         writer.group("buffer edges", cs, fetch.BUFFER_BEATS - duration * cs.row_stride, cands)
 
 
+def prb_runs(cs, first_cce, al_log2):
+    """Runs of adjacent PRBs in the candidate's symbol rows."""
+    pairs = fetch.candidate_prbs(cs, first_cce, al_log2)
+    return sum(1 for i, (symbol, prb) in enumerate(pairs) if i == 0 or pairs[i - 1] != (symbol, prb - 1))
+
+
 def measured_al16(writer):
-    """AL16 candidates with the most covered beats, one at a time with no backpressure."""
+    """AL16 candidates with the most covered beats or PRB runs, one at a time with no backpressure."""
     ranked = []
     for duration in (1, 2, 3):
         shapes = [(False, 6, 0)] + [(True, b, r) for d, b, r in interleaved_combos() if d == duration]
@@ -245,15 +251,17 @@ def measured_al16(writer):
             for shift in shifts:
                 cs = coreset(groups, duration, interleaved, bundle, interleaver, shift)
                 for start in range(0, cs.num_cces - 15, 16):
-                    ranked.append((len(covered_beats(cs, start, 4)), shift, cs, start))
-    ranked.sort(key=lambda item: -item[0])
-    worst = ranked[0][0]
-    print(f"gen_vectors: most beats covered by an AL16 candidate in the model: {worst} "
-          f"(of {len(ranked)} AL16 candidates ranked)")
-    for beats, _, cs, start in ranked[:MEASURED_AL16]:
+                    ranked.append((len(covered_beats(cs, start, 4)), prb_runs(cs, start, 4), cs, start))
+    by_beats = sorted(ranked, key=lambda item: -item[0])
+    by_runs = sorted(ranked, key=lambda item: -item[1])
+    chosen = by_beats[:MEASURED_AL16 // 2]
+    chosen += [item for item in by_runs if item not in chosen][:MEASURED_AL16 - len(chosen)]
+    chosen += [item for item in ranked if not item[2].interleaved and item[3] == 0]
+    print(f"gen_vectors: most beats covered by an AL16 candidate in the model: {by_beats[0][0]}, "
+          f"most PRB runs: {by_runs[0][1]} (of {len(ranked)} AL16 candidates ranked)")
+    for _, _, cs, start in chosen:
         writer.group("AL16 measured", cs, writer.random_base(cs), [(start, 4)], mode=MODE_SERIAL,
                      beat_ready=100, trial_ready=100)
-    return worst
 
 
 def random_groups(writer, count):
@@ -271,6 +279,9 @@ def random_groups(writer, count):
         cs = coreset(groups, duration, interleaved, bundle, interleaver, shift)
         allowed = every_candidate(cs)
         cands = [writer.rng.choice(allowed) for _ in range(writer.rng.randint(1, 10))]
+        # Commands that read nothing still get their release
+        if writer.rng.random() < 0.1:
+            cands = []
         writer.group("random", cs, writer.random_base(cs), cands)
 
 
