@@ -38,6 +38,7 @@ module tb_llr_fetch_bench #(
     int llr_base;
     int row_stride;
     int num_cces;
+    int count;
     bit known;
     cand_case cands[$];
 
@@ -209,7 +210,6 @@ module tb_llr_fetch_bench #(
   int discarded_releases = 0;
   int deliberate_resets = 0;
   int ready_in_reset = 0;
-  longint unsigned recover_start = 0;
 
   // Report one mismatch
   function automatic void fail_line(string text);
@@ -281,13 +281,12 @@ module tb_llr_fetch_bench #(
       if (keyword == "end") begin
         break;
       end else if (keyword == "group") begin
-        int count;
         int known;
         group = new();
         code = $fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d", group.tag, group.mode,
                        group.beat_ready, group.trial_ready, group.groups, group.duration,
                        group.interleaved, group.bundle, group.interleaver, group.shift,
-                       group.llr_base, group.row_stride, group.num_cces, count, known);
+                       group.llr_base, group.row_stride, group.num_cces, group.count, known);
         if (code != 15) begin
           $fatal(1, "tb_llr_fetch: bad group line after group %0d", groups.size());
         end
@@ -320,6 +319,10 @@ module tb_llr_fetch_bench #(
     end
     $fclose(fd);
     foreach (groups[g]) begin
+      if (groups[g].cands.size() != groups[g].count) begin
+        $fatal(1, "tb_llr_fetch: group %0d has %0d candidates, its line gives %0d", g,
+               groups[g].cands.size(), groups[g].count);
+      end
       candidates_expected += groups[g].cands.size();
     end
     $display("tb_llr_fetch: loaded %0d groups, %0d candidates from %s", groups.size(),
@@ -432,7 +435,7 @@ module tb_llr_fetch_bench #(
       open_trial entry = open_trials[t];
       if (entry.in_footprint(beat_address)) begin
         in_open = 1'b1;
-        if (!released_tag(entry)) begin
+        if (!command_released(entry)) begin
           in_unreleased = 1'b1;
         end
       end
@@ -461,7 +464,7 @@ module tb_llr_fetch_bench #(
     end
   endtask
 
-  function automatic bit released_tag(open_trial entry);
+  function automatic bit command_released(open_trial entry);
     foreach (releases[r]) begin
       if (releases[r].group == entry.group) begin
         return 1'b0;
