@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """Write LLR fetch vectors from the reference model.
 
-The vector file is read by tb_llr_fetch.sv. Every line is a keyword and
-decimal fields:
+The vector file is read by tb_llr_fetch_bench.sv. Every line is a keyword
+and decimal fields:
 
   group tag mode beat_ready trial_ready groups duration interleaved bundle
         interleaver shift llr_base row_stride num_cces count known
@@ -14,12 +14,12 @@ A group is one occasion command: its candidates are sent as trials with the
 group's tag and CORESET geometry, followed by one release-only trial. mode is
 0 for pipelined trials with random gaps, 1 for trials sent one at a time with
 no gaps, which are the ones measured, and 2 for pipelined trials during which
-the unit is reset, dropping the rest of the group. beat_ready and trial_ready are the
-percentages of cycles in which the testbench is ready downstream. Each
-candidate is followed by its LLR addresses in transmit order from
-plw_model.fetch.llr_addresses, as runs of consecutive LLRs: run beat lane
-length covers lanes lane, lane + 1, ... of beat, beat + 1, .... known is 1 for
-a group of listed known-failing candidates.
+the unit is reset, dropping the rest of the group. beat_ready and
+trial_ready are the percentages of cycles in which the testbench is ready
+downstream. Each candidate is followed by its LLR addresses in transmit order
+from plw_model.fetch.llr_addresses, as runs of consecutive LLRs: run beat lane
+length covers lanes lane, lane + 1, ... of beat, beat + 1, .... known is 1
+for a group of listed known-failing candidates.
 """
 
 import argparse
