@@ -374,7 +374,7 @@ not fail on them.
 Every part but the measured one runs with random gaps between trials, the
 beat output ready in 100, 90, 70 or 40 % of cycles and the trial output ready
 in 100, 80 or 50 %. One binary holds a bench at read latency 2 and one at
-latency 3. The whole list runs at latency 2 (16,744 candidates, 1,276 of them
+latency 3. The whole list runs at latency 2 (16,724 candidates, 1,171 of them
 with interleaved bundles on both sides of the CORESET end). The measured,
 random and reset parts run at latency 3 on another seed (2,094 candidates).
 A candidate that fails for a known reason is listed in the writer and runs
@@ -395,9 +395,11 @@ target.
      - 176
      - 177
 
-The worst candidate reads exactly the 126 beats it covers, the most that any
-AL16 candidate covers in the model. The target takes about a minute at
-``JOBS=2``, most of it in the Verilator build.
+The worst candidate reads exactly the 126 beats it covers. No AL16 candidate
+covers more in the model among the 3,615 that the writer ranks (every
+45-group geometry at every seventh shift index). The target took 65 to 80 s
+at ``JOBS=2`` on a machine shared with other builds, most of it in the
+Verilator build.
 
 Limitations
 -----------

@@ -195,8 +195,7 @@ def small_shift_sweep(writer):
         for shift in range(MAX_SHIFT + 1):
             cs = coreset(groups, duration, True, bundle, interleaver, shift)
             cands = every_candidate(cs) if shift % 5 == 0 else cce_cover(cs)
-            writer.group("smallest interleaved, every shift", cs, writer.random_base(cs), cands,
-                         beat_ready=100 if shift % 4 else None, trial_ready=100 if shift % 4 else None)
+            writer.group("smallest interleaved, every shift", cs, writer.random_base(cs), cands)
 
 
 def large_shift_sweep(writer):
