@@ -286,7 +286,7 @@ after ``make test``. Every Verilator build of ``make test`` carries
 ``--coverage-line --coverage-user``, and every run writes its own data file
 into ``build/cover/data``. The target merges the newest data of each unit test
 with a simulation (``test-cand_gen``, ``test-list_dec``, ``test-rate_recover``,
-``test-formal-sim``) and of each top-level case with ``verilator_coverage``,
+``test-llr_fetch``, ``test-formal-sim``) and of each top-level case with ``verilator_coverage``,
 writes an annotated copy of the sources into ``build/cover/annotate``, and
 reads the merged database. A line or branch point counts as hit when any
 instance of its module hit it. Points in the testbench are not counted.

@@ -5,7 +5,7 @@ COVER_BUILD := $(BUILD)/cover
 COVER_DATA := $(COVER_BUILD)/data
 COVER_DIR := dv/cover
 COVER_MIN ?= 90
-COVER_UNIT_TESTS := test-cand_gen test-list_dec test-rate_recover test-formal-sim
+COVER_UNIT_TESTS := test-cand_gen test-list_dec test-rate_recover test-formal-sim test-llr_fetch
 COVER_TESTS = $(COVER_UNIT_TESTS) $(TOP_TESTS)
 
 # Instrument the builds that the tests already use, so coverage only merges and reports.
@@ -24,7 +24,7 @@ $(COVER_STAMP):
 	rm -f $(COVER_BUILD)/flags.*
 	touch $@
 
-$(TOP_BIN) $(CAND_GEN_LIST_BIN) $(CAND_GEN_ARITH_BIN) $(FORMAL_SIM_BIN) \
+$(TOP_BIN) $(CAND_GEN_LIST_BIN) $(CAND_GEN_ARITH_BIN) $(FORMAL_SIM_BIN) $(LLR_FETCH_BIN) \
   $(LIST_DEC_BUILD)/obj_q4/Vtb_list_dec $(LIST_DEC_BUILD)/obj_q2/Vtb_list_dec: $(COVER_STAMP)
 
 # Cover points of the top-level testbench
