@@ -42,6 +42,7 @@ rtl/plw_list_dec_sched.sv
 rtl/plw_list_dec_bank.sv
 rtl/plw_list_dec_fg.sv
 rtl/plw_list_dec_leaf.sv
+rtl/plw_list_dec_psum.sv
 rtl/plw_list_dec_paths.sv
 rtl/plw_list_dec.sv
 rtl/plw_dci_extract_deint.sv

@@ -4,54 +4,90 @@ module plw_list_dec_bank
   import plw_pkg::*;
   import plw_dec_pkg::*;
 (
-  input  logic     clk_i,
-  input  logic     write_i,
-  input  stage_t   write_stage_i,
-  input  row_t     write_row_i,
-  input  llr_row_t write_data_i,
-  input  stage_t   read_stage_a_i,
-  input  row_t     read_row_a_i,
-  output llr_row_t read_data_a_o,
-  input  stage_t   read_stage_b_i,
-  input  row_t     read_row_b_i,
-  output llr_row_t read_data_b_o
+    input  logic     clk_i,
+    input  logic     write_i,
+    input  stage_t   write_stage_i,
+    input  row_t     write_row_i,
+    input  llr_row_t write_data_i,
+    input  stage_t   read_stage_i,
+    input  row_t     read_row_i,
+    output llr_row_t read_data_a_o,
+    output llr_row_t read_data_b_o
 );
 
-  llr_row_t [STAGES-1:0] stage_data_a;
-  llr_row_t [STAGES-1:0] stage_data_b;
+  localparam int unsigned SPLIT_STAGE = LANE_LOG2 + 1;
 
-  // One array per stage, sized exactly, so the bank stays at 511 LLRs
-  for (genvar s = 0; s < STAGES; s++) begin : g_stage
-    localparam int unsigned ROWS = (s >= LANE_LOG2) ? (1 << (s - LANE_LOG2)) : 1;
-    localparam int unsigned WIDTH = (s >= LANE_LOG2) ? LANES : (1 << s);
+  // Route the write to the half that holds its row
+  logic write_upper;
+  row_t write_half_row;
 
-    llr_t [WIDTH-1:0] rows_q[ROWS];
-
-    if (ROWS > 1) begin : g_rows
-      localparam int unsigned ROW_BITS = $clog2(ROWS);
-
-      always_ff @(posedge clk_i) begin
-        if (write_i && write_stage_i == stage_t'(s)) begin
-          rows_q[write_row_i[ROW_BITS-1:0]] <= write_data_i;
-        end
+  always_comb begin
+    write_upper = 1'b0;
+    write_half_row = write_row_i;
+    for (int s = SPLIT_STAGE; s < STAGES; s++) begin
+      if (write_stage_i == stage_t'(s)) begin
+        write_upper = write_row_i[s-SPLIT_STAGE];
+        write_half_row = write_row_i & row_t'((1 << (s - SPLIT_STAGE)) - 1);
       end
-
-      assign stage_data_a[s] = rows_q[read_row_a_i[ROW_BITS-1:0]];
-      assign stage_data_b[s] = rows_q[read_row_b_i[ROW_BITS-1:0]];
-    end else begin : g_single
-      always_ff @(posedge clk_i) begin
-        if (write_i && write_stage_i == stage_t'(s)) begin
-          rows_q[0] <= write_data_i[WIDTH-1:0];
-        end
-      end
-
-      assign stage_data_a[s] = llr_row_t'(unsigned'(rows_q[0]));
-      assign stage_data_b[s] = llr_row_t'(unsigned'(rows_q[0]));
     end
   end
 
-  assign read_data_a_o = stage_data_a[read_stage_a_i];
-  assign read_data_b_o = stage_data_b[read_stage_b_i];
+  llr_row_t [STAGES-1:0] lower_data;
+  llr_row_t [STAGES-1:0] upper_data;
+
+  // Keep the lower and upper rows of a stage apart, so one row index reads both halves of a step
+  for (genvar s = 0; s < STAGES; s++) begin : g_stage
+    localparam int unsigned HALF_ROWS = (s >= SPLIT_STAGE) ? (1 << (s - SPLIT_STAGE)) : 1;
+    localparam int unsigned WIDTH = (s >= LANE_LOG2) ? LANES : (1 << s);
+
+    llr_t [WIDTH-1:0] lower_q[HALF_ROWS];
+
+    if (HALF_ROWS > 1) begin : g_rows
+      localparam int unsigned ROW_BITS = $clog2(HALF_ROWS);
+
+      llr_t [WIDTH-1:0] upper_q[HALF_ROWS];
+
+      always_ff @(posedge clk_i) begin
+        if (write_i && write_stage_i == stage_t'(s)) begin
+          if (write_upper) begin
+            upper_q[write_half_row[ROW_BITS-1:0]] <= write_data_i;
+          end else begin
+            lower_q[write_half_row[ROW_BITS-1:0]] <= write_data_i;
+          end
+        end
+      end
+
+      assign lower_data[s] = lower_q[read_row_i[ROW_BITS-1:0]];
+      assign upper_data[s] = upper_q[read_row_i[ROW_BITS-1:0]];
+    end else if (s == SPLIT_STAGE) begin : g_pair
+      llr_t [WIDTH-1:0] upper_q;
+
+      always_ff @(posedge clk_i) begin
+        if (write_i && write_stage_i == stage_t'(s)) begin
+          if (write_upper) begin
+            upper_q <= write_data_i;
+          end else begin
+            lower_q[0] <= write_data_i;
+          end
+        end
+      end
+
+      assign lower_data[s] = lower_q[0];
+      assign upper_data[s] = upper_q;
+    end else begin : g_single
+      always_ff @(posedge clk_i) begin
+        if (write_i && write_stage_i == stage_t'(s)) begin
+          lower_q[0] <= write_data_i[WIDTH-1:0];
+        end
+      end
+
+      assign lower_data[s] = llr_row_t'(unsigned'(lower_q[0]));
+      assign upper_data[s] = '0;
+    end
+  end
+
+  assign read_data_a_o = lower_data[read_stage_i];
+  assign read_data_b_o = upper_data[read_stage_i];
 
   // Assertions
   plw_bank_write_stage :

@@ -4,18 +4,18 @@ module plw_list_dec_leaf
   import plw_pkg::*;
   import plw_dec_pkg::*;
 (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
-  input  logic                    load_i,
-  input  logic                    first_i,
-  input  lane_mask_t              lane_valid_i,
-  input  llr_row_t                alpha_i,
-  output sum_t                    neg_sum_o,
-  output sum_t                    pos_sum_o,
-  output lane_mask_t              hard_o,
-  output logic                    parity_o,
-  output lane_t      [RANKED-1:0] order_o,
-  output mag_t       [RANKED-1:0] mag_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    load_i,
+    input  logic                    first_i,
+    input  lane_mask_t              lane_valid_i,
+    input  llr_row_t                alpha_i,
+    output sum_t                    neg_sum_o,
+    output sum_t                    pos_sum_o,
+    output lane_mask_t              hard_o,
+    output logic                    parity_o,
+    output lane_t      [RANKED-1:0] order_o,
+    output mag_t       [RANKED-1:0] mag_o
 );
 
   localparam int unsigned KEY_WIDTH = MAG_WIDTH + 1;
@@ -64,16 +64,13 @@ module plw_list_dec_leaf
     end
   end
 
+  // Compare each pair once, the lower lane winning a tie
   always_comb begin
+    before_d = '0;
     for (int i = 0; i < LANES; i++) begin
-      for (int j = 0; j < LANES; j++) begin
-        if (j < i) begin
-          before_d[i][j] = key[j] <= key[i];
-        end else if (j > i) begin
-          before_d[i][j] = key[j] < key[i];
-        end else begin
-          before_d[i][j] = 1'b0;
-        end
+      for (int j = 0; j < i; j++) begin
+        before_d[i][j] = key[j] <= key[i];
+        before_d[j][i] = !before_d[i][j];
       end
     end
   end

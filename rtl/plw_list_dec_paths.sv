@@ -4,68 +4,69 @@ module plw_list_dec_paths
   import plw_pkg::*;
   import plw_dec_pkg::*;
 #(
-  parameter  int unsigned LIST_MAX   = plw_pkg::LIST_SIZE_MAX,
-  localparam int unsigned CANDIDATES = 2 * LIST_MAX
+    parameter  int unsigned LIST_MAX   = plw_pkg::LIST_SIZE_MAX,
+    localparam int unsigned CANDIDATES = 2 * LIST_MAX
 ) (
-  input  logic                                     clk_i,
-  input  logic                                     rst_ni,
-  input  path_count_t                              list_size_i,
-  input  logic                                     init_i,
-  // LLR pointers
-  input  logic                                     claim_i,
-  input  stage_t                                   claim_stage_i,
-  output path_t       [  LIST_MAX-1:0][STAGES-1:0] ptr_o,
-  // Partial sums for g
-  input  stage_t                                   psum_stage_i,
-  input  row_t                                     psum_row_i,
-  output lane_mask_t  [  LIST_MAX-1:0]             psum_row_o,
-  // Current node
-  input  plw_dec_op_e                              op_i,
-  input  stage_t                                   stage_i,
-  input  stage_t                                   up_stage_i,
-  input  logic                                     last_i,
-  input  bit_idx_t                                 k_start_i,
-  input  logic                                     load_i,
-  input  sum_t        [  LIST_MAX-1:0]             neg_sum_i,
-  input  sum_t        [  LIST_MAX-1:0]             pos_sum_i,
-  input  lane_mask_t  [  LIST_MAX-1:0]             hard_i,
-  input  logic        [  LIST_MAX-1:0]             parity_i,
-  input  lane_t       [  LIST_MAX-1:0][RANKED-1:0] order_i,
-  input  mag_t        [  LIST_MAX-1:0][RANKED-1:0] mag_i,
-  // Split
-  input  logic        [PATH_WIDTH-1:0]             split_index_i,
-  output logic        [CANDIDATES-1:0]             cand_valid_o,
-  output pm_t         [CANDIDATES-1:0]             cand_metric_o,
-  output path_count_t                              keep_o,
-  input  logic                                     commit_i,
-  input  logic        [  LIST_MAX-1:0]             survivor_valid_i,
-  input  cand_t       [  LIST_MAX-1:0]             survivor_i,
-  input  pm_t         [  LIST_MAX-1:0]             survivor_metric_i,
-  // Node end
-  input  logic                                     node_end_i,
-  output lane_mask_t  [  LIST_MAX-1:0]             node_bits_o,
-  output logic        [   LANE_LOG2:0]             node_bit_count_o,
-  // Results
-  output path_count_t                              active_o,
-  output pm_t         [  LIST_MAX-1:0]             pm_o,
-  output info_bits_t  [  LIST_MAX-1:0]             bits_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  path_count_t                              list_size_i,
+    input  logic                                     init_i,
+    // LLR pointers
+    input  logic                                     claim_i,
+    input  stage_t                                   claim_stage_i,
+    output path_t       [  LIST_MAX-1:0][STAGES-1:0] ptr_o,
+    // Partial sums, read for g and written by a node return
+    input  stage_t                                   psum_stage_i,
+    input  row_t                                     psum_row_i,
+    output lane_mask_t  [  LIST_MAX-1:0]             psum_row_o,
+    input  logic                                     return_i,
+    // Current node
+    input  plw_dec_op_e                              op_i,
+    input  stage_t                                   stage_i,
+    input  stage_t                                   up_stage_i,
+    input  logic                                     last_i,
+    input  bit_idx_t                                 k_start_i,
+    input  logic                                     load_i,
+    input  sum_t        [  LIST_MAX-1:0]             neg_sum_i,
+    input  sum_t        [  LIST_MAX-1:0]             pos_sum_i,
+    input  lane_mask_t  [  LIST_MAX-1:0]             hard_i,
+    input  logic        [  LIST_MAX-1:0]             parity_i,
+    input  lane_t       [  LIST_MAX-1:0][RANKED-1:0] order_i,
+    input  mag_t        [  LIST_MAX-1:0][RANKED-1:0] mag_i,
+    // Split
+    input  logic        [PATH_WIDTH-1:0]             split_index_i,
+    output logic        [CANDIDATES-1:0]             cand_valid_o,
+    output pm_t         [CANDIDATES-1:0]             cand_metric_o,
+    output path_count_t                              keep_o,
+    input  logic                                     commit_i,
+    input  logic        [  LIST_MAX-1:0]             survivor_valid_i,
+    input  cand_t       [  LIST_MAX-1:0]             survivor_i,
+    input  pm_t         [  LIST_MAX-1:0]             survivor_metric_i,
+    // Node end
+    input  logic                                     node_end_i,
+    output lane_mask_t  [  LIST_MAX-1:0]             node_bits_o,
+    output logic        [   LANE_LOG2:0]             node_bit_count_o,
+    // Results
+    output path_count_t                              active_o,
+    output pm_t         [  LIST_MAX-1:0]             pm_o,
+    output info_bits_t  [  LIST_MAX-1:0]             bits_o
 );
 
-  localparam int unsigned HALF = N_MAX / 2;
   localparam int unsigned WIDE = PM_WIDTH + 6;
+  localparam int unsigned BIT_ROWS = (K_MAX + LANES - 1) / LANES;
 
-  path_count_t                             active_q;
-  pm_t         [ LIST_MAX-1:0]             pm_q;
-  path_t       [ LIST_MAX-1:0][STAGES-1:0] ptr_q;
-  logic        [PSUM_BITS-1:0]             psum_q    [LIST_MAX];
-  info_bits_t  [ LIST_MAX-1:0]             bits_q;
-  lane_mask_t  [ LIST_MAX-1:0]             beta_q;
-  logic        [ LIST_MAX-1:0]             rep_bit_q;
-  lane_mask_t  [ LIST_MAX-1:0]             hard_q;
-  lane_t       [ LIST_MAX-1:0][RANKED-1:0] order_q;
-  mag_t        [ LIST_MAX-1:0][RANKED-1:0] mag_q;
-  sum_t        [ LIST_MAX-1:0]             neg_q;
-  sum_t        [ LIST_MAX-1:0]             pos_q;
+  path_count_t                              active_q;
+  pm_t         [LIST_MAX-1:0]               pm_q;
+  path_t       [LIST_MAX-1:0][  STAGES-1:0] ptr_q;
+  path_t       [LIST_MAX-1:0][  STAGES-1:0] psum_ptr_q;
+  lane_mask_t  [LIST_MAX-1:0][BIT_ROWS-1:0] bits_q;
+  lane_mask_t  [LIST_MAX-1:0]               beta_q;
+  logic        [LIST_MAX-1:0]               rep_bit_q;
+  lane_mask_t  [LIST_MAX-1:0]               hard_q;
+  lane_t       [LIST_MAX-1:0][  RANKED-1:0] order_q;
+  mag_t        [LIST_MAX-1:0][  RANKED-1:0] mag_q;
+  sum_t        [LIST_MAX-1:0]               neg_q;
+  sum_t        [LIST_MAX-1:0]               pos_q;
 
   function automatic pm_t clip_metric(logic signed [WIDE-1:0] value);
     if (value < 0) begin
@@ -74,10 +75,6 @@ module plw_list_dec_paths
       return '1;
     end
     return pm_t'(value);
-  endfunction
-
-  function automatic int unsigned psum_offset(int unsigned stage);
-    return (1 << stage) - 1;
   endfunction
 
   // Node size masks
@@ -89,26 +86,31 @@ module plw_list_dec_paths
     end
   end
 
-  // Partial sum row for g
-  for (genvar p = 0; p < LIST_MAX; p++) begin : g_psum_row
-    lane_mask_t [STAGES-1:0] stage_row;
+  // Partial-sum slots, one per path, shared through per-stage pointers
+  lane_mask_t [LIST_MAX-1:0][STAGES-1:0] slot_rows;
+  lane_mask_t [LIST_MAX-1:0][STAGES-1:0] psum_rows;
+  lane_mask_t [LIST_MAX-1:0]             return_row;
 
-    for (genvar s = 0; s < STAGES; s++) begin : g_stage
-      localparam int unsigned OFFSET = (1 << s) - 1;
+  for (genvar p = 0; p < LIST_MAX; p++) begin : g_slot
+    plw_list_dec_psum u_psum (
+        .clk_i        (clk_i),
+        .write_i      (return_i),
+        .write_stage_i(up_stage_i),
+        .write_row_i  (psum_row_i),
+        .write_data_i (return_row[p]),
+        .read_row_i   (psum_row_i),
+        .read_data_o  (slot_rows[p])
+    );
+  end
 
-      if (s > LANE_LOG2) begin : g_rows
-        logic [s-LANE_LOG2-1:0] row;
-
-        assign row = (s - LANE_LOG2)'(psum_row_i);
-        assign stage_row[s] = psum_q[p][OFFSET+LANES*row+:LANES];
-      end else if (s == LANE_LOG2) begin : g_row
-        assign stage_row[s] = psum_q[p][OFFSET+:LANES];
-      end else begin : g_part
-        assign stage_row[s] = lane_mask_t'(psum_q[p][OFFSET+:(1<<s)]);
+  // Select each path's rows through its pointers
+  always_comb begin
+    for (int p = 0; p < LIST_MAX; p++) begin
+      for (int s = 0; s < STAGES; s++) begin
+        psum_rows[p][s] = slot_rows[psum_ptr_q[p][s]][s];
       end
+      psum_row_o[p] = psum_rows[p][psum_stage_i];
     end
-
-    assign psum_row_o[p] = stage_row[psum_stage_i];
   end
 
   // Candidate metrics of the current split
@@ -170,67 +172,48 @@ module plw_list_dec_paths
     endcase
   end
 
-  // Return the node's beta up to the first ancestor that is a left child
-  logic [PSUM_BITS-1:0] psum_next[LIST_MAX];
-
-  for (genvar p = 0; p < LIST_MAX; p++) begin : g_return
-    logic [HALF-1:0] node_beta [STAGES];
-    logic            fill;
-    logic            keep_beta;
-
-    assign fill = (op_i == OP_REP) && rep_bit_q[p];
-    assign keep_beta = (op_i == OP_RATE1) || (op_i == OP_SPC);
-
-    // Combine with the stored left sibling at every stage above the node
-    for (genvar u = 0; u < STAGES; u++) begin : g_stage
-      localparam int unsigned SIZE = 1 << u;
-
-      if (u == 0) begin : g_bottom
-        always_comb begin
-          node_beta[u] = '0;
-          node_beta[u][0] = keep_beta ? beta_q[p][0] : fill;
-        end
-      end else begin : g_upper
-        always_comb begin
-          node_beta[u] = '0;
-          for (int i = 0; i < SIZE; i++) begin
-            if (stage_i == stage_t'(u)) begin
-              if (keep_beta) begin
-                node_beta[u][i] = (i < LANES) && beta_q[p][i%LANES];
-              end else begin
-                node_beta[u][i] = fill;
-              end
-            end else if (i < SIZE / 2) begin
-              node_beta[u][i] = psum_q[p][psum_offset(u-1)+i] ^ node_beta[u-1][i];
-            end else begin
-              node_beta[u][i] = node_beta[u-1][i-SIZE/2];
-            end
+  // Return the node's beta, one row per cycle, combined with the left siblings it passes
+  always_comb begin
+    logic       fill;
+    logic       keep_beta;
+    logic       upper;
+    lane_mask_t acc;
+    fill = 1'b0;
+    keep_beta = (op_i == OP_RATE1) || (op_i == OP_SPC);
+    for (int p = 0; p < LIST_MAX; p++) begin
+      fill = (op_i == OP_REP) && rep_bit_q[p];
+      for (int j = 0; j < LANES; j++) begin
+        acc[j] = keep_beta ? beta_q[p][j&((1<<stage_i)-1)] : fill;
+        for (int u = 0; u < STAGES - 1; u++) begin
+          if (u >= LANE_LOG2) begin
+            upper = psum_row_i[u-LANE_LOG2];
+          end else begin
+            upper = ((j >> u) & 1) != 0;
+          end
+          if (stage_t'(u) >= stage_i && stage_t'(u) < up_stage_i && !upper) begin
+            acc[j] = acc[j] ^ psum_rows[p][u][(u>=LANE_LOG2)?j : (j&((1<<u)-1))];
           end
         end
       end
-    end
-
-    always_comb begin
-      psum_next[p] = psum_q[p];
-      for (int u = 0; u < STAGES; u++) begin
-        if (up_stage_i == stage_t'(u)) begin
-          for (int i = 0; i < (1 << u); i++) begin
-            psum_next[p][psum_offset(u)+i] = node_beta[u][i];
-          end
-        end
-      end
+      return_row[p] = acc;
     end
   end
 
-  // Decoded-bit positions of the node
-  info_bits_t bits_mask;
+  // Place the node's decoded bits across two rows at their first bit index
+  logic       [ROW_SELECT_WIDTH-1:0]      bit_row;
+  lane_mask_t [                 1:0]      bit_mask;
+  lane_mask_t [        LIST_MAX-1:0][1:0] bit_data;
 
   always_comb begin
     lane_mask_t count_mask;
     for (int j = 0; j < LANES; j++) begin
       count_mask[j] = (LANE_LOG2 + 1)'(j) < node_bit_count_o;
     end
-    bits_mask = info_bits_t'(count_mask) << k_start_i;
+    bit_row  = k_start_i[LANE_LOG2+:ROW_SELECT_WIDTH];
+    bit_mask = (2 * LANES)'(count_mask) << k_start_i[LANE_LOG2-1:0];
+    for (int p = 0; p < LIST_MAX; p++) begin
+      bit_data[p] = (2 * LANES)'(node_bits_o[p]) << k_start_i[LANE_LOG2-1:0];
+    end
   end
 
   // Control state
@@ -257,12 +240,14 @@ module plw_list_dec_paths
     end
   end
 
-  // Pointers, partial sums, bits and node state
+  // LLR and partial-sum pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ptr_q <= '0;
+      psum_ptr_q <= '0;
     end else if (init_i) begin
       ptr_q <= '0;
+      psum_ptr_q <= '0;
     end else if (claim_i) begin
       for (int p = 0; p < LIST_MAX; p++) begin
         ptr_q[p][claim_stage_i] <= path_t'(p);
@@ -270,25 +255,32 @@ module plw_list_dec_paths
     end else if (commit_i) begin
       for (int i = 0; i < LIST_MAX; i++) begin
         ptr_q[i] <= ptr_q[survivor_i[i][CAND_WIDTH-1:1]];
+        psum_ptr_q[i] <= psum_ptr_q[survivor_i[i][CAND_WIDTH-1:1]];
+      end
+    end else if (return_i) begin
+      for (int p = 0; p < LIST_MAX; p++) begin
+        psum_ptr_q[p][up_stage_i] <= path_t'(p);
       end
     end
   end
 
+  // Decoded bits
   always_ff @(posedge clk_i) begin
     if (init_i) begin
       bits_q <= '0;
     end else if (commit_i) begin
       for (int i = 0; i < LIST_MAX; i++) begin
-        psum_q[i] <= psum_q[survivor_i[i][CAND_WIDTH-1:1]];
         bits_q[i] <= bits_q[survivor_i[i][CAND_WIDTH-1:1]];
       end
     end else if (node_end_i) begin
       for (int p = 0; p < LIST_MAX; p++) begin
-        if (!last_i) begin
-          psum_q[p] <= psum_next[p];
+        for (int w = 0; w < BIT_ROWS; w++) begin
+          if (ROW_SELECT_WIDTH'(w) == bit_row) begin
+            bits_q[p][w] <= (bits_q[p][w] & ~bit_mask[0]) | (bit_data[p][0] & bit_mask[0]);
+          end else if (ROW_SELECT_WIDTH'(w) == bit_row + 1'b1) begin
+            bits_q[p][w] <= (bits_q[p][w] & ~bit_mask[1]) | (bit_data[p][1] & bit_mask[1]);
+          end
         end
-        bits_q[p] <= (bits_q[p] & ~bits_mask)
-                     | ((info_bits_t'(node_bits_o[p]) << k_start_i) & bits_mask);
       end
     end
   end
@@ -336,7 +328,12 @@ module plw_list_dec_paths
   assign ptr_o = ptr_q;
   assign active_o = active_q;
   assign pm_o = pm_q;
-  assign bits_o = bits_q;
+
+  always_comb begin
+    for (int p = 0; p < LIST_MAX; p++) begin
+      bits_o[p] = info_bits_t'(bits_q[p]);
+    end
+  end
 
   // Assertions
   plw_paths_active_range :
@@ -348,6 +345,11 @@ module plw_list_dec_paths
     commit_i |-> survivor_valid_i[0]
     && ((survivor_valid_i & (survivor_valid_i + 1'b1)) == '0))
   else $error("survivors not packed from index 0");
+
+  plw_paths_return_stage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    return_i |-> up_stage_i >= stage_i && up_stage_i < stage_t'(STAGES))
+  else $error("node return below the node or past the top stage");
 
   plw_paths_one_action :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

@@ -12,7 +12,7 @@ cover: depth 24
 smtbmc yices
 
 [script]
-read_slang --ignore-assertions plw_pkg.sv plw_dec_pkg.sv plw_list_dec_sched.sv plw_list_dec_bank.sv plw_list_dec_fg.sv plw_list_dec_leaf.sv plw_list_dec_paths.sv plw_list_dec.sv --top plw_list_dec -G LIST_MAX=2
+read_slang --ignore-assertions plw_pkg.sv plw_dec_pkg.sv plw_list_dec_sched.sv plw_list_dec_bank.sv plw_list_dec_fg.sv plw_list_dec_leaf.sv plw_list_dec_psum.sv plw_list_dec_paths.sv plw_list_dec.sv --top plw_list_dec -G LIST_MAX=2
 read_slang -D FORMAL plw_pkg.sv plw_dec_pkg.sv plw_list_dec_formal.sv --top plw_list_dec_formal
 prep -top plw_list_dec_formal
 
@@ -23,6 +23,7 @@ prep -top plw_list_dec_formal
 ../../rtl/plw_list_dec_bank.sv
 ../../rtl/plw_list_dec_fg.sv
 ../../rtl/plw_list_dec_leaf.sv
+../../rtl/plw_list_dec_psum.sv
 ../../rtl/plw_list_dec_paths.sv
 ../../rtl/plw_list_dec.sv
 plw_list_dec_formal.sv

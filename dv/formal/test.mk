@@ -10,7 +10,7 @@ FORMAL_SIM_RTL := rtl/plw_pkg.sv rtl/plw_dec_pkg.sv rtl/plw_ram_1r1w.sv rtl/plw_
   rtl/plw_pm_sort.sv rtl/plw_skip_ctrl_bank.sv rtl/plw_skip_ctrl_history.sv \
   rtl/plw_skip_ctrl_inflight.sv rtl/plw_skip_ctrl_report.sv rtl/plw_skip_ctrl.sv \
   rtl/plw_list_dec_sched.sv rtl/plw_list_dec_bank.sv rtl/plw_list_dec_fg.sv \
-  rtl/plw_list_dec_leaf.sv rtl/plw_list_dec_paths.sv rtl/plw_list_dec.sv
+  rtl/plw_list_dec_leaf.sv rtl/plw_list_dec_psum.sv rtl/plw_list_dec_paths.sv rtl/plw_list_dec.sv
 FORMAL_SIM_TB := $(FORMAL_DIR)/plw_regs_queue_formal.sv $(FORMAL_DIR)/plw_pm_sort_formal.sv \
   $(FORMAL_DIR)/plw_skip_ctrl_formal.sv $(FORMAL_DIR)/plw_list_dec_formal.sv \
   $(FORMAL_DIR)/plw_formal_tb.sv
