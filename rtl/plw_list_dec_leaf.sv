@@ -50,18 +50,24 @@ module plw_list_dec_leaf
   logic [LANES-1:0][    LANES-1:0] before_d;
 
   always_comb begin
-    row_neg = '0;
-    row_pos = '0;
+    sum_t [LANES-1:0] neg_part;
+    sum_t [LANES-1:0] pos_part;
     for (int i = 0; i < LANES; i++) begin
       mag[i] = alpha_q[i][LLR_WIDTH-1] ? mag_t'(-alpha_q[i]) : mag_t'(alpha_q[i]);
       key[i] = {~lane_valid_q[i], mag[i]};
-      if (lane_valid_q[i] && alpha_q[i][LLR_WIDTH-1]) begin
-        row_neg = row_neg + sum_t'(mag[i]);
-      end
-      if (lane_valid_q[i] && !alpha_q[i][LLR_WIDTH-1]) begin
-        row_pos = row_pos + sum_t'(mag[i]);
+      neg_part[i] = (lane_valid_q[i] && alpha_q[i][LLR_WIDTH-1]) ? sum_t'(mag[i]) : '0;
+      pos_part[i] = (lane_valid_q[i] && !alpha_q[i][LLR_WIDTH-1]) ? sum_t'(mag[i]) : '0;
+    end
+
+    // Add pairs level by level, an adder tree rather than a chain
+    for (int width = LANES / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        neg_part[i] = neg_part[2*i] + neg_part[2*i+1];
+        pos_part[i] = pos_part[2*i] + pos_part[2*i+1];
       end
     end
+    row_neg = neg_part[0];
+    row_pos = pos_part[0];
   end
 
   // Compare each pair once, the lower lane winning a tie

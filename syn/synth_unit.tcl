@@ -72,8 +72,9 @@ select -clear
 puts "== $unit: synthesize"
 # Run the coarse steps of synth without its check passes, which take tens of
 # minutes on the unflattened constant tables. The mapped netlist is checked.
+# The hierarchy is kept until the cells are mapped, so ABC maps one submodule
+# at a time. A flat decoder is too large for ABC to finish within the limit.
 hierarchy -check -top $unit
-flatten
 opt_expr
 opt_clean
 opt -nodffe -nosdff
@@ -89,6 +90,9 @@ memory -nomap
 opt_clean
 synth -top $unit -noabc -run fine:check
 opt -purge
+
+# Record the generic gate count of every submodule
+tee -q -o $out/generic_stat.txt stat
 
 # Name each flop after the register bit it drives, so reports show RTL names
 yosys rename -wire -suffix _reg {t:$_*DFF*}
@@ -107,6 +111,8 @@ if {$::env(SYNTH_ABC_SCRIPT) ne ""} {
   set abc_script [list -script $::env(SYNTH_ABC_SCRIPT)]
 }
 abc {*}$abc_script -constr $out/abc.constr -D $period {*}$liberty_args {*}$dont_use
+flatten
+opt_clean
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 setundef -zero
 splitnets
