@@ -198,12 +198,13 @@ node in lockstep. The cost of each instruction in cycles is:
    * - selection
      - 3 per selection
    * - node end (partial sums, decoded bits)
-     - 1
+     - one per 16-bit partial-sum row of the ancestor that the node returns
+       to, 2^(t − 4) at an ancestor of stage t above 4, otherwise 1
 
 With these costs the worst trial needs 151 dispatches, 230 step cycles, 262
-node cycles and three cycles per selection. The measured figures below also
-contain the trial start and the final CRC check, which waits for the CRC
-queue to drain.
+node cycles, the extra node-end cycles of the returns to stages 5 to 8, and
+three cycles per selection. The measured figures below also contain the trial
+start and the final CRC check, which waits for the CRC queue to drain.
 
 .. list-table:: Worst trial, context hand-over to outcome (``make test-list_dec``)
    :header-rows: 1
@@ -212,16 +213,16 @@ queue to drain.
      - Cycles
      - Budget
    * - 1
-     - 712
+     - 760
      - 1,250
    * - 2
-     - 777
+     - 825
      - 1,250
    * - 4
-     - 896
+     - 947
      - 1,250
    * - 8
-     - 1,020
+     - 1,073
      - 1,250
 
 Microarchitecture
@@ -246,15 +247,17 @@ runs behind the decoder through an event queue, and the outcome waits for it.
    * - ``plw_list_dec_sched``
      - schedule walker and node classification
    * - ``plw_list_dec_bank``
-     - LLR storage of one path bank
+     - LLR storage of one path bank, lower and upper halves of every stage
    * - ``plw_list_dec_fg``
      - 16 f or g lanes of one path
    * - ``plw_list_dec_leaf``
      - node analysis of one path: penalty sums, hard decisions, ranking of the
        eight least reliable positions
+   * - ``plw_list_dec_psum``
+     - partial-sum storage of one path slot
    * - ``plw_list_dec_paths``
-     - metrics, bank pointers, partial sums, decoded bits and node state of
-       every path, candidate metrics, survivor copy
+     - metrics, bank and partial-sum pointers, node return, decoded bits and
+       node state of every path, candidate metrics, survivor copy
    * - ``plw_pm_sort``
      - two-stage sorter
    * - ``plw_crc_check``
@@ -267,15 +270,19 @@ LLR memory
 ~~~~~~~~~~
 
 Each of the eight path banks holds stages 0 to 8 of the code tree, 511 LLRs
-(4,088 bits) in flops, one array per stage. The channel LLRs of stage 9 stay
-in the trial context and are read through the context port. A path reads
-stage s + 1 from the bank that its pointer for that stage names and writes
-stage s into its own bank, setting its pointer to itself. On a split, a
-survivor copies its parent's pointers, so no LLRs are copied. Because every
-path writes the same stage in the same cycle, a bank is never overwritten
-while another path still needs its contents. Every bank has two
-combinational read ports and one write port, so an f or g step reads both
-halves of its parent row pair and writes one output row in the same cycle.
+(4,088 bits) in flops. The channel LLRs of stage 9 stay in the trial context
+and are read through the context port. A path reads stage s + 1 from the bank
+that its pointer for that stage names and writes stage s into its own bank,
+setting its pointer to itself. On a split, a survivor copies its parent's
+pointers, so no LLRs are copied. Because every path writes the same stage in
+the same cycle, a bank is never overwritten while another path still needs
+its contents.
+
+Every stage above 4 is held as two arrays, the lower and the upper half of
+its rows. An f or g step at output row r needs row r of both halves of its
+parent, so each array has one read port and one write port, and every bank
+is read at one stage and row index per cycle. A node analysis reads the rows
+of its own stage in order and takes each from the half that holds it.
 
 The root step reads channel rows through the context port, which has one
 cycle of latency. It reads row r, then row r + N / 32, and writes output row
@@ -284,19 +291,23 @@ r, so it takes two cycles per output row.
 Path state
 ~~~~~~~~~~
 
-For every path the decoder holds the 12-bit metric, nine bank pointers, the
-partial sums of the pending left children (2^s bits at stage s, 511 bits in
-total), the K decoded bits, and the state of the current node (hard
-decisions, current beta, the eight least reliable positions with their
-magnitudes, and the two penalty sums). A selection copies the whole state
-from the parent to each survivor in one cycle.
+For every path the decoder holds the 12-bit metric, nine bank pointers, nine
+partial-sum pointers, the K decoded bits, and the state of the current node
+(hard decisions, current beta, the eight least reliable positions with their
+magnitudes, and the two penalty sums). A selection copies the metric, the
+pointers, the decoded bits and the node state from the parent to each
+survivor in one cycle.
 
-When a node ends, its beta is combined with the stored left partial sums of
-every ancestor up to the first one that is a left child, and the result is
-written to that ancestor's partial-sum slot. This chain is combinational,
-so a node returns in one cycle however far up the tree it reaches. The
-decoded bits of the node, u = beta G, are written to the decoded-bit
-register of every path at the node's first bit index.
+The partial sums of the pending left children (2^s bits at stage s, 511
+bits per path) sit in eight slots of 16-bit rows, shared through the
+partial-sum pointers in the same way as the LLR banks. When a node ends, its
+beta is combined with the left partial sums of every ancestor up to the first
+one that is a left child (stage t), and the result is written to that
+ancestor's row in the path's own slot, one 16-bit row per cycle. Row r of the
+result reads row r of every stage in between through the pointers, so the
+return takes 2^(t − 4) cycles for t above 4 and one cycle otherwise. The
+decoded bits of the node, u = beta G, are written to rows of 16 bits at the
+node's first bit index, through a 16-bit shift into two adjacent rows.
 
 Selection
 ~~~~~~~~~

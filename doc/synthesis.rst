@@ -39,6 +39,8 @@ Every output goes to ``build/synth``:
      - mapped netlist, flops named after their register (``state_q[2]_reg``)
    * - ``<unit>/stat.txt``
      - cell count by type and area
+   * - ``<unit>/generic_stat.txt``
+     - generic gate count of every submodule before mapping
    * - ``<unit>/timing.rpt``
      - worst setup path of the unit, port budgets included
    * - ``<unit>/internal.rpt``
@@ -73,13 +75,25 @@ one.
 
 The rest is mapped as follows:
 
-#. ``synth -flatten -noabc`` for the generic netlist, with arrays that stay
-   outside the RAM wrappers mapped to flops
+#. copies of one submodule that elaborated to the same body (the decoder's
+   eight path banks, for example) are replaced by one of them, which is
+   found by comparing their RTLIL text
+#. the coarse steps of ``synth`` and ``synth -noabc -run fine:check`` for the
+   generic netlist, with the hierarchy kept and arrays that stay outside the
+   RAM wrappers mapped to flops; the generic gate count of every submodule
+   is written to ``generic_stat.txt``
 #. ``dfflibmap`` on the slow-corner sequential library
 #. ``abc`` with the flow's own ``abc_speed.script`` at a delay target of
    2,713 ps, with a ``BUFx2`` driver and a 3.898 fF load, which inserts
-   buffers on high-fanout nets and sizes the cells
-#. tie cells, ``setundef -zero``, ``splitnets`` and ``check``
+   buffers on high-fanout nets and sizes the cells; ABC maps one submodule
+   at a time, because a flat decoder is too large for it to finish
+#. ``flatten`` of the mapped netlist, tie cells, ``setundef -zero``,
+   ``splitnets`` and ``check``
+
+Because the hierarchy is kept through mapping, no constant or logic is
+optimized across a submodule boundary, and ABC sizes each submodule against
+its own ports rather than the whole path. STA times the flattened netlist,
+so paths that cross submodules are still timed whole.
 
 The libraries are the RVT slow-corner NLDM files that the platform gives as
 ``WC_NLDM_LIB_FILES`` (AO, INVBUF, OA, SEQ and SIMPLE), with the platform's

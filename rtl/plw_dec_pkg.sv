@@ -11,7 +11,6 @@ package plw_dec_pkg;
   localparam int unsigned PATH_WIDTH = $clog2(LIST_SIZE_MAX);
   localparam int unsigned COUNT_WIDTH = PATH_WIDTH + 1;
   localparam int unsigned CAND_WIDTH = PATH_WIDTH + 1;
-  localparam int unsigned PSUM_BITS = N_MAX - 1;
   localparam int unsigned MAG_WIDTH = LLR_WIDTH - 1;
   localparam int unsigned SUM_WIDTH = MAG_WIDTH + N_MAX_LOG2 - 1;
   localparam int unsigned RANKED = LIST_SIZE_MAX;

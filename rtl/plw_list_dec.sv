@@ -212,7 +212,6 @@ module plw_list_dec
       .op_i             (instr_q.op),
       .stage_i          (instr_q.stage),
       .up_stage_i       (instr_q.up_stage),
-      .last_i           (instr_q.last),
       .k_start_i        (instr_q.k_start),
       .load_i           (node_load),
       .neg_sum_i        (neg_sum),
@@ -240,14 +239,14 @@ module plw_list_dec
   assign sort_valid_o = (state_q == DEC_SPLIT_ISSUE) && !stop;
 
   // LLR banks, one per path, all read at the same stage and row
-  logic                    node_read;
-  stage_t                  read_stage;
-  row_t                    read_row;
-  row_t                    node_row;
-  logic                    node_upper;
-  llr_row_t [LIST_MAX-1:0] bank_a;
-  llr_row_t [LIST_MAX-1:0] bank_b;
-  logic                    bank_write;
+  logic                            node_read;
+  stage_t                          read_stage;
+  logic     [ROW_SELECT_WIDTH-2:0] read_row;
+  logic     [ROW_SELECT_WIDTH-2:0] node_row;
+  logic                            node_upper;
+  llr_row_t [        LIST_MAX-1:0] bank_a;
+  llr_row_t [        LIST_MAX-1:0] bank_b;
+  logic                            bank_write;
 
   assign node_read = (state_q == DEC_NODE_READ);
 
@@ -257,14 +256,14 @@ module plw_list_dec
     node_upper = 1'b0;
     for (int s = LANE_LOG2 + 1; s < STAGES; s++) begin
       if (out_stage == stage_t'(s)) begin
-        node_row   = row_t'(phase_q) & row_t'((1 << (s - LANE_LOG2 - 1)) - 1);
+        node_row   = phase_q[ROW_SELECT_WIDTH-2:0] & (ROW_SELECT_WIDTH - 1)'((1 << (s - LANE_LOG2 - 1)) - 1);
         node_upper = phase_q[s-LANE_LOG2-1];
       end
     end
   end
 
   assign read_stage = node_read ? out_stage : in_stage;
-  assign read_row   = node_read ? node_row : row;
+  assign read_row   = node_read ? node_row : row[ROW_SELECT_WIDTH-2:0];
   assign bank_write = (state_q == DEC_STEP) && !stop && (!root || (phase_q != '0 && !phase_q[0]));
 
   llr_row_t [LIST_MAX-1:0] step_out;

@@ -3,31 +3,33 @@
 module plw_list_dec_bank
   import plw_pkg::*;
   import plw_dec_pkg::*;
-(
-    input  logic     clk_i,
-    input  logic     write_i,
-    input  stage_t   write_stage_i,
-    input  row_t     write_row_i,
-    input  llr_row_t write_data_i,
-    input  stage_t   read_stage_i,
-    input  row_t     read_row_i,
-    output llr_row_t read_data_a_o,
-    output llr_row_t read_data_b_o
+#(
+    localparam int unsigned SPLIT_STAGE    = LANE_LOG2 + 1,
+    localparam int unsigned HALF_ROW_WIDTH = ROW_SELECT_WIDTH - 1
+) (
+    input  logic                          clk_i,
+    input  logic                          write_i,
+    input  stage_t                        write_stage_i,
+    input  row_t                          write_row_i,
+    input  llr_row_t                      write_data_i,
+    input  stage_t                        read_stage_i,
+    input  logic     [HALF_ROW_WIDTH-1:0] read_row_i,
+    output llr_row_t                      read_data_a_o,
+    output llr_row_t                      read_data_b_o
 );
 
-  localparam int unsigned SPLIT_STAGE = LANE_LOG2 + 1;
 
   // Route the write to the half that holds its row
-  logic write_upper;
-  row_t write_half_row;
+  logic                      write_upper;
+  logic [HALF_ROW_WIDTH-1:0] write_half_row;
 
   always_comb begin
     write_upper = 1'b0;
-    write_half_row = write_row_i;
+    write_half_row = write_row_i[HALF_ROW_WIDTH-1:0];
     for (int s = SPLIT_STAGE; s < STAGES; s++) begin
       if (write_stage_i == stage_t'(s)) begin
         write_upper = write_row_i[s-SPLIT_STAGE];
-        write_half_row = write_row_i & row_t'((1 << (s - SPLIT_STAGE)) - 1);
+        write_half_row = write_row_i[HALF_ROW_WIDTH-1:0] & HALF_ROW_WIDTH'((1 << (s - SPLIT_STAGE)) - 1);
       end
     end
   end

@@ -24,7 +24,6 @@ module plw_list_dec_paths
     input  plw_dec_op_e                              op_i,
     input  stage_t                                   stage_i,
     input  stage_t                                   up_stage_i,
-    input  logic                                     last_i,
     input  bit_idx_t                                 k_start_i,
     input  logic                                     load_i,
     input  sum_t        [  LIST_MAX-1:0]             neg_sum_i,

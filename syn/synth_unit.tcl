@@ -12,6 +12,56 @@ foreach pattern $::env(SYNTH_DONT_USE) {
   lappend dont_use -dont_use $pattern
 }
 
+# Map each submodule body once: replace every copy that elaborated identically
+# to an earlier instance of the same module by that instance
+proc module_body {module file} {
+  yosys rename -enumerate =$module
+  select =$module
+  write_rtlil -selected $file
+  select -clear
+  set handle [open $file r]
+  set lines {}
+  foreach line [split [read $handle] "\n"] {
+    if {![regexp {^\s*(#|autoidx|module |attribute \\(src|hdlname|top) )} $line]} {
+      lappend lines $line
+    }
+  }
+  close $handle
+  return [join $lines "\n"]
+}
+
+proc merge_copies {out} {
+  tee -q -o $out/modules.txt select -list-mod *
+  set handle [open $out/modules.txt r]
+  set modules [split [string trim [read $handle]] "\n"]
+  close $handle
+  set kept {}
+  set merged 0
+  foreach module [lsort $modules] {
+    set module [string trim $module]
+    if {![regexp {^([^$]+)\$} $module -> base]} {
+      continue
+    }
+    set body [module_body $module $out/module.il]
+    set match ""
+    foreach {name text} [dict get [dict merge [dict create $base {}] $kept] $base] {
+      if {$text eq $body} {
+        set match $name
+        break
+      }
+    }
+    if {$match eq ""} {
+      dict lappend kept $base $module $body
+    } else {
+      chtype -map $module $match
+      yosys delete =$module
+      incr merged
+    }
+  }
+  file delete $out/module.il
+  puts "merged $merged module copies"
+}
+
 # Read the cell interfaces so that checks see their pin directions
 foreach lib $libs {
   read_liberty -lib -overwrite $lib
@@ -67,6 +117,10 @@ if {$index > 0} {
 }
 write_verilog -blackboxes -selected $out/ram_ports.v
 select -clear
+
+# Keep one copy of each submodule body, so ABC maps it once
+merge_copies $out
+hierarchy -top $unit
 
 # Map to gates
 puts "== $unit: synthesize"
