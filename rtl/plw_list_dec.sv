@@ -122,6 +122,17 @@ module plw_list_dec
       .instr_ready_i(instr_ready)
   );
 
+  // Bank read selects, registered at dispatch to keep them off the step path
+  logic                          root_q;
+  stage_t                        read_stage_q;
+  logic   [ROW_SELECT_WIDTH-2:0] read_mask_q;
+  path_t  [        LIST_MAX-1:0] read_bank_q;
+  logic                          dispatch_step;
+  stage_t                        dispatch_stage;
+
+  assign dispatch_step  = (instr.op == OP_F) || (instr.op == OP_G);
+  assign dispatch_stage = dispatch_step ? instr.stage + 1'b1 : instr.stage;
+
   // Step and node geometry
   stage_t     out_stage;
   stage_t     in_stage;
@@ -133,7 +144,7 @@ module plw_list_dec
 
   assign out_stage = instr_q.stage;
   assign in_stage = instr_q.stage + 1'b1;
-  assign root = (state_q == DEC_STEP) && (in_stage == stage_t'(n_log2_q));
+  assign root = (state_q == DEC_STEP) && root_q;
 
   always_comb begin
     rows = '0;
@@ -242,7 +253,6 @@ module plw_list_dec
   logic                            node_read;
   stage_t                          read_stage;
   logic     [ROW_SELECT_WIDTH-2:0] read_row;
-  logic     [ROW_SELECT_WIDTH-2:0] node_row;
   logic                            node_upper;
   llr_row_t [        LIST_MAX-1:0] bank_a;
   llr_row_t [        LIST_MAX-1:0] bank_b;
@@ -250,20 +260,44 @@ module plw_list_dec
 
   assign node_read = (state_q == DEC_NODE_READ);
 
-  // Split a node row into its half and the row within the half
+  // Find the half that holds the node row
   always_comb begin
-    node_row   = '0;
     node_upper = 1'b0;
     for (int s = LANE_LOG2 + 1; s < STAGES; s++) begin
       if (out_stage == stage_t'(s)) begin
-        node_row   = phase_q[ROW_SELECT_WIDTH-2:0] & (ROW_SELECT_WIDTH - 1)'((1 << (s - LANE_LOG2 - 1)) - 1);
         node_upper = phase_q[s-LANE_LOG2-1];
       end
     end
   end
 
-  assign read_stage = node_read ? out_stage : in_stage;
-  assign read_row   = node_read ? node_row : row[ROW_SELECT_WIDTH-2:0];
+  assign read_stage = read_stage_q;
+  assign read_row   = phase_q[ROW_SELECT_WIDTH-2:0] & read_mask_q;
+
+  // Name the bank of every path for the next step or node read; no pointer that these read
+  // changes before it is used
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      root_q <= 1'b0;
+      read_stage_q <= '0;
+      read_mask_q <= '0;
+      read_bank_q <= '0;
+    end else if (state_q == DEC_DISPATCH && instr_valid) begin
+      root_q <= dispatch_step && (dispatch_stage == stage_t'(n_log2_q));
+      read_stage_q <= dispatch_stage;
+      read_mask_q <= '1;
+      if (!dispatch_step) begin
+        read_mask_q <= '0;
+        for (int s = LANE_LOG2 + 1; s < STAGES; s++) begin
+          if (instr.stage == stage_t'(s)) begin
+            read_mask_q <= (ROW_SELECT_WIDTH - 1)'((1 << (s - LANE_LOG2 - 1)) - 1);
+          end
+        end
+      end
+      for (int p = 0; p < LIST_MAX; p++) begin
+        read_bank_q[p] <= (dispatch_stage < stage_t'(STAGES)) ? ptr[p][dispatch_stage[3:0]] : '0;
+      end
+    end
+  end
   assign bank_write = (state_q == DEC_STEP) && !stop && (!root || (phase_q != '0 && !phase_q[0]));
 
   llr_row_t [LIST_MAX-1:0] step_out;
@@ -288,7 +322,7 @@ module plw_list_dec
     );
 
     // Read the bank that this path's pointer names for the stage
-    assign read_bank = (read_stage < stage_t'(STAGES)) ? ptr[p][read_stage[3:0]] : '0;
+    assign read_bank = read_bank_q[p];
     assign lower = bank_a[read_bank];
     assign upper = bank_b[read_bank];
 
@@ -592,6 +626,18 @@ module plw_list_dec
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     running |-> active != '0 && active <= list_size_q)
   else $error("active path count out of range");
+
+  for (genvar p = 0; p < LIST_MAX; p++) begin : g_read_bank_check
+    plw_dec_step_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == DEC_STEP && !root |-> read_bank_q[p] == ptr[p][in_stage[3:0]])
+    else $error("stale step bank of path %0d", p);
+
+    plw_dec_node_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      node_read |-> read_bank_q[p] == ptr[p][out_stage[3:0]])
+    else $error("stale node bank of path %0d", p);
+  end
 
   plw_dec_quiet_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
