@@ -408,14 +408,140 @@ bits.
 Timing
 ~~~~~~
 
-The decoder has not been synthesized yet, so its timing at 368.64 MHz is
-not measured. The longest single-cycle paths by construction are the f or g
-step (bank row select, f or g lanes with clipping, bank write), the CRC bit
-update (interleaver entry select, remainder table, syndrome update and
-check), the 16-input penalty sum of the node analysis, and the candidate
-metrics that feed the sorter's compare stage. If synthesis shows one of them
-failing, a register can be added after the bank read or after the remainder
-table at a cost of one cycle per f or g step or per CRC bit.
+The three decoder units were synthesized and timed alone by ``make
+build/synth/plw_list_dec/done`` (and likewise for the other two), the unit
+step of ``make synth``, at the slow corner against the 2,713 ps clock before
+placement. Slack is in picoseconds. The worst path includes the 40 % port
+budgets of the block constraints, and the internal path runs from register
+to register.
+
+.. list-table:: Decoder units at the slow corner (``make synth`` unit step)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (µm²)
+     - Worst slack
+     - Worst path
+     - Internal slack
+     - Internal path
+   * - ``plw_list_dec``
+     - 417,171
+     - 45,381
+     - 52,443
+     - 104.9
+     - ``abort_tag_i`` to ``sort_valid_o``
+     - 457.3
+     - ``state_q`` to an LLR bank row (f or g step)
+   * - ``plw_pm_sort``
+     - 10,736
+     - 590
+     - 1,318
+     - 873.2
+     - ``metric_i`` to ``before_q``
+     - 1,702.7
+     - ``before_q`` to ``metric_o``
+   * - ``plw_crc_check``
+     - 20,431
+     - 2,587
+     - 2,675
+     - 951.8
+     - ``pi_rd_data_i`` to ``entry_index_q``
+     - 1,045.7
+     - ``read_ptr_q`` to ``syndrome_q``
+
+The f or g step is the longest register-to-register path of the decoder. It
+runs from the bank read selects, which are registered when the instruction
+is dispatched, through the row and stage multiplexers of every bank, the
+path's bank select, the f or g lanes with clipping, to the row write of the
+path's own bank. The stage, row mask and bank of every path are registered
+at dispatch because the first synthesis, which decoded them from the
+instruction in the same cycle, missed the clock by 86.6 ps on this path. No
+pointer that they read can change between dispatch and use, and an assertion
+checks this in simulation.
+
+The worst path with port budgets is an abort input that stops the trial and
+withdraws the sorter request in the same cycle. It gets only 20 % of the
+cycle because it runs from a unit input to a unit output, and both ends are
+registers of other units at the top level.
+
+Storage
+~~~~~~~
+
+Each path bank (4,088 bits) and each partial-sum slot (511 bits) stays in
+flops, below the 4,096-bit size at which an array must sit behind a RAM
+wrapper. In the synthesized ``plw_list_dec`` the 32,704 LLR flops take
+11,921 µm² of the 52,443 µm² total, and the banks' generic gates are 25 %
+of the unit's 290,897 before mapping. The same LLRs would fit in about 46
+``fakeregfile_32x46`` macros of 102 µm² each (the lower and upper halves of
+eight paths at 1,024 bits per row), about 4,700 µm² by the macro outline,
+which was not synthesized.
+
+The flops are kept for three reasons. The f or g step meets the clock with
+457 ps to spare. A register file returns its read data one cycle late, so
+every f or g step below the root would take one cycle more, which is about
+100 cycles on the worst trial and about 1,170 of the 1,250 cycles at L = 8.
+The macros would also add 46 blocks to place next to logic that reads all of
+them in every step. Because every stage above 4 is already split into a
+lower and an upper array with one read and one write port each, moving the
+banks behind ``plw_ram_1r1w`` needs only the one-cycle read pipeline, with no
+change to the access pattern.
+
+Synthesis size
+~~~~~~~~~~~~~~
+
+Before the partial sums were stored by row, the flat decoder came to 356,054
+generic gates and ABC did not finish within 30 minutes. With the hierarchy
+kept through mapping, the generic gate count per submodule is as follows
+(``generic_stat.txt`` of the unit step).
+
+.. list-table:: Generic gates of ``plw_list_dec`` per submodule
+   :header-rows: 1
+
+   * - Submodule
+     - Copies
+     - Before
+     - After
+   * - ``plw_list_dec`` (bank selects, f or g inputs, control)
+     - 1
+     - 35,231
+     - 28,898
+   * - ``plw_list_dec_bank``
+     - 8
+     - 13,188
+     - 9,206
+   * - ``plw_list_dec_fg``
+     - 8
+     - 4,288
+     - 4,288
+   * - ``plw_list_dec_leaf``
+     - 8
+     - 11,066
+     - 10,530
+   * - ``plw_list_dec_paths``
+     - 1
+     - 87,763
+     - 56,796
+   * - ``plw_list_dec_psum``
+     - 8
+     -
+     - 1,035
+   * - ``plw_list_dec_sched``
+     - 1
+     - 4,724
+     - 4,731
+   * - total
+     -
+     - 356,054
+     - 290,897
+
+Most of the saving is in the partial sums. A survivor used to copy all 511
+bits of its parent's partial sums, and every node end evaluated the return
+network of every stage at once. Now a survivor copies nine 3-bit pointers,
+and a node end writes one 16-bit row per cycle. Splitting every bank into two
+single-port halves removed the second read multiplexer of each bank. The
+unit synthesizes in 16 minutes, most of it in ABC.
 
 Verification
 ~~~~~~~~~~~~
