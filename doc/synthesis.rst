@@ -138,7 +138,11 @@ Results
 -------
 
 The table below was measured by ``make synth`` on the RTL as it stood when
-this document was written, with the clock at 2,713 ps. Slack is in
+this document was written, with the clock at 2,713 ps. The rows of
+``plw_list_dec``, ``plw_pm_sort`` and ``plw_crc_check`` come from their unit
+steps (``make build/synth/<unit>/done``) with the hierarchy kept through
+mapping. The other rows were measured before that change, with the unit
+flattened before mapping, and have not been measured again. Slack is in
 picoseconds. "Worst path" includes the port budgets of the SDC,
 and "internal path" runs from a register or RAM macro to a register or RAM
 macro.
@@ -203,13 +207,13 @@ macro.
      - 1702.7
      - ``before_q[74]_reg`` to ``metric_o[61]_reg``
    * - ``plw_crc_check``
-     - 20,463
+     - 20,431
      - 2,587
      - 0
-     - 923.4
-     - ``payload_size_i[0]`` to ``syndrome_q[33]_reg``
-     - 1402.3
-     - ``read_ptr_q[0]_reg`` to ``fail_q[1]_reg``
+     - 951.8
+     - ``pi_rd_data_i[0]`` to ``entry_index_q[144]_reg``
+     - 1045.7
+     - ``read_ptr_q[0]_reg`` to ``syndrome_q[70]_reg``
    * - ``plw_dci_extract``
      - 12,325
      - 1,219
@@ -235,18 +239,19 @@ macro.
      -
      -
    * - ``plw_list_dec``
-     - not finished
-     -
-     -
-     -
-     -
-     -
-     -
+     - 417,171
+     - 45,381
+     - 0
+     - 104.9
+     - ``abort_tag_i[2]`` to ``sort_valid_o``
+     - 457.3
+     - ``state_q[2]_reg`` to ``g_path[5].u_bank.g_stage[8].g_rows.upper_q[0][104]_reg``
 
-Every internal path has more than 1,400 ps of slack, so no unit that was timed
+Every internal path has more than 400 ps of slack, so no unit that was timed
 has a register-to-register problem at the slow corner before placement. The
-narrowest internal margin is in ``plw_crc_check`` and ``plw_cand_gen`` (the
-pipelined hashing multiply).
+narrowest internal margin is the f or g step of ``plw_list_dec`` (457 ps),
+followed by ``plw_crc_check`` (1,046 ps) and ``plw_cand_gen`` (the pipelined
+hashing multiply).
 
 The one negative figure is a port-to-port path of ``plw_report_wr``. The ring
 read pointer from ``plw_regs`` goes through the occupancy subtract and the
@@ -257,17 +262,16 @@ budget. The ring-full event has since been registered in the RTL, which
 removes the compare from that port path; the unit has not been synthesized
 again after that change.
 
-Two units did not finish, so they have no figures:
+``plw_rate_recover`` did not finish, so it has no figures. It was stopped by
+the 30-minute limit inside the coarse ``opt`` and ``memory`` passes, although
+the flattened unit has only about 6,000 word-level cells. The ``check`` pass
+of the stock ``synth`` script did not finish in nine minutes on the same
+unit, which is why the script runs the coarse steps itself. It has not been
+run again with the hierarchy kept.
 
-* ``plw_rate_recover`` was stopped by the 30-minute limit inside the coarse
-  ``opt`` and ``memory`` passes, although the flattened unit has only about
-  6,000 word-level cells. The ``check`` pass of the stock ``synth`` script
-  did not finish in nine minutes on the same unit, which is why the script
-  runs the coarse steps itself.
-* ``plw_list_dec`` is about 350,000 generic gates before mapping. ABC did not
-  finish within the 30-minute limit with the flow's ``abc_speed.script``, and
-  a second run with the built-in script was stopped by the same limit.
-
-These two units need a faster mapping (for example per submodule, keeping
-the hierarchy of ``plw_list_dec``) or a smaller netlist before ``make synth``
-passes.
+``plw_list_dec`` used to be about 356,000 generic gates flat, and ABC did not
+finish within the 30-minute limit. After the decoder's partial sums were
+stored by row and its banks split into halves, it is 290,897 generic gates,
+and with one ABC run per distinct submodule Yosys finishes in 16 minutes.
+Its internal path is the f or g step, described in the decoder algorithm
+document under Timing.
