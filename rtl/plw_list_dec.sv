@@ -4,53 +4,53 @@ module plw_list_dec
   import plw_pkg::*;
   import plw_dec_pkg::*;
 #(
-    parameter  int unsigned LIST_MAX   = plw_pkg::LIST_SIZE_MAX,
-    localparam int unsigned CANDIDATES = 2 * LIST_MAX
+  parameter  int unsigned LIST_MAX   = plw_pkg::LIST_SIZE_MAX,
+  localparam int unsigned CANDIDATES = 2 * LIST_MAX
 ) (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  logic                [              1:0] ctx_valid_i,
-    input  plw_ctx_info_t       [              1:0] ctx_info_i,
-    output logic                [              1:0] ctx_release_o,
-    output logic                                    ctx_llr_rd_en_o,
-    output logic                                    ctx_llr_rd_sel_o,
-    output logic                [CTX_ROW_WIDTH-1:0] ctx_llr_rd_addr_o,
-    input  llr_t                [LLRS_PER_BEAT-1:0] ctx_llr_rd_data_i,
-    output logic                                    ctx_pi_rd_en_o,
-    output logic                                    ctx_pi_rd_sel_o,
-    output logic                [              7:0] ctx_pi_rd_addr_o,
-    input  logic                [              7:0] ctx_pi_rd_data_i,
-    input  logic                                    abort_valid_i,
-    input  occ_tag_t                                abort_tag_i,
-    output logic                                    outcome_valid_o,
-    output plw_outcome_t                            outcome_o,
-    input  logic                                    outcome_ready_i,
-    output logic                                    busy_o,
-    // Path-metric sorter
-    output logic                                    sort_valid_o,
-    output logic                [   CANDIDATES-1:0] sort_cand_valid_o,
-    output pm_t                 [   CANDIDATES-1:0] sort_metric_o,
-    output path_count_t                             sort_keep_o,
-    input  logic                                    sort_valid_i,
-    input  logic                [     LIST_MAX-1:0] sort_survivor_valid_i,
-    input  cand_t               [     LIST_MAX-1:0] sort_survivor_i,
-    input  pm_t                 [     LIST_MAX-1:0] sort_metric_i,
-    // CRC check
-    output logic                                    crc_start_o,
-    output logic                                    crc_clear_o,
-    output payload_len_t                            crc_payload_size_o,
-    output bit_idx_t                                crc_k_o,
-    output rnti_mask_t                              crc_rnti_mask_o,
-    output rnti_t               [    NUM_RNTIS-1:0] crc_rnti_value_o,
-    input  logic                                    crc_pi_rd_en_i,
-    input  logic                [              7:0] crc_pi_rd_addr_i,
-    output logic                [              7:0] crc_pi_rd_data_o,
-    output logic                                    crc_event_valid_o,
-    output plw_dec_event_t                          crc_event_o,
-    input  logic                                    crc_event_ready_i,
-    input  logic                                    crc_early_stop_i,
-    input  logic                                    crc_result_valid_i,
-    input  plw_dec_crc_result_t                     crc_result_i
+  input  logic                                    clk_i,
+  input  logic                                    rst_ni,
+  input  logic                [              1:0] ctx_valid_i,
+  input  plw_ctx_info_t       [              1:0] ctx_info_i,
+  output logic                [              1:0] ctx_release_o,
+  output logic                                    ctx_llr_rd_en_o,
+  output logic                                    ctx_llr_rd_sel_o,
+  output logic                [CTX_ROW_WIDTH-1:0] ctx_llr_rd_addr_o,
+  input  llr_t                [LLRS_PER_BEAT-1:0] ctx_llr_rd_data_i,
+  output logic                                    ctx_pi_rd_en_o,
+  output logic                                    ctx_pi_rd_sel_o,
+  output logic                [              7:0] ctx_pi_rd_addr_o,
+  input  logic                [              7:0] ctx_pi_rd_data_i,
+  input  logic                                    abort_valid_i,
+  input  occ_tag_t                                abort_tag_i,
+  output logic                                    outcome_valid_o,
+  output plw_outcome_t                            outcome_o,
+  input  logic                                    outcome_ready_i,
+  output logic                                    busy_o,
+  // Path-metric sorter
+  output logic                                    sort_valid_o,
+  output logic                [   CANDIDATES-1:0] sort_cand_valid_o,
+  output pm_t                 [   CANDIDATES-1:0] sort_metric_o,
+  output path_count_t                             sort_keep_o,
+  input  logic                                    sort_valid_i,
+  input  logic                [     LIST_MAX-1:0] sort_survivor_valid_i,
+  input  cand_t               [     LIST_MAX-1:0] sort_survivor_i,
+  input  pm_t                 [     LIST_MAX-1:0] sort_metric_i,
+  // CRC check
+  output logic                                    crc_start_o,
+  output logic                                    crc_clear_o,
+  output payload_len_t                            crc_payload_size_o,
+  output bit_idx_t                                crc_k_o,
+  output rnti_mask_t                              crc_rnti_mask_o,
+  output rnti_t               [    NUM_RNTIS-1:0] crc_rnti_value_o,
+  input  logic                                    crc_pi_rd_en_i,
+  input  logic                [              7:0] crc_pi_rd_addr_i,
+  output logic                [              7:0] crc_pi_rd_data_o,
+  output logic                                    crc_event_valid_o,
+  output plw_dec_event_t                          crc_event_o,
+  input  logic                                    crc_event_ready_i,
+  input  logic                                    crc_early_stop_i,
+  input  logic                                    crc_result_valid_i,
+  input  plw_dec_crc_result_t                     crc_result_i
 );
 
   typedef enum logic [3:0] {
@@ -111,15 +111,15 @@ module plw_list_dec
   assign instr_ready = (state_q == DEC_DISPATCH);
 
   plw_list_dec_sched u_sched (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (start),
-      .stop_i       (stop),
-      .n_log2_i     (ctx.n_log2),
-      .frozen_i     (ctx.frozen),
-      .instr_valid_o(instr_valid),
-      .instr_o      (instr),
-      .instr_ready_i(instr_ready)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .start_i      (start),
+    .stop_i       (stop),
+    .n_log2_i     (ctx.n_log2),
+    .frozen_i     (ctx.frozen),
+    .instr_valid_o(instr_valid),
+    .instr_o      (instr),
+    .instr_ready_i(instr_ready)
   );
 
   // Bank read selects, registered at dispatch to keep them off the step path
@@ -207,44 +207,44 @@ module plw_list_dec
   assign return_write = (state_q == DEC_NODE_END) && !stop && !instr_q.last;
 
   plw_list_dec_paths #(
-      .LIST_MAX(LIST_MAX)
+    .LIST_MAX(LIST_MAX)
   ) u_paths (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .list_size_i      (list_size_q),
-      .init_i           (start),
-      .claim_i          (claim),
-      .claim_stage_i    (out_stage),
-      .ptr_o            (ptr),
-      .psum_stage_i     (out_stage),
-      .psum_row_i       (row),
-      .psum_row_o       (psum_row),
-      .return_i         (return_write),
-      .op_i             (instr_q.op),
-      .stage_i          (instr_q.stage),
-      .up_stage_i       (instr_q.up_stage),
-      .k_start_i        (instr_q.k_start),
-      .load_i           (node_load),
-      .neg_sum_i        (neg_sum),
-      .pos_sum_i        (pos_sum),
-      .hard_i           (hard),
-      .parity_i         (parity),
-      .order_i          (order),
-      .mag_i            (mag),
-      .split_index_i    (split_q),
-      .cand_valid_o     (sort_cand_valid_o),
-      .cand_metric_o    (sort_metric_o),
-      .keep_o           (sort_keep_o),
-      .commit_i         (commit),
-      .survivor_valid_i (sort_survivor_valid_i),
-      .survivor_i       (sort_survivor_i),
-      .survivor_metric_i(sort_metric_i),
-      .node_end_i       (node_end),
-      .node_bits_o      (node_bits),
-      .node_bit_count_o (node_bit_count),
-      .active_o         (active),
-      .pm_o             (pm),
-      .bits_o           (bits)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .list_size_i      (list_size_q),
+    .init_i           (start),
+    .claim_i          (claim),
+    .claim_stage_i    (out_stage),
+    .ptr_o            (ptr),
+    .psum_stage_i     (out_stage),
+    .psum_row_i       (row),
+    .psum_row_o       (psum_row),
+    .return_i         (return_write),
+    .op_i             (instr_q.op),
+    .stage_i          (instr_q.stage),
+    .up_stage_i       (instr_q.up_stage),
+    .k_start_i        (instr_q.k_start),
+    .load_i           (node_load),
+    .neg_sum_i        (neg_sum),
+    .pos_sum_i        (pos_sum),
+    .hard_i           (hard),
+    .parity_i         (parity),
+    .order_i          (order),
+    .mag_i            (mag),
+    .split_index_i    (split_q),
+    .cand_valid_o     (sort_cand_valid_o),
+    .cand_metric_o    (sort_metric_o),
+    .keep_o           (sort_keep_o),
+    .commit_i         (commit),
+    .survivor_valid_i (sort_survivor_valid_i),
+    .survivor_i       (sort_survivor_i),
+    .survivor_metric_i(sort_metric_i),
+    .node_end_i       (node_end),
+    .node_bits_o      (node_bits),
+    .node_bit_count_o (node_bit_count),
+    .active_o         (active),
+    .pm_o             (pm),
+    .bits_o           (bits)
   );
 
   assign sort_valid_o = (state_q == DEC_SPLIT_ISSUE) && !stop;
@@ -310,15 +310,15 @@ module plw_list_dec
     llr_row_t alpha_b;
 
     plw_list_dec_bank u_bank (
-        .clk_i        (clk_i),
-        .write_i      (bank_write),
-        .write_stage_i(out_stage),
-        .write_row_i  (row),
-        .write_data_i (step_out[p]),
-        .read_stage_i (read_stage),
-        .read_row_i   (read_row),
-        .read_data_a_o(bank_a[p]),
-        .read_data_b_o(bank_b[p])
+      .clk_i        (clk_i),
+      .write_i      (bank_write),
+      .write_stage_i(out_stage),
+      .write_row_i  (row),
+      .write_data_i (step_out[p]),
+      .read_stage_i (read_stage),
+      .read_row_i   (read_row),
+      .read_data_a_o(bank_a[p]),
+      .read_data_b_o(bank_b[p])
     );
 
     // Read the bank that this path's pointer names for the stage
@@ -341,26 +341,26 @@ module plw_list_dec
     end
 
     plw_list_dec_fg u_fg (
-        .op_g_i   (instr_q.op == OP_G),
-        .alpha_a_i(alpha_a),
-        .alpha_b_i(alpha_b),
-        .beta_i   (psum_row[p]),
-        .alpha_o  (step_out[p])
+      .op_g_i   (instr_q.op == OP_G),
+      .alpha_a_i(alpha_a),
+      .alpha_b_i(alpha_b),
+      .beta_i   (psum_row[p]),
+      .alpha_o  (step_out[p])
     );
 
     plw_list_dec_leaf u_leaf (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .load_i      (node_read),
-        .first_i     (phase_q == '0),
-        .lane_valid_i(node_lanes),
-        .alpha_i     (node_upper ? upper : lower),
-        .neg_sum_o   (neg_sum[p]),
-        .pos_sum_o   (pos_sum[p]),
-        .hard_o      (hard[p]),
-        .parity_o    (parity[p]),
-        .order_o     (order[p]),
-        .mag_o       (mag[p])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .load_i      (node_read),
+      .first_i     (phase_q == '0),
+      .lane_valid_i(node_lanes),
+      .alpha_i     (node_upper ? upper : lower),
+      .neg_sum_o   (neg_sum[p]),
+      .pos_sum_o   (pos_sum[p]),
+      .hard_o      (hard[p]),
+      .parity_o    (parity[p]),
+      .order_o     (order[p]),
+      .mag_o       (mag[p])
     );
   end
 
@@ -608,9 +608,7 @@ module plw_list_dec
   plw_dec_event_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     crc_event_valid_o && !crc_event_ready_i && !stop |=>
-        stop || (crc_event_valid_o && $stable(
-      crc_event_o
-  )))
+        stop || (crc_event_valid_o && $stable(crc_event_o)))
   else $error("CRC event changed while waiting");
 
   plw_dec_abort_bound :

@@ -4,18 +4,18 @@ module plw_list_dec_bank
   import plw_pkg::*;
   import plw_dec_pkg::*;
 #(
-    localparam int unsigned SPLIT_STAGE    = LANE_LOG2 + 1,
-    localparam int unsigned HALF_ROW_WIDTH = ROW_SELECT_WIDTH - 1
+  localparam int unsigned SPLIT_STAGE    = LANE_LOG2 + 1,
+  localparam int unsigned HALF_ROW_WIDTH = ROW_SELECT_WIDTH - 1
 ) (
-    input  logic                          clk_i,
-    input  logic                          write_i,
-    input  stage_t                        write_stage_i,
-    input  row_t                          write_row_i,
-    input  llr_row_t                      write_data_i,
-    input  stage_t                        read_stage_i,
-    input  logic     [HALF_ROW_WIDTH-1:0] read_row_i,
-    output llr_row_t                      read_data_a_o,
-    output llr_row_t                      read_data_b_o
+  input  logic                          clk_i,
+  input  logic                          write_i,
+  input  stage_t                        write_stage_i,
+  input  row_t                          write_row_i,
+  input  llr_row_t                      write_data_i,
+  input  stage_t                        read_stage_i,
+  input  logic     [HALF_ROW_WIDTH-1:0] read_row_i,
+  output llr_row_t                      read_data_a_o,
+  output llr_row_t                      read_data_b_o
 );
 
 

@@ -4,18 +4,18 @@ module plw_list_dec_leaf
   import plw_pkg::*;
   import plw_dec_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    rst_ni,
-    input  logic                    load_i,
-    input  logic                    first_i,
-    input  lane_mask_t              lane_valid_i,
-    input  llr_row_t                alpha_i,
-    output sum_t                    neg_sum_o,
-    output sum_t                    pos_sum_o,
-    output lane_mask_t              hard_o,
-    output logic                    parity_o,
-    output lane_t      [RANKED-1:0] order_o,
-    output mag_t       [RANKED-1:0] mag_o
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+  input  logic                    load_i,
+  input  logic                    first_i,
+  input  lane_mask_t              lane_valid_i,
+  input  llr_row_t                alpha_i,
+  output sum_t                    neg_sum_o,
+  output sum_t                    pos_sum_o,
+  output lane_mask_t              hard_o,
+  output logic                    parity_o,
+  output lane_t      [RANKED-1:0] order_o,
+  output mag_t       [RANKED-1:0] mag_o
 );
 
   localparam int unsigned KEY_WIDTH = MAG_WIDTH + 1;

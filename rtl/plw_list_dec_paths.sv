@@ -4,51 +4,51 @@ module plw_list_dec_paths
   import plw_pkg::*;
   import plw_dec_pkg::*;
 #(
-    parameter  int unsigned LIST_MAX   = plw_pkg::LIST_SIZE_MAX,
-    localparam int unsigned CANDIDATES = 2 * LIST_MAX
+  parameter  int unsigned LIST_MAX   = plw_pkg::LIST_SIZE_MAX,
+  localparam int unsigned CANDIDATES = 2 * LIST_MAX
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  path_count_t                              list_size_i,
-    input  logic                                     init_i,
-    // LLR pointers
-    input  logic                                     claim_i,
-    input  stage_t                                   claim_stage_i,
-    output path_t       [  LIST_MAX-1:0][STAGES-1:0] ptr_o,
-    // Partial sums, read for g and written by a node return
-    input  stage_t                                   psum_stage_i,
-    input  row_t                                     psum_row_i,
-    output lane_mask_t  [  LIST_MAX-1:0]             psum_row_o,
-    input  logic                                     return_i,
-    // Current node
-    input  plw_dec_op_e                              op_i,
-    input  stage_t                                   stage_i,
-    input  stage_t                                   up_stage_i,
-    input  bit_idx_t                                 k_start_i,
-    input  logic                                     load_i,
-    input  sum_t        [  LIST_MAX-1:0]             neg_sum_i,
-    input  sum_t        [  LIST_MAX-1:0]             pos_sum_i,
-    input  lane_mask_t  [  LIST_MAX-1:0]             hard_i,
-    input  logic        [  LIST_MAX-1:0]             parity_i,
-    input  lane_t       [  LIST_MAX-1:0][RANKED-1:0] order_i,
-    input  mag_t        [  LIST_MAX-1:0][RANKED-1:0] mag_i,
-    // Split
-    input  logic        [PATH_WIDTH-1:0]             split_index_i,
-    output logic        [CANDIDATES-1:0]             cand_valid_o,
-    output pm_t         [CANDIDATES-1:0]             cand_metric_o,
-    output path_count_t                              keep_o,
-    input  logic                                     commit_i,
-    input  logic        [  LIST_MAX-1:0]             survivor_valid_i,
-    input  cand_t       [  LIST_MAX-1:0]             survivor_i,
-    input  pm_t         [  LIST_MAX-1:0]             survivor_metric_i,
-    // Node end
-    input  logic                                     node_end_i,
-    output lane_mask_t  [  LIST_MAX-1:0]             node_bits_o,
-    output logic        [   LANE_LOG2:0]             node_bit_count_o,
-    // Results
-    output path_count_t                              active_o,
-    output pm_t         [  LIST_MAX-1:0]             pm_o,
-    output info_bits_t  [  LIST_MAX-1:0]             bits_o
+  input  logic                                     clk_i,
+  input  logic                                     rst_ni,
+  input  path_count_t                              list_size_i,
+  input  logic                                     init_i,
+  // LLR pointers
+  input  logic                                     claim_i,
+  input  stage_t                                   claim_stage_i,
+  output path_t       [  LIST_MAX-1:0][STAGES-1:0] ptr_o,
+  // Partial sums, read for g and written by a node return
+  input  stage_t                                   psum_stage_i,
+  input  row_t                                     psum_row_i,
+  output lane_mask_t  [  LIST_MAX-1:0]             psum_row_o,
+  input  logic                                     return_i,
+  // Current node
+  input  plw_dec_op_e                              op_i,
+  input  stage_t                                   stage_i,
+  input  stage_t                                   up_stage_i,
+  input  bit_idx_t                                 k_start_i,
+  input  logic                                     load_i,
+  input  sum_t        [  LIST_MAX-1:0]             neg_sum_i,
+  input  sum_t        [  LIST_MAX-1:0]             pos_sum_i,
+  input  lane_mask_t  [  LIST_MAX-1:0]             hard_i,
+  input  logic        [  LIST_MAX-1:0]             parity_i,
+  input  lane_t       [  LIST_MAX-1:0][RANKED-1:0] order_i,
+  input  mag_t        [  LIST_MAX-1:0][RANKED-1:0] mag_i,
+  // Split
+  input  logic        [PATH_WIDTH-1:0]             split_index_i,
+  output logic        [CANDIDATES-1:0]             cand_valid_o,
+  output pm_t         [CANDIDATES-1:0]             cand_metric_o,
+  output path_count_t                              keep_o,
+  input  logic                                     commit_i,
+  input  logic        [  LIST_MAX-1:0]             survivor_valid_i,
+  input  cand_t       [  LIST_MAX-1:0]             survivor_i,
+  input  pm_t         [  LIST_MAX-1:0]             survivor_metric_i,
+  // Node end
+  input  logic                                     node_end_i,
+  output lane_mask_t  [  LIST_MAX-1:0]             node_bits_o,
+  output logic        [   LANE_LOG2:0]             node_bit_count_o,
+  // Results
+  output path_count_t                              active_o,
+  output pm_t         [  LIST_MAX-1:0]             pm_o,
+  output info_bits_t  [  LIST_MAX-1:0]             bits_o
 );
 
   localparam int unsigned WIDE = PM_WIDTH + 6;
@@ -92,13 +92,13 @@ module plw_list_dec_paths
 
   for (genvar p = 0; p < LIST_MAX; p++) begin : g_slot
     plw_list_dec_psum u_psum (
-        .clk_i        (clk_i),
-        .write_i      (return_i),
-        .write_stage_i(up_stage_i),
-        .write_row_i  (psum_row_i),
-        .write_data_i (return_row[p]),
-        .read_row_i   (psum_row_i),
-        .read_data_o  (slot_rows[p])
+      .clk_i        (clk_i),
+      .write_i      (return_i),
+      .write_stage_i(up_stage_i),
+      .write_row_i  (psum_row_i),
+      .write_data_i (return_row[p]),
+      .read_row_i   (psum_row_i),
+      .read_data_o  (slot_rows[p])
     );
   end
 

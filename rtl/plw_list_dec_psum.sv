@@ -4,13 +4,13 @@ module plw_list_dec_psum
   import plw_pkg::*;
   import plw_dec_pkg::*;
 (
-    input  logic                    clk_i,
-    input  logic                    write_i,
-    input  stage_t                  write_stage_i,
-    input  row_t                    write_row_i,
-    input  lane_mask_t              write_data_i,
-    input  row_t                    read_row_i,
-    output lane_mask_t [STAGES-1:0] read_data_o
+  input  logic                    clk_i,
+  input  logic                    write_i,
+  input  stage_t                  write_stage_i,
+  input  row_t                    write_row_i,
+  input  lane_mask_t              write_data_i,
+  input  row_t                    read_row_i,
+  output lane_mask_t [STAGES-1:0] read_data_o
 );
 
   // One row per stage is read at a time; stages with fewer rows wrap the row index
