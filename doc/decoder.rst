@@ -304,8 +304,8 @@ partial-sum pointers in the same way as the LLR banks. When a node ends, its
 beta is combined with the left partial sums of every ancestor up to the first
 one that is a left child (stage t), and the result is written to that
 ancestor's row in the path's own slot, one 16-bit row per cycle. Row r of the
-result reads row r of every stage in between through the pointers, so the
-return takes 2^(t − 4) cycles for t above 4 and one cycle otherwise. The
+result reads row r of every stage in between (wrapped to that stage's rows)
+through the pointers, so the return takes 2^(t − 4) cycles for t above 4 and one cycle otherwise. The
 decoded bits of the node, u = beta G, are written to rows of 16 bits at the
 node's first bit index, through a 16-bit shift into two adjacent rows.
 
