@@ -39,6 +39,8 @@ Every output goes to ``build/synth``:
      - mapped netlist, flops named after their register (``state_q[2]_reg``)
    * - ``<unit>/stat.txt``
      - cell count by type and area
+   * - ``<unit>/generic_stat.txt``
+     - generic gate count of every submodule before mapping
    * - ``<unit>/timing.rpt``
      - worst setup path of the unit, port budgets included
    * - ``<unit>/internal.rpt``
@@ -73,13 +75,25 @@ one.
 
 The rest is mapped as follows:
 
-#. ``synth -flatten -noabc`` for the generic netlist, with arrays that stay
-   outside the RAM wrappers mapped to flops
+#. copies of one submodule that elaborated to the same body (the decoder's
+   eight path banks, for example) are replaced by one of them, which is
+   found by comparing their RTLIL text
+#. the coarse steps of ``synth`` and ``synth -noabc -run fine:check`` for the
+   generic netlist, with the hierarchy kept and arrays that stay outside the
+   RAM wrappers mapped to flops; the generic gate count of every submodule
+   is written to ``generic_stat.txt``
 #. ``dfflibmap`` on the slow-corner sequential library
 #. ``abc`` with the flow's own ``abc_speed.script`` at a delay target of
    2,713 ps, with a ``BUFx2`` driver and a 3.898 fF load, which inserts
-   buffers on high-fanout nets and sizes the cells
-#. tie cells, ``setundef -zero``, ``splitnets`` and ``check``
+   buffers on high-fanout nets and sizes the cells; ABC maps one submodule
+   at a time, because a flat decoder is too large for it to finish
+#. ``flatten`` of the mapped netlist, tie cells, ``setundef -zero``,
+   ``splitnets`` and ``check``
+
+Because the hierarchy is kept through mapping, no constant or logic is
+optimized across a submodule boundary, and ABC sizes each submodule against
+its own ports rather than the whole path. STA times the flattened netlist,
+so paths that cross submodules are still timed whole.
 
 The libraries are the RVT slow-corner NLDM files that the platform gives as
 ``WC_NLDM_LIB_FILES`` (AO, INVBUF, OA, SEQ and SIMPLE), with the platform's
@@ -127,11 +141,12 @@ The rows of ``plw_regs``, ``plw_cand_gen``, ``plw_skip_ctrl``,
 ``plw_llr_fetch``, ``plw_descramble``, ``plw_rate_recover``,
 ``plw_dci_extract`` and ``plw_report_wr`` were measured one unit at a time with
 ``make build/synth/<unit>/done``, the step that ``make synth`` runs for each
-unit, on the current RTL. The rows of the decoder units (``plw_pm_sort``,
-``plw_crc_check`` and ``plw_list_dec``) come from an earlier ``make synth``
-run. The clock is 2,713 ps and slack is in picoseconds. "Worst path"
-includes the port budgets of the SDC, and "internal path" runs from a register
-or RAM macro to a register or RAM macro.
+unit, with the unit flattened before mapping. The rows of ``plw_list_dec``,
+``plw_pm_sort`` and ``plw_crc_check`` come from the same step after it was
+changed to keep the hierarchy through mapping; the other units have not been
+measured again since that change. The clock is 2,713 ps and slack is in
+picoseconds. "Worst path" includes the port budgets of the SDC, and "internal
+path" runs from a register or RAM macro to a register or RAM macro.
 
 .. list-table::
    :header-rows: 1
@@ -201,13 +216,13 @@ or RAM macro to a register or RAM macro.
      - 1702.7
      - ``before_q[74]_reg`` to ``metric_o[61]_reg``
    * - ``plw_crc_check``
-     - 20,463
+     - 20,431
      - 2,587
      - 0
-     - 923.4
-     - ``payload_size_i[0]`` to ``syndrome_q[33]_reg``
-     - 1402.3
-     - ``read_ptr_q[0]_reg`` to ``fail_q[1]_reg``
+     - 951.8
+     - ``pi_rd_data_i[0]`` to ``entry_index_q[144]_reg``
+     - 1045.7
+     - ``read_ptr_q[0]_reg`` to ``syndrome_q[70]_reg``
    * - ``plw_dci_extract``
      - 12,325
      - 1,219
@@ -225,21 +240,21 @@ or RAM macro to a register or RAM macro.
      - 1803.6
      - ``alloc_ptr_q[5]_reg`` to ``ring_wr_ptr_o[14]_reg``
    * - ``plw_list_dec``
-     - not finished
-     -
-     -
-     -
-     -
-     -
-     -
+     - 417,171
+     - 45,381
+     - 0
+     - 104.9
+     - ``abort_tag_i[2]`` to ``sort_valid_o``
+     - 457.3
+     - ``state_q[2]_reg`` to ``g_path[5].u_bank.g_stage[8].g_rows.upper_q[0][104]_reg``
 
-Every unit in the table except ``plw_list_dec`` meets 2,713 ps before
-placement, through the port budgets and register to register. Every internal
-path has more than 1,400 ps of slack. The narrowest internal margins are in
-``plw_crc_check``, ``plw_cand_gen`` (the pipelined hashing multiply) and
-``plw_skip_ctrl``. The narrowest overall figure is the APB response of
-``plw_regs``, which goes from ``apb_req_i`` to ``apb_rsp_o`` in the same cycle
-for a zero-wait-state access, so it gets only 20 % of the cycle.
+Every unit in the table meets 2,713 ps before placement, through the port
+budgets and register to register. The narrowest internal margin is the f or g
+step of ``plw_list_dec`` (457 ps), followed by ``plw_crc_check`` (1,046 ps)
+and ``plw_cand_gen`` (the pipelined hashing multiply). The narrowest overall
+figure is the APB response of ``plw_regs``, which goes from ``apb_req_i`` to
+``apb_rsp_o`` in the same cycle for a zero-wait-state access, so it gets only
+20 % of the cycle.
 
 ``plw_report_wr`` had a negative port-to-port path from the ring read pointer
 to the ring-full event and to ``rec_ready_o``, which returns to
@@ -257,8 +272,9 @@ the polar code (reliability sequence, its rank, input interleaver and
 sub-block de-interleaver) are ROM modules with a registered read of one row
 per cycle.
 
-``plw_list_dec`` is about 350,000 generic gates before mapping. ABC did not
-finish within the 30-minute limit with the flow's ``abc_speed.script``, and a
-second run with the built-in script was stopped by the same limit. It needs a
-faster mapping (for example per submodule, keeping its hierarchy) or a
-smaller netlist before ``make synth`` passes.
+``plw_list_dec`` used to be about 356,000 generic gates flat, and ABC did not
+finish within the 30-minute limit. After the decoder's partial sums were
+stored by row and its banks split into halves, it is 290,897 generic gates,
+and with one ABC run per distinct submodule Yosys finishes in 16 minutes.
+Its internal path is the f or g step, described in the decoder algorithm
+document under Timing.

@@ -127,6 +127,17 @@ module plw_list_dec
     .instr_ready_i(instr_ready)
   );
 
+  // Bank read selects, registered at dispatch to keep them off the step path
+  logic                          root_q;
+  stage_t                        read_stage_q;
+  logic   [ROW_SELECT_WIDTH-2:0] read_mask_q;
+  path_t  [        LIST_MAX-1:0] read_bank_q;
+  logic                          dispatch_step;
+  stage_t                        dispatch_stage;
+
+  assign dispatch_step  = (instr.op == OP_F) || (instr.op == OP_G);
+  assign dispatch_stage = dispatch_step ? instr.stage + 1'b1 : instr.stage;
+
   // Step and node geometry
   stage_t     out_stage;
   stage_t     in_stage;
@@ -138,7 +149,7 @@ module plw_list_dec
 
   assign out_stage = instr_q.stage;
   assign in_stage = instr_q.stage + 1'b1;
-  assign root = (state_q == DEC_STEP) && (in_stage == stage_t'(n_log2_q));
+  assign root = (state_q == DEC_STEP) && root_q;
 
   always_comb begin
     rows = '0;
@@ -184,12 +195,21 @@ module plw_list_dec
   logic                                   node_load;
   logic                                   commit;
   logic                                   node_end;
+  logic                                   return_write;
+  row_t                                   return_rows;
+  logic                                   return_last;
 
   assign claim = (state_q == DEC_STEP) && (phase_q == '0);
   assign node_load = (state_q == DEC_NODE_LOAD);
   assign commit = (state_q == DEC_SPLIT_COMMIT) && crc_event_ready_i && !stop;
-  assign node_end = (state_q == DEC_NODE_END) && !stop
+  assign node_end = (state_q == DEC_NODE_END) && return_last && !stop
                     && (crc_event_ready_i || node_bit_count == '0);
+
+  // Return a node to its ancestor one partial-sum row per cycle, the last row with the node end
+  assign return_rows = (instr_q.up_stage > stage_t'(LANE_LOG2) && !instr_q.last)
+                       ? row_t'((1 << (instr_q.up_stage - stage_t'(LANE_LOG2))) - 1) : '0;
+  assign return_last = (row_t'(phase_q) == return_rows);
+  assign return_write = (state_q == DEC_NODE_END) && !stop && !instr_q.last;
 
   plw_list_dec_paths #(
     .LIST_MAX(LIST_MAX)
@@ -204,10 +224,10 @@ module plw_list_dec
     .psum_stage_i     (out_stage),
     .psum_row_i       (row),
     .psum_row_o       (psum_row),
+    .return_i         (return_write),
     .op_i             (instr_q.op),
     .stage_i          (instr_q.stage),
     .up_stage_i       (instr_q.up_stage),
-    .last_i           (instr_q.last),
     .k_start_i        (instr_q.k_start),
     .load_i           (node_load),
     .neg_sum_i        (neg_sum),
@@ -234,55 +254,82 @@ module plw_list_dec
 
   assign sort_valid_o = (state_q == DEC_SPLIT_ISSUE) && !stop;
 
-  // LLR banks, one per path, shared read rows
-  stage_t                  read_stage_a;
-  stage_t                  read_stage_b;
-  row_t                    read_row_a;
-  row_t                    read_row_b;
-  llr_row_t [LIST_MAX-1:0] bank_a;
-  llr_row_t [LIST_MAX-1:0] bank_b;
-  logic                    bank_write;
+  // LLR banks, one per path, all read at the same stage and row
+  logic                            node_read;
+  stage_t                          read_stage;
+  logic     [ROW_SELECT_WIDTH-2:0] read_row;
+  logic                            node_upper;
+  llr_row_t [        LIST_MAX-1:0] bank_a;
+  llr_row_t [        LIST_MAX-1:0] bank_b;
+  logic                            bank_write;
 
+  assign node_read = (state_q == DEC_NODE_READ);
+
+  // Find the half that holds the node row
   always_comb begin
-    if (state_q == DEC_NODE_READ) begin
-      read_stage_a = out_stage;
-      read_row_a   = row_t'(phase_q);
-      read_stage_b = out_stage;
-      read_row_b   = row_t'(phase_q);
-    end else begin
-      read_stage_a = in_stage;
-      read_row_a   = row;
-      read_stage_b = in_stage;
-      read_row_b   = row + rows + 1'b1;
+    node_upper = 1'b0;
+    for (int s = LANE_LOG2 + 1; s < STAGES; s++) begin
+      if (out_stage == stage_t'(s)) begin
+        node_upper = phase_q[s-LANE_LOG2-1];
+      end
     end
   end
 
+  assign read_stage = read_stage_q;
+  assign read_row   = phase_q[ROW_SELECT_WIDTH-2:0] & read_mask_q;
+
+  // Name the bank of every path for the next step or node read; no pointer that these read
+  // changes before it is used
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      root_q <= 1'b0;
+      read_stage_q <= '0;
+      read_mask_q <= '0;
+      read_bank_q <= '0;
+    end else if (state_q == DEC_DISPATCH && instr_valid) begin
+      root_q <= dispatch_step && (dispatch_stage == stage_t'(n_log2_q));
+      read_stage_q <= dispatch_stage;
+      read_mask_q <= '1;
+      if (!dispatch_step) begin
+        read_mask_q <= '0;
+        for (int s = LANE_LOG2 + 1; s < STAGES; s++) begin
+          if (instr.stage == stage_t'(s)) begin
+            read_mask_q <= (ROW_SELECT_WIDTH - 1)'((1 << (s - LANE_LOG2 - 1)) - 1);
+          end
+        end
+      end
+      for (int p = 0; p < LIST_MAX; p++) begin
+        read_bank_q[p] <= (dispatch_stage < stage_t'(STAGES)) ? ptr[p][dispatch_stage[3:0]] : '0;
+      end
+    end
+  end
   assign bank_write = (state_q == DEC_STEP) && !stop && (!root || (phase_q != '0 && !phase_q[0]));
 
   llr_row_t [LIST_MAX-1:0] step_out;
 
   for (genvar p = 0; p < LIST_MAX; p++) begin : g_path
-    path_t    step_bank;
-    path_t    node_bank;
+    path_t    read_bank;
+    llr_row_t lower;
+    llr_row_t upper;
     llr_row_t alpha_a;
     llr_row_t alpha_b;
 
     plw_list_dec_bank u_bank (
-      .clk_i         (clk_i),
-      .write_i       (bank_write),
-      .write_stage_i (out_stage),
-      .write_row_i   (row),
-      .write_data_i  (step_out[p]),
-      .read_stage_a_i(read_stage_a),
-      .read_row_a_i  (read_row_a),
-      .read_data_a_o (bank_a[p]),
-      .read_stage_b_i(read_stage_b),
-      .read_row_b_i  (read_row_b),
-      .read_data_b_o (bank_b[p])
+      .clk_i        (clk_i),
+      .write_i      (bank_write),
+      .write_stage_i(out_stage),
+      .write_row_i  (row),
+      .write_data_i (step_out[p]),
+      .read_stage_i (read_stage),
+      .read_row_i   (read_row),
+      .read_data_a_o(bank_a[p]),
+      .read_data_b_o(bank_b[p])
     );
 
-    assign step_bank = (in_stage < stage_t'(STAGES)) ? ptr[p][in_stage[3:0]] : '0;
-    assign node_bank = (out_stage < stage_t'(STAGES)) ? ptr[p][out_stage[3:0]] : '0;
+    // Read the bank that this path's pointer names for the stage
+    assign read_bank = read_bank_q[p];
+    assign lower = bank_a[read_bank];
+    assign upper = bank_b[read_bank];
 
     // Select the parent LLRs of this path
     always_comb begin
@@ -290,11 +337,11 @@ module plw_list_dec
         alpha_a = hold_q;
         alpha_b = ctx_llr_rd_data_i;
       end else if (out_stage >= stage_t'(LANE_LOG2)) begin
-        alpha_a = bank_a[step_bank];
-        alpha_b = bank_b[step_bank];
+        alpha_a = lower;
+        alpha_b = upper;
       end else begin
-        alpha_a = bank_a[step_bank];
-        alpha_b = bank_a[step_bank] >> (LLR_WIDTH << out_stage);
+        alpha_a = lower;
+        alpha_b = lower >> (LLR_WIDTH << out_stage);
       end
     end
 
@@ -309,10 +356,10 @@ module plw_list_dec
     plw_list_dec_leaf u_leaf (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .load_i      (state_q == DEC_NODE_READ),
+      .load_i      (node_read),
       .first_i     (phase_q == '0),
       .lane_valid_i(node_lanes),
-      .alpha_i     (bank_a[node_bank]),
+      .alpha_i     (node_upper ? upper : lower),
       .neg_sum_o   (neg_sum[p]),
       .pos_sum_o   (pos_sum[p]),
       .hard_o      (hard[p]),
@@ -353,7 +400,7 @@ module plw_list_dec
         end
       end
       DEC_NODE_END: begin
-        crc_event_valid_o = !stop && (node_bit_count != '0);
+        crc_event_valid_o = !stop && return_last && (node_bit_count != '0);
         crc_event_o.kind = EV_BITS;
         crc_event_o.bit_count = node_bit_count;
         crc_event_o.k_start = instr_q.k_start;
@@ -453,6 +500,7 @@ module plw_list_dec
           end
         end
         DEC_NODE_LOAD: begin
+          phase_q <= '0;
           case (instr_q.op)
             OP_REP: begin
               split_q <= '0;
@@ -485,6 +533,9 @@ module plw_list_dec
           end
         end
         DEC_NODE_END: begin
+          if (!return_last) begin
+            phase_q <= phase_q + 1'b1;
+          end
           if (node_end) begin
             state_q <= DEC_DISPATCH;
           end
@@ -578,6 +629,18 @@ module plw_list_dec
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     running |-> active != '0 && active <= list_size_q)
   else $error("active path count out of range");
+
+  for (genvar p = 0; p < LIST_MAX; p++) begin : g_read_bank_check
+    plw_dec_step_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == DEC_STEP && !root |-> read_bank_q[p] == ptr[p][in_stage[3:0]])
+    else $error("stale step bank of path %0d", p);
+
+    plw_dec_node_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      node_read |-> read_bank_q[p] == ptr[p][out_stage[3:0]])
+    else $error("stale node bank of path %0d", p);
+  end
 
   plw_dec_quiet_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -12,6 +12,56 @@ foreach pattern $::env(SYNTH_DONT_USE) {
   lappend dont_use -dont_use $pattern
 }
 
+# Map each submodule body once: replace every copy that elaborated identically
+# to an earlier instance of the same module by that instance
+proc module_body {module file} {
+  yosys rename -enumerate =$module
+  select =$module
+  write_rtlil -selected $file
+  select -clear
+  set handle [open $file r]
+  set lines {}
+  foreach line [split [read $handle] "\n"] {
+    if {![regexp {^\s*(#|autoidx|module |attribute \\(src|hdlname|top) )} $line]} {
+      lappend lines $line
+    }
+  }
+  close $handle
+  return [join $lines "\n"]
+}
+
+proc merge_copies {out} {
+  tee -q -o $out/modules.txt select -list-mod *
+  set handle [open $out/modules.txt r]
+  set modules [split [string trim [read $handle]] "\n"]
+  close $handle
+  set kept {}
+  set merged 0
+  foreach module [lsort $modules] {
+    set module [string trim $module]
+    if {![regexp {^([^$]+)\$} $module -> base]} {
+      continue
+    }
+    set body [module_body $module $out/module.il]
+    set match ""
+    foreach {name text} [dict get [dict merge [dict create $base {}] $kept] $base] {
+      if {$text eq $body} {
+        set match $name
+        break
+      }
+    }
+    if {$match eq ""} {
+      dict lappend kept $base $module $body
+    } else {
+      chtype -map $module $match
+      yosys delete =$module
+      incr merged
+    }
+  }
+  file delete $out/module.il
+  puts "merged $merged module copies"
+}
+
 # Read the cell interfaces so that checks see their pin directions
 foreach lib $libs {
   read_liberty -lib -overwrite $lib
@@ -68,12 +118,17 @@ if {$index > 0} {
 write_verilog -blackboxes -selected $out/ram_ports.v
 select -clear
 
+# Keep one copy of each submodule body, so ABC maps it once
+merge_copies $out
+hierarchy -top $unit
+
 # Map to gates
 puts "== $unit: synthesize"
 # Run the coarse steps of synth without its check passes, which take tens of
 # minutes on the unflattened constant tables. The mapped netlist is checked.
+# The hierarchy is kept until the cells are mapped, so ABC maps one submodule
+# at a time. A flat decoder is too large for ABC to finish within the limit.
 hierarchy -check -top $unit
-flatten
 opt_expr
 opt_clean
 opt -nodffe -nosdff
@@ -89,6 +144,9 @@ memory -nomap
 opt_clean
 synth -top $unit -noabc -run fine:check
 opt -purge
+
+# Record the generic gate count of every submodule
+tee -q -o $out/generic_stat.txt stat
 
 # Name each flop after the register bit it drives, so reports show RTL names
 yosys rename -wire -suffix _reg {t:$_*DFF*}
@@ -107,6 +165,8 @@ if {$::env(SYNTH_ABC_SCRIPT) ne ""} {
   set abc_script [list -script $::env(SYNTH_ABC_SCRIPT)]
 }
 abc {*}$abc_script -constr $out/abc.constr -D $period {*}$liberty_args {*}$dont_use
+flatten
+opt_clean
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 setundef -zero
 splitnets
