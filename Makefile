@@ -46,6 +46,7 @@ elab:
 
 -include dv/unit/*/test.mk
 -include dv/top/test.mk
+-include dv/top/random.mk
 -include dv/formal/test.mk
 -include syn/synth.mk
 

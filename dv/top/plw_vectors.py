@@ -268,8 +268,11 @@ class Scenario:
         The other records of the command must not depend on that number."""
         import copy
         outcomes = []
+        block = self.model.block
         for completed in [None] + list(range(65)):
-            trial = copy.deepcopy(self.model)
+            # Share the records and trials made so far, which no later step changes
+            memo = {id(block.records): list(block.records), id(block.trials): list(block.trials)}
+            trial = copy.deepcopy(self.model, memo)
             trial.write(CTRL, CTRL_ABORT | (tag & 0xFF) << 8, dut_pslverr=0,
                         abort_completed=completed)
             trial.drain()

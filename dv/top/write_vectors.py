@@ -14,6 +14,7 @@ def main():
     parser = argparse.ArgumentParser(description="write top-level test vectors")
     parser.add_argument("--case", required=True, help="case name in dv/tests/cases")
     parser.add_argument("--out", required=True, help="vector directory")
+    parser.add_argument("--seed", type=int, help="seed of a case that draws its scenario")
     args = parser.parse_args()
 
     cases = os.path.join(HERE, "..", "tests", "cases")
@@ -23,8 +24,12 @@ def main():
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
 
-    print(f"building case {args.case}")
-    scenario = module.build()
+    if args.seed is None:
+        print(f"building case {args.case}")
+        scenario = module.build()
+    else:
+        print(f"building case {args.case} with seed {args.seed}")
+        scenario = module.build(seed=args.seed)
     scenario.finish(args.out)
     print(f"vectors written to {args.out}")
 

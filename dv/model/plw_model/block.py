@@ -61,6 +61,7 @@ from . import decoder, fetch, polar, scramble
 from .config import Command, Config
 
 OCC_QUEUE_DEPTH = 8
+DECODE_CACHE_SIZE = 4096
 HISTORY_DEPTH = 4
 BLOCK_ID = 0x504C5701
 RECORD_BYTES = 64
@@ -659,6 +660,22 @@ class Block:
         return Record("DCI", cmd.tag, words)
 
 
+# Outcomes of recent decodes, shared by every Block and its copies. Callers that explore
+# several abort points drain copies of one block, and each copy would repeat the same decodes.
+_decode_cache = {}
+
+
+def _decode(llr, frozen, K, A, L, rntis):
+    key = (llr.tobytes(), np.asarray(frozen).tobytes(), K, A, L, tuple(rntis))
+    outcome = _decode_cache.get(key)
+    if outcome is None:
+        outcome = decoder.decode(llr, frozen, K, A, L, rntis)
+        if len(_decode_cache) >= DECODE_CACHE_SIZE:
+            del _decode_cache[next(iter(_decode_cache))]
+        _decode_cache[key] = outcome
+    return outcome
+
+
 class _Run:
     """Trials of one command in trial order, with abort handling."""
 
@@ -694,7 +711,7 @@ class _Run:
         soft = scramble.descramble(soft, c_init)
         llr = polar.rate_recover(soft, K, N, E)
         rntis = [(r, cfg.rntis[r].value) for r in range(len(cfg.rntis)) if cand.rnti_mask >> r & 1]
-        outcome = decoder.decode(llr, polar.frozen_mask(K, N, E), K, A, cfg.list_size, rntis)
+        outcome = _decode(llr, polar.frozen_mask(K, N, E), K, A, cfg.list_size, rntis)
         self.block.trials.append(Trial(self.cmd.tag, cand.raw_idx, outcome))
         self.block.counters[REG_CNT_TRIALS] += 1
         self.decoded += 1

@@ -5,7 +5,12 @@ Follows *Plaster-WUS interface specification*, sections "LLR buffer" and
 7.3.2.5. py3gpp 0.6.0 has no PDCCH mapping, so this is implemented here.
 """
 
+from dataclasses import astuple
+from functools import lru_cache
+
 import numpy as np
+
+from .config import CoresetCfg
 
 LLRS_PER_PRB = 18
 LLRS_PER_BEAT = 16
@@ -64,6 +69,19 @@ def _as_beats(buffer_bytes):
     return data.reshape(-1, LLRS_PER_BEAT)
 
 
+@lru_cache(maxsize=4096)
+def _address_arrays(coreset, llr_base, first_cce, al_log2):
+    cs = CoresetCfg(*coreset)
+    pairs = []
+    for symbol, prb in candidate_prbs(cs, first_cce, al_log2):
+        row = llr_base + symbol * cs.row_stride
+        for t in range(LLRS_PER_PRB):
+            j = prb * LLRS_PER_PRB + t
+            pairs.append((row + j // LLRS_PER_BEAT, j % LLRS_PER_BEAT))
+    beats, lanes = zip(*pairs)
+    return np.array(beats), np.array(lanes)
+
+
 def read_candidate(buffer_bytes, cfg, cmd, first_cce, al_log2):
     """E LLRs of a candidate from a buffer image (-128 read as -127).
 
@@ -71,8 +89,9 @@ def read_candidate(buffer_bytes, cfg, cmd, first_cce, al_log2):
     int8 array that reshapes to (beats, 16).
     """
     beats = _as_beats(buffer_bytes)
-    values = np.array([beats[address, lane] for address, lane in llr_addresses(cfg, cmd, first_cce, al_log2)],
-                      dtype=np.int64)
+    coreset = astuple(cfg.coresets[cmd.coreset])
+    addresses, lanes = _address_arrays(coreset, cmd.llr_base, first_cce, al_log2)
+    values = beats[addresses, lanes].astype(np.int64)
     return np.maximum(values, -127)
 
 
