@@ -1,10 +1,8 @@
 # Random configurations and traffic from one seed
 
-import copy
-
 import numpy as np
 
-from plw_vectors import (AXI_DECERR, AXI_ERROR, AXI_SLVERR, CNT_DECISIONS, CNT_HITS,
+from plw_vectors import (AXI_DECERR, AXI_ERROR, AXI_SLVERR, CLK_CTRL, CNT_DECISIONS, CNT_HITS,
                          CNT_OCCASIONS, CNT_TRIALS, CTRL, CTRL_AXI_ERROR_CLEAR, INT_AXI_ERROR,
                          INT_ENABLE, INT_RING_FULL, INT_STATUS, LLR_RELEASE, QUEUE_STATUS,
                          RING_BASE, RING_SIZE, RING_WR_PTR, STATUS, ClassCfg, Command, Config,
@@ -12,8 +10,8 @@ from plw_vectors import (AXI_DECERR, AXI_ERROR, AXI_SLVERR, CNT_DECISIONS, CNT_H
                          candidates, polar)
 from plw_model.block import check_config
 
-# Simulated cycles a seed aims at, and the cycles a decode of mother code N takes at list
-# size L (fitted to the top-level runs)
+# Estimated simulation cycles per seed, from a rough decode cost in cycles for mother code N
+# and list size L that was fitted to the top-level runs
 CYCLE_BUDGET = 240000
 QUEUE_ENTRIES = 6
 SIGMAS = (0.05, 0.25, 0.4, 0.55, 0.7, 0.9)
@@ -165,6 +163,10 @@ class Draw:
                 if ss.class_mask >> c & 1 and not ss.rnti_mask & cls.rnti_mask:
                     ss.rnti_mask |= 1 << self.choice([r for r in entries if cls.rnti_mask >> r & 1])
             cfg.search_spaces[s] = ss
+        if wake and not any(ss.wake_up for ss in cfg.search_spaces):
+            ss = cfg.search_spaces[int(self.choice(chosen))]
+            ss.wake_up = True
+            ss.rnti_mask |= 1 << ps_entry
         if wake:
             for ss in cfg.search_spaces:
                 if ss.wake_up:
@@ -234,19 +236,26 @@ class Draw:
     def command(self, wake_ok=True):
         cfg = self.cfg
         coresets = [p for p in range(3) if cfg.coresets[p].enable]
-        coreset = self.choice(coresets)
+        wake_sets = [s for s, ss in enumerate(cfg.search_spaces) if ss.enable and ss.wake_up]
+        wake_first = wake_ok and cfg.wake.enable and bool(wake_sets) and self.chance(0.6)
+        if wake_first:
+            coreset = cfg.search_spaces[self.choice(wake_sets)].coreset
+        else:
+            coreset = self.choice(coresets)
         sets = [s for s, ss in enumerate(cfg.search_spaces) if ss.enable and ss.coreset == coreset]
         mask = self.subset(sets)
+        if wake_first:
+            mask |= 1 << self.choice([s for s in wake_sets if s in sets])
         cs = cfg.coresets[coreset]
         room = 1024 - cs.duration * cs.row_stride
-        wake = wake_ok and cfg.wake.enable and self.chance(0.6) and any(
+        wake = wake_first or wake_ok and cfg.wake.enable and self.chance(0.3) and any(
             cfg.search_spaces[s].wake_up for s in sets)
-        if wake and self.chance(0.3):
+        if wake and self.chance(0.5):
             self.window = (self.window + 1) & 0xFF
         cmd = Command(tag=self.next_tag(), slot=self.integer(0, (10 << cfg.numerology) - 1),
                       coreset=coreset, search_space_mask=mask, llr_base=self.integer(0, room),
                       wake_occasion=wake, window_tag=self.window,
-                      window_last=wake and self.chance(0.4))
+                      window_last=wake and self.chance(0.5))
 
         # Keep most occasions short; drop sets while the list is too long
         cap = 64 if self.chance(0.1) else 24
@@ -402,6 +411,14 @@ class Draw:
             sc.irq()
         if self.chance(0.25):
             self.ring(self.integer(1, 7))
+        if self.chance(0.25):
+            self.clock()
+
+    def clock(self):
+        """Decoder clock gate forced on, or a hold-off of 0 to 255 cycles."""
+        value = int(self.chance(0.2)) | self.integer(0, 255) << 8
+        self.sc.write(CLK_CTRL, value, err=0)
+        self.sc.read(CLK_CTRL)
 
     def ring(self, size):
         sc = self.sc
@@ -477,7 +494,7 @@ class Draw:
         sc.axi(self.integer(0, 30), self.integer(0, 30), self.integer(0, 40), self.integer(1, 4))
         sc.axi_error(offset, response)
 
-        # Keep the images of this episode apart, since the halted writer holds back releases
+        # Give only the first command an image, because the halted writer holds back releases
         self.occasion()
         sc.drain()
         while sc.model.block.ring_records <= ring_index:
@@ -534,6 +551,7 @@ class Draw:
                  int_enable=self.integer(0, 0x7F))
         self.stalls()
         self.power()
+        self.clock()
         self.commit(self.config())
 
         # Every seed has each episode once at a random point, and more at random
