@@ -3,10 +3,10 @@
 module plw_report_wr
   import plw_pkg::*;
 #(
-  parameter type axi_req_t = plw_axi_req_t,
-  parameter type axi_rsp_t = plw_axi_rsp_t,
-  parameter logic [AXI_ID_BITS-1:0] AXI_ID = '0,
-  parameter int unsigned AXI_MAX_OUTSTANDING = 4
+    parameter type axi_req_t = plw_axi_req_t,
+    parameter type axi_rsp_t = plw_axi_rsp_t,
+    parameter logic [AXI_ID_BITS-1:0] AXI_ID = '0,
+    parameter int unsigned AXI_MAX_OUTSTANDING = 4
 ) (
   input  logic            clk_i,
   input  logic            rst_ni,
@@ -64,6 +64,7 @@ module plw_report_wr
   logic replay_active_q;
   logic replay_needed_q;
   logic aw_done_q;
+  logic w_done_q;
   logic [BEAT_BITS-1:0] beat_q;
   logic halted_q;
   ring_ptr_t error_index_q;
@@ -79,7 +80,7 @@ module plw_report_wr
   ring_ptr_t ring_mask;
   ring_ptr_t slots_used;
   ring_ptr_t entries_used;
-  logic ring_full;
+  logic ring_full_q;
   logic entries_full;
   logic accept;
   logic [SLOT_BITS-1:0] alloc_slot;
@@ -107,11 +108,25 @@ module plw_report_wr
   assign ring_mask = ring_ptr_t'((32'd1 << ring_cfg_i.size_log2) - 32'd1);
   assign slots_used = alloc_ptr_q - ring_cfg_i.read_ptr;
   assign entries_used = alloc_ptr_q - retire_ptr_q;
-  assign ring_full = slots_used > ring_mask;
   assign entries_full = entries_used >= ring_ptr_t'(SLOTS);
 
+  // Register the full flag with the allocation of this cycle counted, so the software read
+  // pointer does not reach rec_ready_o in the same cycle. A read pointer that moves on frees
+  // its slot one cycle later, and the ring size changes only together with a ring reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_full_q <= 1'b0;
+    end else if (ring_reset_i) begin
+      ring_full_q <= 1'b0;
+    end else if (accept) begin
+      ring_full_q <= slots_used >= ring_mask;
+    end else begin
+      ring_full_q <= slots_used > ring_mask;
+    end
+  end
+
   // Accept a record into a free entry
-  assign rec_ready_o = !ring_full && !entries_full && !halted_q && !replay_needed_q &&
+  assign rec_ready_o = !ring_full_q && !entries_full && !halted_q && !replay_needed_q &&
       (issue_state_q == ISSUE_IDLE) && !ring_reset_i;
   assign accept = rec_valid_i && rec_ready_o;
   assign alloc_slot = alloc_ptr_q[SLOT_BITS-1:0];
@@ -125,7 +140,7 @@ module plw_report_wr
   assign w_fire = axi_req_o.w_valid && axi_rsp_i.w_ready;
   assign last_beat = beat_q == BEAT_BITS'(RECORD_BEATS - 1);
   assign w_last_fire = w_fire && last_beat;
-  assign burst_done = w_last_fire && (aw_done_q || aw_fire);
+  assign burst_done = (w_done_q || w_last_fire) && (aw_done_q || aw_fire);
   assign b_fire = axi_rsp_i.b_valid && axi_req_o.b_ready;
   assign b_error = axi_rsp_i.b.resp != RESP_OKAY;
   assign retire = (entries_used != '0) && (entry_state_q[retire_slot] == ENTRY_OKAY);
@@ -156,7 +171,7 @@ module plw_report_wr
     axi_req_o.aw.len = 8'(RECORD_BEATS - 1);
     axi_req_o.aw.size = SIZE_8_BYTES;
     axi_req_o.aw.burst = BURST_INCR;
-    axi_req_o.w_valid = issue_state_q == ISSUE_BURST;
+    axi_req_o.w_valid = (issue_state_q == ISSUE_BURST) && !w_done_q;
     axi_req_o.w.data = entry_record_q[burst_slot][beat_q];
     axi_req_o.w.strb = '1;
     axi_req_o.w.last = last_beat;
@@ -171,6 +186,7 @@ module plw_report_wr
       replay_ptr_q <= '0;
       replay_active_q <= 1'b0;
       aw_done_q <= 1'b0;
+      w_done_q <= 1'b0;
       beat_q <= '0;
     end else if (ring_reset_i) begin
       issue_state_q <= ISSUE_IDLE;
@@ -178,6 +194,7 @@ module plw_report_wr
       replay_ptr_q <= '0;
       replay_active_q <= 1'b0;
       aw_done_q <= 1'b0;
+      w_done_q <= 1'b0;
       beat_q <= '0;
     end else begin
       case (issue_state_q)
@@ -187,17 +204,17 @@ module plw_report_wr
             replay_active_q <= 1'b1;
             issue_state_q <= ISSUE_REPLAY;
           end else if (accept) begin
-            burst_ptr_q <= alloc_ptr_q;
+            burst_ptr_q   <= alloc_ptr_q;
             issue_state_q <= ISSUE_BURST;
           end
         end
         ISSUE_REPLAY: begin
           if (halted_q || replay_end) begin
             replay_active_q <= 1'b0;
-            issue_state_q <= ISSUE_IDLE;
+            issue_state_q   <= ISSUE_IDLE;
           end else if (replay_hit) begin
-            burst_ptr_q <= replay_ptr_q;
-            replay_ptr_q <= replay_ptr_q + 1'b1;
+            burst_ptr_q   <= replay_ptr_q;
+            replay_ptr_q  <= replay_ptr_q + 1'b1;
             issue_state_q <= ISSUE_BURST;
           end else begin
             replay_ptr_q <= replay_ptr_q + 1'b1;
@@ -210,8 +227,12 @@ module plw_report_wr
           if (w_fire) begin
             beat_q <= beat_q + 1'b1;
           end
+          if (w_last_fire) begin
+            w_done_q <= 1'b1;
+          end
           if (burst_done) begin
             aw_done_q <= 1'b0;
+            w_done_q <= 1'b0;
             beat_q <= '0;
             issue_state_q <= replay_active_q ? ISSUE_REPLAY : ISSUE_IDLE;
           end
@@ -262,13 +283,13 @@ module plw_report_wr
   // Response order queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      resp_ptr_q <= '0;
-      resp_head_q <= '0;
-      resp_tail_q <= '0;
+      resp_ptr_q   <= '0;
+      resp_head_q  <= '0;
+      resp_tail_q  <= '0;
       resp_count_q <= '0;
     end else if (ring_reset_i) begin
-      resp_head_q <= '0;
-      resp_tail_q <= '0;
+      resp_head_q  <= '0;
+      resp_tail_q  <= '0;
       resp_count_q <= '0;
     end else begin
       if (aw_fire) begin
@@ -312,8 +333,8 @@ module plw_report_wr
       waiting_full_q <= 1'b0;
       ring_full_event_q <= 1'b0;
     end else begin
-      waiting_full_q <= rec_valid_i && ring_full;
-      ring_full_event_q <= rec_valid_i && ring_full && !waiting_full_q;
+      waiting_full_q <= rec_valid_i && ring_full_q;
+      ring_full_event_q <= rec_valid_i && ring_full_q && !waiting_full_q;
     end
   end
 
@@ -353,11 +374,15 @@ module plw_report_wr
 
   plw_aw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> $stable(axi_req_o.aw));
+      axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> $stable(
+      axi_req_o.aw
+  ));
 
   plw_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      axi_req_o.w_valid && !axi_rsp_i.w_ready |=> $stable(axi_req_o.w) && axi_req_o.w_valid);
+      axi_req_o.w_valid && !axi_rsp_i.w_ready |=> $stable(
+      axi_req_o.w
+  ) && axi_req_o.w_valid);
 
   plw_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) axi_rsp_i.b_valid |-> resp_count_q != '0);
@@ -366,15 +391,20 @@ module plw_report_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> axi_rsp_i.b.id == AXI_ID);
 
   plw_entries_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      entries_used <= ring_ptr_t'(SLOTS));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entries_used <= ring_ptr_t'(SLOTS));
+
+  plw_ring_not_overrun :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> slots_used <= ring_mask);
+
+  plw_w_waits_for_aw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_done_q |-> !aw_done_q)
+  else $error("write burst complete while its address is also complete");
 
   plw_no_issue_while_halted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) halted_q |-> !accept);
 
   plw_resp_queue_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      resp_count_q <= (SLOT_BITS + 1)'(SLOTS));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resp_count_q <= (SLOT_BITS + 1)'(SLOTS));
 
   plw_retire_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
