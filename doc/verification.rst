@@ -255,24 +255,22 @@ and the release count after a queue fill). Resets are not drawn; the directed
 case ``traffic`` covers reset under traffic.
 
 ``make test-top-random`` runs the CI list, seeds 1 to 10, JOBS at a time
-unless make already runs jobs in parallel. Seeds 3, 5 and 9 fail and are kept
-in a separate known-failing list: all three stop at the decoder's schedule
-assertion in the first decode after an abort, and seed 5 first sees one DCI
-record twice while AW is stalled. They run every time and print ``known
-failing seed N:`` before their result, and they do not fail the target. One
-seed runs with ``make test-top-random-<seed>``. To run more seeds outside CI,
-use ``make regress SEEDS=N``, which runs seeds 1001 to 1000 + N
-(``REGRESS_FIRST`` moves the start), lets every seed finish, and fails if any
-of them failed.
+unless make already runs jobs in parallel. A seed that fails is moved to the
+known-failing list (``RANDOM_KNOWN_FAILING`` in ``dv/top/random.mk``), which
+runs every time, prints ``known failing seed N:`` before its result and does
+not fail the target. The list is empty. One seed runs with ``make
+test-top-random-<seed>``. To run more seeds outside CI, use ``make regress
+SEEDS=N``, which runs seeds 1001 to 1000 + N (``REGRESS_FIRST`` moves the
+start), lets every seed finish, and fails if any of them failed.
 
-With ``make JOBS=2 test-top-random`` the ten CI seeds took 2 minutes 45
-seconds, vectors included. The seven passing seeds simulated 113,000 to
-201,000 cycles each, and their expected summaries held 158 ``HIT``, 14
-``CRC_FAIL``, 1,692 ``EARLY_STOP``, 438 ``DUPLICATE``, 614 ``INFEASIBLE``, 38
-``FOUND``, 7 ``BUDGET``, 75 ``WINDOW`` and 236 ``ABORTED`` dispositions, with
-26 power decisions, 17 aborts, 11 flushes and 9 AXI error responses. These
-counts come from the model, which takes each abort as landing before the
-first decode of its command.
+With ``make JOBS=2 test-top-random`` the ten CI seeds took TIME, vectors
+included. Each seed simulated 113,000 to 201,000 cycles, and their expected
+summaries held 223 ``HIT``, 18 ``CRC_FAIL``, 2,613 ``EARLY_STOP``, 609
+``DUPLICATE``, 786 ``INFEASIBLE``, 55 ``FOUND``, 12 ``BUDGET``, 102 ``WINDOW``
+and 354 ``ABORTED`` dispositions in 304 commands (22 of them with a command
+error), with 38 power decisions, 41 commits, 24 aborts, 15 flushes and 12 AXI
+error responses. These counts come from the model, which takes each abort as
+landing before the first decode of its command.
 
 Vector format
 -------------

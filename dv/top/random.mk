@@ -1,9 +1,7 @@
 # Random top-level test on fixed seeds
 
-# Seeds 3 and 9 stop at the decoder's schedule assertion in the first decode after an abort,
-# and seed 5 also sees one record twice while AW is stalled
-RANDOM_SEEDS := 1 2 4 6 7 8 10
-RANDOM_KNOWN_FAILING := 3 5 9
+RANDOM_SEEDS := 1 2 3 4 5 6 7 8 9 10
+RANDOM_KNOWN_FAILING :=
 SEEDS ?= 8
 REGRESS_FIRST ?= 1001
 REGRESS_SEEDS := $(shell seq $(REGRESS_FIRST) $$(( $(REGRESS_FIRST) + $(SEEDS) - 1 )))
