@@ -1,12 +1,13 @@
 # Random top-level test on fixed seeds
 
-RANDOM_SEEDS := 1 2 3 4 5 6 7 8 9 10
+RANDOM_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12
 RANDOM_KNOWN_FAILING :=
 SEEDS ?= 8
 REGRESS_FIRST ?= 1001
 REGRESS_SEEDS := $(shell seq $(REGRESS_FIRST) $$(( $(REGRESS_FIRST) + $(SEEDS) - 1 )))
 RANDOM_CASE := randomized
-RANDOM_ALL := $(sort $(RANDOM_SEEDS) $(RANDOM_KNOWN_FAILING) $(REGRESS_SEEDS))
+RANDOM_GOALS := $(patsubst test-top-random-%,%,$(filter test-top-random-%,$(MAKECMDGOALS)))
+RANDOM_ALL := $(sort $(RANDOM_SEEDS) $(RANDOM_KNOWN_FAILING) $(REGRESS_SEEDS) $(RANDOM_GOALS))
 RANDOM_RUNS := $(addprefix test-top-random-,$(RANDOM_ALL))
 
 TOP_TESTS += test-top-random
