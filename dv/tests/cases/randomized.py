@@ -184,13 +184,13 @@ class Draw:
                 new.list_size = self.choice([1, 2, 4, 8])
             elif kind == 1:
                 cls = new.size_classes[self.integer(0, 3)]
-                cls.payload_size = self.payload_size()
-                cls.fields = [FieldCfg(min(f.offset, cls.payload_size - min(f.width,
-                                                                            cls.payload_size)),
-                                       min(f.width, cls.payload_size)) for f in cls.fields]
-                cls.dormancy_bits = min(cls.dormancy_bits, cls.payload_size - 1)
-                cls.wake_position = min(cls.wake_position,
-                                        cls.payload_size - 1 - cls.dormancy_bits)
+                size = self.payload_size()
+                widths = [min(f.width, size) for f in cls.fields]
+                cls.payload_size = size
+                cls.fields = [FieldCfg(min(f.offset, size - width), width)
+                              for f, width in zip(cls.fields, widths)]
+                cls.dormancy_bits = min(cls.dormancy_bits, size - 1)
+                cls.wake_position = min(cls.wake_position, size - 1 - cls.dormancy_bits)
             elif kind == 2:
                 sets = [ss for ss in new.search_spaces if ss.enable]
                 self.choice(sets).num_candidates = self.counts()
