@@ -254,7 +254,7 @@ makes it depend on timing (``CNT_TRIALS`` after an abort, ``CNT_OCCASIONS``
 and the release count after a queue fill). Resets are not drawn; the directed
 case ``traffic`` covers reset under traffic.
 
-``make test-top-random`` runs the CI list, seeds 1 to 10, JOBS at a time
+``make test-top-random`` runs the CI list, seeds 1 to 12, JOBS at a time
 unless make already runs jobs in parallel. A seed that fails is moved to the
 known-failing list (``RANDOM_KNOWN_FAILING`` in ``dv/top/random.mk``), which
 runs every time, prints ``known failing seed N:`` before its result and does
@@ -263,14 +263,15 @@ test-top-random-<seed>``. To run more seeds outside CI, use ``make regress
 SEEDS=N``, which runs seeds 1001 to 1000 + N (``REGRESS_FIRST`` moves the
 start), lets every seed finish, and fails if any of them failed.
 
-With ``make JOBS=2 test-top-random`` the ten CI seeds took TIME, vectors
-included. Each seed simulated 113,000 to 201,000 cycles, and their expected
-summaries held 223 ``HIT``, 18 ``CRC_FAIL``, 2,613 ``EARLY_STOP``, 609
-``DUPLICATE``, 786 ``INFEASIBLE``, 55 ``FOUND``, 12 ``BUDGET``, 102 ``WINDOW``
-and 354 ``ABORTED`` dispositions in 304 commands (22 of them with a command
-error), with 38 power decisions, 41 commits, 24 aborts, 15 flushes and 12 AXI
-error responses. These counts come from the model, which takes each abort as
-landing before the first decode of its command.
+With ``make JOBS=2 test-top-random`` the twelve CI seeds took 2 minutes 22
+seconds, vectors included, and 3 minutes 38 seconds of processor time. Each
+seed simulated 113,000 to 221,000 cycles, and their expected summaries held
+294 ``HIT``, 38 ``CRC_FAIL``, 3,439 ``EARLY_STOP``, 1,004 ``DUPLICATE``, 1,313
+``INFEASIBLE``, 59 ``FOUND``, 12 ``BUDGET``, 118 ``WINDOW`` and 422
+``ABORTED`` dispositions in 426 commands (33 of them with a command error),
+with 57 power decisions, 51 commits, 30 aborts, 18 flushes and 17 AXI error
+responses. These counts come from the model, which takes each abort as landing
+before the first decode of its command.
 
 Vector format
 -------------
