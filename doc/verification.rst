@@ -261,7 +261,8 @@ runs every time, prints ``known failing seed N:`` before its result and does
 not fail the target. The list is empty. One seed runs with ``make
 test-top-random-<seed>``. To run more seeds outside CI, use ``make regress
 SEEDS=N``, which runs seeds 1001 to 1000 + N (``REGRESS_FIRST`` moves the
-start), lets every seed finish, and fails if any of them failed.
+start), lets every seed finish, and fails if any of them failed. ``make regress
+SEEDS=16`` passed on all sixteen seeds.
 
 With ``make JOBS=2 test-top-random`` the twelve CI seeds took 2 minutes 22
 seconds, vectors included, and 3 minutes 38 seconds of processor time. Each
