@@ -47,6 +47,7 @@ elab:
 
 -include dv/unit/*/test.mk
 -include dv/top/test.mk
+-include dv/top/random.mk
 -include dv/formal/test.mk
 -include syn/synth.mk
 -include dv/cover/test.mk

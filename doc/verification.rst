@@ -373,6 +373,92 @@ coverage, are the better measure of the cost. Building every testbench twice
 would cost more than the instrumentation, so CI runs ``make coverage`` on the
 builds of ``make test``.
 
+Random test
+-----------
+
+The random test runs the case ``randomized`` on a list of seeds. One seed
+fixes everything: the case draws its configurations, commands, payloads and
+noise with NumPy from the seed, and the simulator is started with the same
+seed (``+verilator+seed``), so the AXI stalls and the power controller's
+``ready`` follow from it too. Each seed builds its own vectors in
+``build/top/randomized_<seed>`` and prints its own ``N passed, N failed``
+line. Every record, disposition table, power decision and LLR release is
+compared with the model as in the directed cases.
+
+A seed starts with a configuration drawn from the whole space and then runs
+occasions until its estimated decode time reaches about 240,000 cycles. Every
+configuration passes the commit checks. The draws are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Drawn from
+   * - numerology and slot
+     - 15, 30, 60 and 120 kHz, every slot of the frame
+   * - CORESETs
+     - one to three, 1 to 45 groups (45 more often), duration 1 to 3,
+       non-interleaved or interleaved with every bundle and interleaver size
+       that the configuration checks allow, shift index 0 to 274, with or
+       without their own scrambling ID
+   * - search space sets
+     - as many as there are CORESETs up to ten, common or UE-specific, up to
+       8 candidates per aggregation level, random size classes and RNTI masks;
+       in about half of the configurations a PS-RNTI entry and at least one
+       wake-up set, with a budget of 0, 1, 2, 3 or 8
+   * - size classes
+     - payload sizes 12 to 140, the sizes near both ends more often, four
+       random fields and a wake-up position
+   * - RNTIs and list size
+     - one to eight entries, sometimes one more disabled entry; list size 1,
+       2, 4 or 8
+   * - commands
+     - a random CORESET, set mask, slot and buffer base; sets are dropped while
+       an occasion has more than 24 decodes, except in one draw of ten; about
+       one command in sixteen is drawn to fail a command check
+   * - LLRs
+     - noise of standard deviation 0.05 to 0.9 around unit BPSK, with zero to
+       four DCIs on free candidates: RNTIs of the candidate, RNTIs it does not
+       check, RNTIs that pass every early CRC check but the final one, and the
+       PS-RNTI on wake-up candidates, usually at one placement per
+       configuration; about one occasion in four carries no DCI
+
+Between pushes the case draws these episodes, each one at least once per seed:
+a commit of a new or slightly changed configuration while occasions are
+queued; an abort of a noise-only command at a random time, accepted with any
+number of completed decodes as in ``abort``; a flush behind a full ring,
+sometimes with a commit among the queued commands, as in ``flush``; an
+``SLVERR`` or ``DECERR`` on one of the next three bursts, then the clear; the
+power controller holding ``ready`` low; and a pause of the ring reader. It
+also changes the AXI stalls, the power controller's ``ready`` rate,
+``CLK_CTRL``, ``INT_ENABLE`` and the ring, and aborts a tag that is not in the
+block. At checkpoints it waits for every output and reads ``INT_STATUS`` (with
+the interrupt check), ``STATUS``, ``QUEUE_STATUS``, ``RING_WR_PTR``,
+``LLR_RELEASE`` and the counters. A counter is left out after an event that
+makes it depend on timing (``CNT_TRIALS`` after an abort, ``CNT_OCCASIONS``
+and the release count after a queue fill). Resets are not drawn; the directed
+case ``traffic`` covers reset under traffic.
+
+``make test-top-random`` runs the CI list, seeds 1 to 12, JOBS at a time
+unless make already runs jobs in parallel. A seed that fails is moved to the
+known-failing list (``RANDOM_KNOWN_FAILING`` in ``dv/top/random.mk``), which
+runs every time, prints ``known failing seed N:`` before its result and does
+not fail the target. The list is empty. One seed runs with ``make
+test-top-random-<seed>``. To run more seeds outside CI, use ``make regress
+SEEDS=N``, which runs seeds 1001 to 1000 + N (``REGRESS_FIRST`` moves the
+start), lets every seed finish, and fails if any of them failed. ``make regress
+SEEDS=16`` passed on all sixteen seeds.
+
+With ``make JOBS=2 test-top-random`` the twelve CI seeds took 2 minutes 22
+seconds, vectors included, and 3 minutes 38 seconds of processor time. Each
+seed simulated 113,000 to 221,000 cycles, and their expected summaries held
+294 ``HIT``, 38 ``CRC_FAIL``, 3,439 ``EARLY_STOP``, 1,004 ``DUPLICATE``, 1,313
+``INFEASIBLE``, 59 ``FOUND``, 12 ``BUDGET``, 118 ``WINDOW`` and 422
+``ABORTED`` dispositions in 426 commands (33 of them with a command error),
+with 57 power decisions, 51 commits, 30 aborts, 18 flushes and 17 AXI error
+responses. These counts come from the model, which takes each abort as landing
+before the first decode of its command.
+
 Vector format
 -------------
 
