@@ -2,6 +2,8 @@
 """Decoder statistics measurement"""
 
 import argparse
+import json
+import math
 import sys
 import time
 from collections import defaultdict
@@ -10,22 +12,37 @@ from pathlib import Path
 
 import stats_common as sc
 
-# First Es/N0 of each sweep, six points 0.25 dB apart around 1% BLER
+from plw_model import stats
+
+# Es/N0 sweep of each (A, L): first point, five points 0.25 dB apart around 1% BLER
 SWEEPS = {
-    (12, 1): 1.0, (12, 2): 0.25, (12, 4): -0.5, (12, 8): -1.0,
-    (140, 1): 5.25, (140, 2): 5.0, (140, 4): 4.5, (140, 8): 4.0,
+    (12, 1): 1.5, (12, 2): 0.25, (12, 4): -0.25, (12, 8): -0.75,
+    (140, 1): 5.5, (140, 2): 5.0, (140, 4): 4.5, (140, 8): 4.5,
 }
-SWEEP_POINTS = 6
+SWEEP_POINTS = 5
 SWEEP_STEP = 0.25
+BLER_CHUNK = 2000
+
+# Noise-only runs: (A, level, L, RNTIs, decodes at --noise-scale 1)
+NOISE_RUNS = (
+    (12, 1, 8, 1, 40_000_000),
+    (140, 2, 8, 1, 7_700_000),
+    (12, 1, 1, 1, 60_000_000),
+    (12, 1, 2, 1, 40_000_000),
+    (12, 1, 4, 1, 30_000_000),
+    (12, 1, 8, 2, 20_000_000),
+    (12, 1, 8, 8, 8_000_000),
+)
+NOISE_CHUNK = {1: 2_000_000, 2: 1_000_000, 4: 500_000, 8: 400_000}
+NOISE_BATCH = 20_000
+
+# Wake-up: the 2_6 DCI on AL4 m = 1 of set 0 of the top-level wake-up configuration
+WAKE_SNRS = (-4.6, -5.5)
+WAKE_PLACEMENT = (0, 2, 1)
+WAKE_CHUNK = 1000
 
 # Fixed-point points that the CI check compares against: (A, level, L, Es/N0, trials)
-CI_POINTS = ((12, 1, 8, -1.5, 3000), (12, 1, 8, 0.5, 12000), (140, 2, 8, 4.0, 2000), (140, 2, 8, 5.5, 6000))
-
-CHUNK = 50
-
-
-def text(value):
-    return "n/a" if value is None else f"{value:.2f}"
+CI_POINTS = ((12, 1, 8, -1.5, 6000), (12, 1, 8, 0.5, 24000), (140, 2, 8, 4.0, 4000), (140, 2, 8, 5.5, 12000))
 
 
 def sweep(A, L):
@@ -33,150 +50,268 @@ def sweep(A, L):
     return [round(first + SWEEP_STEP * i, 3) for i in range(SWEEP_POINTS)]
 
 
+def wake_setup():
+    sys.path.insert(0, str(sc.ROOT / "dv" / "tests" / "cases"))
+    sys.path.insert(0, str(sc.ROOT / "dv" / "top"))
+    from wake_modes import PS_RNTI, config
+    return config(), PS_RNTI
+
+
 def run_job(job):
     kind, key, n, seed, chunk = job
+    start = time.perf_counter()
     if kind == "bler":
-        A, level, L, index, esn0 = key
-        rng = sc.rng_for(seed, 1, A, L, index, chunk)
-        fixed = floating = 0
-        for _ in range(n):
-            f, g = sc.trial(rng, A, level, L, esn0)
-            fixed += f
-            floating += g
-        return kind, key, n, (fixed, floating)
-    if kind == "ci":
+        A, level, L, esn0 = key
+        rng = sc.rng_for(seed, 1, A, L, int(round((esn0 + 20) * 100)), chunk)
+        fixed, floating = stats.bler_batch(sc.channel(A, level), L, esn0, n, rng)
+        result = [int((~fixed & ~floating).sum()), int((~fixed & floating).sum()),
+                  int((fixed & ~floating).sum()), int((fixed & floating).sum())]
+    elif kind == "ci":
         A, level, L, esn0 = key
         rng = sc.rng_for(seed, 2, A, L, int(round((esn0 + 20) * 100)), chunk)
-        return kind, key, n, (sum(sc.fixed_trial(rng, A, level, L, esn0) for _ in range(n)),)
-    A, level, L = key
-    rng = sc.rng_for(seed, 3, A, L, chunk)
-    return kind, key, n, (sum(sc.noise_trial(rng, A, level, L, sc.CRC_BITS) for _ in range(n)),)
+        fixed, _ = stats.bler_batch(sc.channel(A, level), L, esn0, n, rng, floating=False)
+        result = [int(fixed.sum())]
+    elif kind == "noise":
+        A, level, L, rntis = key
+        rng = sc.rng_for(seed, 3, A, L, rntis, chunk)
+        hits = 0
+        for size in sc.split(n, NOISE_BATCH):
+            hits += stats.noise_batch(sc.channel(A, level), L, rntis, size, rng)
+        result = [hits]
+    else:
+        esn0, = key
+        rng = sc.rng_for(seed, 4, int(round((esn0 + 20) * 100)), chunk)
+        cfg, ps_rnti = wake_setup()
+        wake, full, pairs = stats.wake_steady(cfg, WAKE_PLACEMENT, ps_rnti, n, esn0, rng,
+                                              first_window=chunk * WAKE_CHUNK)
+        decodes = [d for _, _, d in pairs]
+        result = [wake.misses, full.misses, sum(1 for w, f, _ in pairs if w and not f),
+                  sum(1 for w, f, _ in pairs if f and not w), wake.decodes, sum(d * d for d in decodes),
+                  full.decodes, wake.false_decisions, full.false_decisions]
+    return kind, key, n, result, time.perf_counter() - start
 
 
-def chunks(kind, key, total, seed):
-    sizes = sc.split(total, max(1, total // CHUNK))
-    return [(kind, key, size, seed, index) for index, size in enumerate(sizes)]
+def chunks(kind, key, total, size, seed):
+    return [(kind, key, n, seed, index) for index, n in enumerate(sc.split(total, size))]
+
+
+def build_jobs(args):
+    jobs = []
+    parts = set(args.parts.split(","))
+    if "ci" in parts:
+        for A, level, L, esn0, trials in CI_POINTS:
+            jobs += chunks("ci", (A, level, L, esn0), trials, BLER_CHUNK, args.seed)
+    if "bler" in parts:
+        for A, level in sc.CASES:
+            for L in sc.LIST_SIZES:
+                for esn0 in sweep(A, L):
+                    jobs += chunks("bler", (A, level, L, esn0), args.trials, BLER_CHUNK, args.seed)
+    if "wake" in parts:
+        for esn0 in WAKE_SNRS:
+            jobs += chunks("wake", (esn0,), args.windows, WAKE_CHUNK, args.seed)
+    if "noise" in parts:
+        for A, level, L, rntis, decodes in NOISE_RUNS:
+            total = int(decodes * args.noise_scale)
+            jobs += chunks("noise", (A, level, L, rntis), total, NOISE_CHUNK[L], args.seed)
+    return jobs
+
+
+# Report
+def bler_lines(counts, expected):
+    lines = ["Block error rate at 1%, Es/N0 in dB. Crossing from a logistic fit of each curve over its",
+             "five points; gap interval from a paired bootstrap (4,000 replicates, 2.5% and 97.5%",
+             "percentiles). The bracket range is where the lower and upper Clopper-Pearson curves cross 1%."]
+    verdicts = []
+    for A, level in sc.CASES:
+        E = 108 * level
+        K, N, mode = stats.polar.code_params(A, E)
+        lines.append(f"  A={A}: AL{level}, E={E}, K={K}, N={N}, {mode}")
+        for L in sc.LIST_SIZES:
+            x = sweep(A, L)
+            keys = [("bler", (A, level, L, esn0)) for esn0 in x]
+            if any(counts.get(k) is None or counts[k][0] != expected[k] for k in keys):
+                lines.append(f"  A={A} L={L}: incomplete")
+                verdicts.append(False)
+                continue
+            tables = [counts[k][1] for k in keys]
+            for esn0, table in zip(x, tables):
+                n = sum(table)
+                fixed, floating = table[2] + table[3], table[1] + table[3]
+                f_low, f_high = sc.clopper_pearson(fixed, n)
+                g_low, g_high = sc.clopper_pearson(floating, n)
+                lines.append(f"  A={A} L={L} {esn0:5.2f} dB: fixed {fixed}/{n} [{f_low:.5f}, {f_high:.5f}]"
+                             f"  float {floating}/{n} [{g_low:.5f}, {g_high:.5f}]"
+                             f"  fixed only {table[2]}, float only {table[1]}")
+            fixed_x, float_x, gap, low, high = sc.paired_gap(x, tables)
+            n = [sum(t) for t in tables]
+            fixed_dev = sc.fit_deviance(x, [t[2] + t[3] for t in tables], n)
+            float_dev = sc.fit_deviance(x, [t[1] + t[3] for t in tables], n)
+            fixed_range = sc.bracket_bounds(x, [t[2] + t[3] for t in tables], n)
+            float_range = sc.bracket_bounds(x, [t[1] + t[3] for t in tables], n)
+            ok = -sc.GAP_LIMIT_DB <= low and high <= sc.GAP_LIMIT_DB
+            verdicts.append(ok)
+            verdict = "shown" if ok else ("missed" if low > sc.GAP_LIMIT_DB else "not shown")
+
+            def text(value):
+                return "open" if value is None else f"{value:.2f}"
+
+            lines.append(f"  A={A} L={L}: fixed {fixed_x:.3f} (bracket {text(fixed_range[0])} to "
+                         f"{text(fixed_range[1])}, deviance {fixed_dev[0]:.1f} on {fixed_dev[1]}), float "
+                         f"{float_x:.3f} (bracket {text(float_range[0])} to {text(float_range[1])}, deviance "
+                         f"{float_dev[0]:.1f} on {float_dev[1]}), gap {gap:+.3f} dB, 95% [{low:+.3f}, {high:+.3f}],"
+                         f" limit {sc.GAP_LIMIT_DB} dB: {verdict}")
+    return lines, verdicts
+
+
+def noise_lines(counts, expected):
+    lines = ["False detections on noise-only candidates, 24 CRC bits",
+             "  one-sided 95% upper bound shows the law; the two-sided interval tests it"]
+    verdicts = []
+    for A, level, L, rntis, _ in NOISE_RUNS:
+        key = ("noise", (A, level, L, rntis))
+        if key not in expected:
+            continue
+        if counts.get(key) is None or counts[key][0] != expected[key]:
+            done = counts[key][0] if counts.get(key) else 0
+            lines.append(f"  A={A} AL{level} L={L} RNTIs={rntis}: incomplete ({done} of {expected[key]})")
+            verdicts.append(False)
+            continue
+        n = counts[key][0]
+        hits, = counts[key][1]
+        low, high = sc.clopper_pearson(hits, n)
+        upper = sc.upper_one_sided(hits, n)
+        bound = sc.false_bound(L, rntis)
+        if upper <= bound:
+            verdict = "shown"
+        elif low > bound:
+            verdict = "above the law"
+        else:
+            verdict = "consistent with the law, not shown"
+        verdicts.append(low <= bound)
+        lines.append(f"  A={A} AL{level} L={L} RNTIs={rntis}: {hits}/{n}, rate {hits / n:.3e}, 95% [{low:.3e}, "
+                     f"{high:.3e}], one-sided upper {upper:.3e}, law {bound:.3e}: {verdict}")
+    return lines, verdicts
+
+
+def wake_lines(counts, expected):
+    lines = ["Wake-up, steady pattern: wake-up mode against full search on the same occasions",
+             "  difference tested with an exact two-sided McNemar test at 5%"]
+    verdicts = []
+    for esn0 in WAKE_SNRS:
+        key = ("wake", (esn0,))
+        if key not in expected:
+            continue
+        if counts.get(key) is None or counts[key][0] != expected[key]:
+            lines.append(f"  {esn0:+.2f} dB: incomplete")
+            verdicts.append(False)
+            continue
+        n = counts[key][0]
+        wake, full, wake_only, full_only, decodes, squares, full_decodes, wake_false, full_false = counts[key][1]
+        mean = decodes / n
+        spread = math.sqrt(max(squares / n - mean * mean, 0.0))
+        mean_high = mean + 1.645 * spread / math.sqrt(n)
+        p = stats.mcnemar(wake_only, full_only)
+        w_low, w_high = sc.clopper_pearson(wake, n)
+        f_low, f_high = sc.clopper_pearson(full, n)
+        ok = p >= 0.05 and mean_high <= 1.3
+        verdicts.append(p >= 0.05)
+        lines.append(f"  {esn0:+.2f} dB, {n} windows: wake misses {wake} ({wake / n:.4f}, 95% [{w_low:.4f}, "
+                     f"{w_high:.4f}]), full-search misses {full} ({full / n:.4f}, 95% [{f_low:.4f}, {f_high:.4f}]),"
+                     f" wake only {wake_only}, full only {full_only}, McNemar p = {p:.3f}; decodes per occasion "
+                     f"{mean:.4f} (one-sided 95% upper {mean_high:.4f}), full search {full_decodes / n:.2f}; false "
+                     f"decisions wake {wake_false}, full {full_false}: {'met' if ok else 'not met'}")
+    return lines, verdicts
+
+
+def ci_lines(counts, expected):
+    lines = ["Fixed-point reference points of the CI check"]
+    for A, level, L, esn0, _ in CI_POINTS:
+        key = ("ci", (A, level, L, esn0))
+        if key not in expected:
+            continue
+        if counts.get(key) is None or counts[key][0] != expected[key]:
+            lines.append(f"  A={A} AL{level} L={L} {esn0:5.2f} dB: incomplete")
+            continue
+        errors, = counts[key][1]
+        n = counts[key][0]
+        low, high = sc.clopper_pearson(errors, n)
+        lines.append(f"  A={A} AL{level} L={L} {esn0:5.2f} dB: {errors}/{n} [{low:.5f}, {high:.5f}]")
+    return lines
+
+
+def report(counts, expected, header):
+    lines = list(header)
+    verdicts = []
+    for part in (bler_lines, noise_lines, wake_lines):
+        part_lines, part_verdicts = part(counts, expected)
+        if len(part_lines) > 2:
+            lines += [""] + part_lines
+            verdicts += part_verdicts
+    lines += [""] + ci_lines(counts, expected)
+    passed = sum(verdicts)
+    lines += ["", f"{passed} passed, {len(verdicts) - passed} failed"]
+    return lines, len(verdicts) - passed
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--trials", type=int, default=1000, help="transmissions per sweep point")
-    parser.add_argument("--noise-trials", type=int, default=10000, help="noise-only decodes per payload, L = 8")
-    parser.add_argument("--ci-scale", type=float, default=1.0, help="scale of the CI reference point trials")
+    parser.add_argument("--trials", type=int, default=40000, help="transmissions per sweep point")
+    parser.add_argument("--noise-scale", type=float, default=1.0, help="scale of the noise-only decode counts")
+    parser.add_argument("--windows", type=int, default=20000, help="wake-up windows per Es/N0")
+    parser.add_argument("--parts", default="ci,bler,wake,noise", help="comma list of ci, bler, wake, noise")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--report", type=Path, required=True)
+    parser.add_argument("--results", type=Path, help="job results, one JSON line each (default next to report)")
+    parser.add_argument("--from-results", action="store_true", help="write the report from the results file only")
     args = parser.parse_args()
+    results_path = args.results or args.report.with_name("results.jsonl")
 
-    # Build every job, CI reference points first
-    jobs = []
-    for A, level in sc.CASES:
-        for L in sc.LIST_SIZES:
-            for index, esn0 in enumerate(sweep(A, L)):
-                jobs += chunks("bler", (A, level, L, index, esn0), args.trials, args.seed)
-    for A, level, L, esn0, trials in CI_POINTS:
-        jobs += chunks("ci", (A, level, L, esn0), int(trials * args.ci_scale), args.seed)
-    for A, level in sc.CASES:
-        jobs += chunks("noise", (A, level, 8), args.noise_trials, args.seed)
-    jobs.sort(key=lambda job: ("ci", "bler", "noise").index(job[0]))
+    jobs = build_jobs(args)
     expected = defaultdict(int)
     for job in jobs:
-        expected[(job[0], job[1])] += job[2]
-    print(f"== {len(jobs)} jobs on {args.jobs} processes", flush=True)
+        expected[(job[0], tuple(job[1]))] += job[2]
+    counts = {}
+    elapsed = 0.0
+    cpu = 0.0
 
-    # Run and print each point as it completes
-    done = defaultdict(int)
-    counts = defaultdict(lambda: None)
-    start = time.perf_counter()
-    with Pool(args.jobs) as pool:
-        for kind, key, n, result in pool.imap_unordered(run_job, jobs):
-            slot = (kind, key)
-            done[slot] += n
-            counts[slot] = tuple(result) if counts[slot] is None else tuple(
-                a + b for a, b in zip(counts[slot], result))
-            if done[slot] == expected[slot]:
-                print(f"  {kind} {key}: {counts[slot]} of {done[slot]} "
-                      f"({time.perf_counter() - start:.0f} s)", flush=True)
-    elapsed = time.perf_counter() - start
+    def add(kind, key, n, result):
+        slot = (kind, tuple(key))
+        old = counts.get(slot)
+        counts[slot] = (n, list(result)) if old is None else (old[0] + n, [a + b for a, b in zip(old[1], result)])
 
-    lines = [f"Decoder statistics, seed {args.seed}, {args.jobs} processes, run time {elapsed:.0f} s",
-             f"Soft bits: round({sc.LLR_SCALE:g} y / sigma) clipped to 8 bits, Es/N0 per QPSK symbol",
-             "Floating-point reference: CA-SCL, box-plus, exact channel LLRs", ""]
-    failed = 0
-    shown = 0
+    if args.from_results:
+        # Report from a finished or partial run, for the same options
+        for line in results_path.read_text().splitlines():
+            entry = json.loads(line)
+            if entry["seed"] == args.seed and (entry["kind"], tuple(entry["key"])) in expected:
+                add(entry["kind"], entry["key"], entry["n"], entry["result"])
+                cpu += entry["seconds"]
+        header = [f"Decoder statistics from {results_path.name}, seed {args.seed}, {cpu:.0f} CPU seconds"]
+    else:
+        print(f"== {len(jobs)} jobs on {args.jobs} processes", flush=True)
+        results_path.parent.mkdir(parents=True, exist_ok=True)
+        done = defaultdict(int)
+        start = time.perf_counter()
+        with Pool(args.jobs) as pool, results_path.open("a") as log:
+            for kind, key, n, result, seconds in pool.imap_unordered(run_job, jobs):
+                cpu += seconds
+                log.write(json.dumps(dict(kind=kind, key=list(key), n=n, result=result, seconds=seconds,
+                                          seed=args.seed)) + "\n")
+                log.flush()
+                add(kind, key, n, result)
+                slot = (kind, tuple(key))
+                done[slot] += n
+                if done[slot] == expected[slot]:
+                    print(f"  {kind} {key}: {counts[slot][1]} of {done[slot]} "
+                          f"({time.perf_counter() - start:.0f} s)", flush=True)
+        elapsed = time.perf_counter() - start
+        header = [f"Decoder statistics, seed {args.seed}, {args.jobs} processes, run time {elapsed:.0f} s, "
+                  f"{cpu:.0f} CPU seconds"]
+    header += [f"Soft bits round({stats.DEFAULT_SCALE:g} y / sigma) clipped to 8 bits, Es/N0 per QPSK symbol",
+               "Floating-point reference: CA-SCL, box-plus, exact channel LLRs, compiled decoder"]
 
-    # BLER gap at 1%
-    lines.append("BLER at 1%: Es/N0 in dB, range from the 95% Clopper-Pearson bounds of the points")
-    for A, level in sc.CASES:
-        for L in sc.LIST_SIZES:
-            fixed_counts = []
-            float_counts = []
-            for index, esn0 in enumerate(sweep(A, L)):
-                fixed, floating = counts[("bler", (A, level, L, index, esn0))]
-                n = expected[("bler", (A, level, L, index, esn0))]
-                fixed_counts.append((esn0, fixed, n))
-                float_counts.append((esn0, floating, n))
-                f_low, f_high = sc.clopper_pearson(fixed, n)
-                g_low, g_high = sc.clopper_pearson(floating, n)
-                lines.append(f"  A={A} AL{level} L={L} {esn0:5.2f} dB: fixed {fixed}/{n} [{f_low:.4f}, {f_high:.4f}]"
-                             f"  float {floating}/{n} [{g_low:.4f}, {g_high:.4f}]")
-            fixed_x, fixed_early, fixed_late = sc.crossing_bounds(fixed_counts)
-            float_x, float_early, float_late = sc.crossing_bounds(float_counts)
-            if None in (fixed_x, float_x):
-                verdict = "1% not bracketed, undecided"
-                failed += 1
-                lines.append(f"  A={A} AL{level} L={L}: fixed {text(fixed_x)}, float {text(float_x)}, {verdict}")
-                continue
-            gap = fixed_x - float_x
-            worst = None if None in (fixed_late, float_early) else fixed_late - float_early
-            best = None if None in (fixed_early, float_late) else fixed_early - float_late
-            if worst is not None and worst <= sc.GAP_LIMIT_DB:
-                verdict = "shown"
-                shown += 1
-            elif best is not None and best > sc.GAP_LIMIT_DB:
-                verdict = "missed"
-                failed += 1
-            else:
-                verdict = ("met by the estimate, not shown at 95%" if gap <= sc.GAP_LIMIT_DB
-                           else "missed by the estimate, undecided at 95%")
-                failed += 1
-            lines.append(f"  A={A} AL{level} L={L}: fixed {fixed_x:.2f} [{text(fixed_early)}, {text(fixed_late)}]"
-                         f", float {float_x:.2f} [{text(float_early)}, {text(float_late)}], gap {gap:+.2f} dB"
-                         f" [{text(best)}, {text(worst)}], limit {sc.GAP_LIMIT_DB} dB: {verdict}")
-    lines.append("")
-
-    # Full CRC false detections
-    lines.append("False detections, noise only, 24 CRC bits, one RNTI")
-    for A, level in sc.CASES:
-        key = ("noise", (A, level, 8))
-        hits, = counts[key]
-        n = expected[key]
-        low, high = sc.clopper_pearson(hits, n)
-        bound = sc.false_bound(8, 1, sc.CRC_BITS)
-        if high <= bound:
-            verdict = "shown"
-            shown += 1
-        elif low > bound:
-            verdict = "missed"
-            failed += 1
-        else:
-            verdict = "not shown"
-            failed += 1
-        lines.append(f"  A={A} AL{level} L=8: {hits}/{n}, rate {hits / n:.2e}, 95% [{low:.2e}, {high:.2e}],"
-                     f" bound {bound:.2e}: {verdict}")
-    lines.append("")
-
-    # Reference points of the CI check
-    lines.append("Fixed-point reference points of the CI check")
-    for A, level, L, esn0, _ in CI_POINTS:
-        key = ("ci", (A, level, L, esn0))
-        errors, = counts[key]
-        n = expected[key]
-        low, high = sc.clopper_pearson(errors, n)
-        lines.append(f"  A={A} AL{level} L={L} {esn0:5.2f} dB: {errors}/{n} [{low:.5f}, {high:.5f}]")
-    lines.append("")
-    lines.append(f"{shown} passed, {failed} failed")
-
+    lines, failed = report(counts, expected, header)
     args.report.parent.mkdir(parents=True, exist_ok=True)
     args.report.write_text("\n".join(lines) + "\n")
     print("\n".join(lines), flush=True)

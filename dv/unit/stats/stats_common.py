@@ -1,22 +1,25 @@
 """Decoder statistics helpers"""
 
 import math
+import os
 import sys
 from pathlib import Path
 
-import numpy as np
-from scipy.stats import binom
+# One BLAS thread per worker, so the process count alone sets the load
+os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
+os.environ.setdefault("OMP_NUM_THREADS", "1")
 
-sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+import numpy as np  # noqa: E402
+from scipy.stats import beta, binom  # noqa: E402
 
-from plw_model import decoder, polar, reference, scramble, stats  # noqa: E402
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+from plw_model import stats  # noqa: E402
 
 TARGET_BLER = 0.01
 GAP_LIMIT_DB = 0.25
 CRC_BITS = 24
-
-# Soft bits carry a noise standard deviation of this many LLR units
-LLR_SCALE = 4.0
 
 # Any valid 16-bit RNTI and a common-scrambling c_init (cell ID 1)
 RNTI = 0x4A1C
@@ -26,76 +29,15 @@ C_INIT = 1
 CASES = ((12, 1), (140, 2))
 LIST_SIZES = (1, 2, 4, 8)
 
-
-def sigma_of(esn0_db):
-    """Noise standard deviation per real dimension for unit-amplitude bits at Es/N0 per QPSK symbol."""
-    return math.sqrt(10.0 ** (-esn0_db / 10.0))
+_channels = {}
 
 
-def quantize(values):
-    """Round and clip to the 8-bit buffer format."""
-    return np.clip(np.rint(values), -128, 127).astype(np.int8)
-
-
-def code_of(A, level):
-    E = 108 * level
-    K, N, _ = polar.code_params(A, E)
-    return K, N, E, polar.frozen_mask(K, N, E)
-
-
-def trial(rng, A, level, L, esn0_db):
-    """One transmission decoded twice; returns (fixed-point error, floating-point error)."""
-    K, N, E, frozen = code_of(A, level)
-    sigma = sigma_of(esn0_db)
-
-    # Encode and send
-    payload = rng.integers(0, 2, A)
-    c = polar.crc_attach(payload, RNTI)
-    code = polar.encode(c, K, N, E)
-    sent = scramble.scramble_bits(code, C_INIT)
-    received = (1.0 - 2.0 * sent) + rng.normal(0.0, sigma, E)
-    wanted = c[polar.interleaver(K)]
-
-    # Decode the 8-bit buffer values with the fixed-point model
-    soft = scramble.descramble(quantize(received * LLR_SCALE / sigma), C_INIT)
-    fixed = decoder.decode(polar.rate_recover(soft, K, N, E), frozen, K, A, L, [(0, RNTI)])
-    fixed_good = fixed.result == "HIT" and np.array_equal(fixed.bits, wanted)
-
-    # Decode the exact channel LLRs in floating point
-    llr = 2.0 * received / sigma ** 2 * (1 - 2 * scramble.sequence(C_INIT, E))
-    floating = reference.scl_decode(stats.rate_recover_float(llr, K, N, E), frozen, K, A, L, [(0, RNTI)],
-                                    exact=True)
-    float_good = floating.result == "HIT" and np.array_equal(floating.bits, wanted)
-    return int(not fixed_good), int(not float_good)
-
-
-def fixed_trial(rng, A, level, L, esn0_db):
-    """Fixed-point decode alone; returns 1 on a block error."""
-    K, N, E, frozen = code_of(A, level)
-    sigma = sigma_of(esn0_db)
-    c = polar.crc_attach(rng.integers(0, 2, A), RNTI)
-    sent = scramble.scramble_bits(polar.encode(c, K, N, E), C_INIT)
-    received = (1.0 - 2.0 * sent) + rng.normal(0.0, sigma, E)
-    soft = scramble.descramble(quantize(received * LLR_SCALE / sigma), C_INIT)
-    out = decoder.decode(polar.rate_recover(soft, K, N, E), frozen, K, A, L, [(0, RNTI)])
-    return int(not (out.result == "HIT" and np.array_equal(out.bits, c[polar.interleaver(K)])))
-
-
-def noise_trial(rng, A, level, L, crc_bits, rnti_count=1):
-    """Noise-only candidate; returns 1 when the decoder reports a HIT."""
-    K, N, E, frozen = code_of(A, level)
-    soft = scramble.descramble(quantize(rng.normal(0.0, LLR_SCALE, E)), C_INIT)
-    rntis = [(index, (RNTI + 0x111 * index) & 0xFFFF) for index in range(rnti_count)]
-    out = decoder.decode(polar.rate_recover(soft, K, N, E), frozen, K, A, L, rntis, crc_bits=crc_bits)
-    return int(out.result == "HIT")
-
-
-def clopper_pearson(errors, trials, confidence=0.95):
-    return stats.clopper_pearson(errors, trials, confidence)
-
-
-def false_bound(L, rnti_count, crc_bits):
-    return stats.false_detection_bound(L, rnti_count, crc_bits)
+def channel(A, level):
+    """Channel of one payload and aggregation level, built once per process."""
+    key = (A, level)
+    if key not in _channels:
+        _channels[key] = stats.Channel(A, level, RNTI, C_INIT)
+    return _channels[key]
 
 
 def rng_for(*key):
@@ -103,34 +45,24 @@ def rng_for(*key):
     return np.random.default_rng(np.random.SeedSequence([int(k) for k in key]))
 
 
-def split(total, chunks):
+def split(total, size):
+    """Chunk sizes of at most size that add up to total."""
+    chunks = max(1, -(-total // size))
     sizes = [total // chunks + (1 if i < total % chunks else 0) for i in range(chunks)]
-    return [size for size in sizes if size]
+    return [s for s in sizes if s]
 
 
-def crossing(points, floor=1e-6):
-    """Es/N0 where a falling BLER curve first drops below 1%, log-linear between the bracketing points.
-
-    points is [(esn0, rate)] in increasing Es/N0. Returns None when no pair brackets 1%.
-    """
-    for (x0, y0), (x1, y1) in zip(points, points[1:]):
-        if y0 >= TARGET_BLER > y1:
-            low = math.log(max(y1, floor))
-            t = (math.log(y0) - math.log(TARGET_BLER)) / (math.log(y0) - low)
-            return x0 + t * (x1 - x0)
-    return None
+def clopper_pearson(errors, trials, confidence=0.95):
+    return stats.clopper_pearson(errors, trials, confidence)
 
 
-def crossing_bounds(counts):
-    """Crossing of the curve, of its upper and of its lower Clopper-Pearson bounds.
+def upper_one_sided(errors, trials, confidence=0.95):
+    """One-sided upper Clopper-Pearson bound."""
+    return 1.0 if errors == trials else float(beta.ppf(confidence, errors + 1, trials - errors))
 
-    counts is [(esn0, errors, trials)]. The upper-bound curve crosses last, so
-    it gives the late end of the range.
-    """
-    rate = [(x, e / n) for x, e, n in counts]
-    upper = [(x, clopper_pearson(e, n)[1]) for x, e, n in counts]
-    lower = [(x, clopper_pearson(e, n)[0]) for x, e, n in counts]
-    return crossing(rate), crossing(lower), crossing(upper)
+
+def false_bound(L, rnti_count, crc_bits=CRC_BITS):
+    return stats.false_detection_bound(L, rnti_count, crc_bits)
 
 
 def fewest_errors(trials, rate_low, alpha=1e-3):
@@ -141,3 +73,89 @@ def fewest_errors(trials, rate_low, alpha=1e-3):
 def most_errors(trials, rate_high, alpha=1e-3):
     """Largest error count that Binomial(trials, rate_high) stays at or below with probability 1 - alpha."""
     return int(binom.ppf(1.0 - alpha, trials, rate_high))
+
+
+# BLER crossing
+def logistic_fit(x, errors, trials, iterations=40):
+    """Maximum-likelihood fit of logit(p) = a + b (x - mean x), batched over leading axes.
+
+    errors and trials have shape (..., P). Returns a, b and the centre.
+    """
+    x = np.asarray(x, dtype=float)
+    centre = x.mean()
+    t = x - centre
+    errors = np.asarray(errors, dtype=float)
+    trials = np.asarray(trials, dtype=float)
+    rate = np.clip(errors.sum(-1) / trials.sum(-1), 1e-6, 1 - 1e-6)
+    a = np.log(rate / (1 - rate))
+    b = np.full_like(a, -3.0)
+    for _ in range(iterations):
+        p = 1.0 / (1.0 + np.exp(-(a[..., None] + b[..., None] * t)))
+        w = trials * p * (1 - p)
+        r = errors - trials * p
+        g0, g1 = r.sum(-1), (r * t).sum(-1)
+        h00, h01, h11 = w.sum(-1), (w * t).sum(-1), (w * t * t).sum(-1)
+        det = h00 * h11 - h01 * h01
+        det = np.where(np.abs(det) < 1e-12, 1e-12, det)
+        a = a + (h11 * g0 - h01 * g1) / det
+        b = b + (h00 * g1 - h01 * g0) / det
+    return a, b, centre
+
+
+def crossing_of_fit(a, b, centre, target=TARGET_BLER):
+    return centre + (math.log(target / (1 - target)) - a) / b
+
+
+def fit_deviance(x, errors, trials):
+    """Deviance of the logistic fit and its degrees of freedom."""
+    a, b, centre = logistic_fit(x, errors, trials)
+    p = 1.0 / (1.0 + np.exp(-(a + b * (np.asarray(x) - centre))))
+    k = np.asarray(errors, dtype=float)
+    n = np.asarray(trials, dtype=float)
+    expected = n * p
+    with np.errstate(divide="ignore", invalid="ignore"):
+        term = np.where(k > 0, k * np.log(k / expected), 0.0) + np.where(
+            n - k > 0, (n - k) * np.log((n - k) / (n - expected)), 0.0)
+    return float(2 * term.sum()), len(x) - 2
+
+
+def paired_gap(x, tables, replicates=4000, seed=1, confidence=0.95):
+    """Gap at 1% BLER of fixed against floating point, with a paired bootstrap interval.
+
+    tables[i] holds the counts (neither, float only, fixed only, both) of the
+    transmissions at x[i]. Each replicate redraws every point's transmissions
+    with their pairing kept and refits both curves. Returns (fixed crossing,
+    float crossing, gap, gap low, gap high).
+    """
+    tables = np.asarray(tables, dtype=np.int64)
+    trials = tables.sum(axis=1)
+    fixed_errors = tables[:, 2] + tables[:, 3]
+    float_errors = tables[:, 1] + tables[:, 3]
+    fixed_x = crossing_of_fit(*logistic_fit(x, fixed_errors, trials))
+    float_x = crossing_of_fit(*logistic_fit(x, float_errors, trials))
+
+    rng = np.random.default_rng(seed)
+    draws = np.stack([rng.multinomial(n, table / n, size=replicates) for n, table in zip(trials, tables)], axis=1)
+    boot_fixed = crossing_of_fit(*logistic_fit(x, draws[..., 2] + draws[..., 3], np.broadcast_to(trials, draws.shape[:2])))
+    boot_float = crossing_of_fit(*logistic_fit(x, draws[..., 1] + draws[..., 3], np.broadcast_to(trials, draws.shape[:2])))
+    gaps = boot_fixed - boot_float
+    tail = (1 - confidence) / 2 * 100
+    low, high = np.percentile(gaps, [tail, 100 - tail])
+    return float(fixed_x), float(float_x), float(fixed_x - float_x), float(low), float(high)
+
+
+def bracket_crossing(points, floor=1e-6):
+    """Es/N0 where a falling curve first drops below 1%, log-linear between the bracketing points."""
+    for (x0, y0), (x1, y1) in zip(points, points[1:]):
+        if y0 >= TARGET_BLER > y1:
+            low = math.log(max(y1, floor))
+            t = (math.log(y0) - math.log(TARGET_BLER)) / (math.log(y0) - low)
+            return x0 + t * (x1 - x0)
+    return None
+
+
+def bracket_bounds(x, errors, trials):
+    """Crossing of the lower and upper Clopper-Pearson curves (early and late ends)."""
+    lower = [(xi, clopper_pearson(e, n)[0]) for xi, e, n in zip(x, errors, trials)]
+    upper = [(xi, clopper_pearson(e, n)[1]) for xi, e, n in zip(x, errors, trials)]
+    return bracket_crossing(lower), bracket_crossing(upper)
