@@ -178,11 +178,16 @@ class Channel:
             source[:self.E] = np.arange(self.E)
         self.gather = source[self.inverse]
 
+    def encode(self, payloads):
+        """CRC-attached words (payload order) and rate-matched code bits of a (T, A) batch."""
+        c = (payloads @ self.crc_rows + self.crc_offset) & 1
+        code = (payloads @ self.code_rows + self.code_offset) & 1
+        return c, code
+
     def send(self, rng, count, esn0_db):
         """Random payloads over AWGN: (payloads, wanted bits in decode order, received values)."""
         payloads = rng.integers(0, 2, (count, self.A)).astype(np.int32)
-        c = (payloads @ self.crc_rows + self.crc_offset) & 1
-        code = (payloads @ self.code_rows + self.code_offset) & 1
+        c, code = self.encode(payloads)
         sent = code ^ self.scrambling
         received = (1.0 - 2.0 * sent) + rng.normal(0.0, esn0_sigma(esn0_db), (count, self.E))
         return payloads, c[:, self.pattern], received
