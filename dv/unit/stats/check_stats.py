@@ -70,12 +70,15 @@ def exact_job(job):
             problems.append(f"A={A} L={L} trial {trial}: batched rate recovery differs from the model")
         rnti_sets = ([(0, sc.RNTI)], [(1, OTHER_RNTI), (3, sc.RNTI)], [(2, OTHER_RNTI)],
                      [(0, OTHER_RNTI), (1, OTHER_RNTI ^ 0xFFFF)])
-        rows.append((llr, rnti_sets[trial % len(rnti_sets)], trial % 3 != 2))
+        crc_bits = FALSE_CRC_BITS if trial % 6 == 5 and trial % 4 == 1 else polar.CRC_LENGTH
+        rows.append((llr, rnti_sets[trial % len(rnti_sets)], trial % 3 != 2, crc_bits))
 
     # Decode each trial with both decoders
-    for trial, (llr, rntis, early_stop) in enumerate(rows):
-        fast = fastdec.FixedDecoder(channel.frozen, K, A, L, rntis, early_stop=early_stop).decode(llr[None, :])
-        ref = decoder.decode(llr, channel.frozen, K, A, L, rntis, early_stop=early_stop)
+    for trial, (llr, rntis, early_stop, crc_bits) in enumerate(rows):
+        fast = fastdec.FixedDecoder(channel.frozen, K, A, L, rntis, early_stop=early_stop,
+                                    crc_bits=crc_bits).decode(llr[None, :])
+        ref = decoder.decode(llr, channel.frozen, K, A, L, rntis, early_stop=early_stop, crc_bits=crc_bits)
+        counts["reduced CRC"] += int(crc_bits < polar.CRC_LENGTH)
         result = fastdec.RESULTS[int(fast["result"][0])]
         counts[result] += 1
         counts["early stop"] += int(result == "EARLY_STOP" and early_stop and ref.stopped_at_bit < K)
@@ -190,9 +193,11 @@ def main():
         for text in problems[:10]:
             print(f"  {text}")
         seen = ", ".join(f"{name} {counts[name]}" for name in ("HIT", "CRC_FAIL", "EARLY_STOP", "early stop",
+                                                                 "reduced CRC",
                                                                  decoder.RATE0, decoder.RATE1, decoder.REPETITION,
                                                                  decoder.SPC))
-        covered = all(counts[name] > 0 for name in ("HIT", "CRC_FAIL", "EARLY_STOP", "early stop", decoder.RATE0,
+        covered = all(counts[name] > 0 for name in ("HIT", "CRC_FAIL", "EARLY_STOP", "early stop", "reduced CRC",
+                                                    decoder.RATE0,
                                                     decoder.RATE1, decoder.REPETITION, decoder.SPC))
         result = report(not problems and covered, f"compiled fixed-point decoder bit exact to the model on {trials} "
                                                   f"trials, {len(problems)} mismatches ({seen})", start)
