@@ -81,7 +81,7 @@ def exact_job(job):
         counts["reduced CRC"] += int(crc_bits < polar.CRC_LENGTH)
         result = fastdec.RESULTS[int(fast["result"][0])]
         counts[result] += 1
-        counts["early stop"] += int(result == "EARLY_STOP" and early_stop and ref.stopped_at_bit < K)
+        counts["early stop"] += int(ref.result == "EARLY_STOP" and early_stop and (ref.stopped_at_bit or K) < K)
         same = result == ref.result and int(fast["selections"][0]) == ref.selections
         if ref.result == "HIT":
             same = (same and int(fast["path"][0]) == ref.path and int(fast["rnti"][0]) == ref.rnti_idx
