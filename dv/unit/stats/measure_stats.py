@@ -120,7 +120,8 @@ def build_jobs(args):
 def bler_lines(counts, expected):
     lines = ["Block error rate at 1%, Es/N0 in dB. Crossing from a logistic fit of each curve over its",
              "five points; gap interval from a paired bootstrap (4,000 replicates, 2.5% and 97.5%",
-             "percentiles). The bracket range is where the lower and upper Clopper-Pearson curves cross 1%."]
+             "percentiles). The bracket range is where the lower and upper Clopper-Pearson curves cross 1%,",
+             "and the bracket gap is the widest difference of the two ranges."]
     verdicts = []
     for A, level in sc.CASES:
         E = 108 * level
@@ -148,6 +149,8 @@ def bler_lines(counts, expected):
             float_dev = sc.fit_deviance(x, [t[1] + t[3] for t in tables], n)
             fixed_range = sc.bracket_bounds(x, [t[2] + t[3] for t in tables], n)
             float_range = sc.bracket_bounds(x, [t[1] + t[3] for t in tables], n)
+            bracket = (None if None in (fixed_range[0], float_range[1]) else fixed_range[0] - float_range[1],
+                       None if None in (fixed_range[1], float_range[0]) else fixed_range[1] - float_range[0])
             ok = -sc.GAP_LIMIT_DB <= low and high <= sc.GAP_LIMIT_DB
             verdicts.append(ok)
             verdict = "shown" if ok else ("missed" if low > sc.GAP_LIMIT_DB else "not shown")
@@ -159,7 +162,7 @@ def bler_lines(counts, expected):
                          f"{text(fixed_range[1])}, deviance {fixed_dev[0]:.1f} on {fixed_dev[1]}), float "
                          f"{float_x:.3f} (bracket {text(float_range[0])} to {text(float_range[1])}, deviance "
                          f"{float_dev[0]:.1f} on {float_dev[1]}), gap {gap:+.3f} dB, 95% [{low:+.3f}, {high:+.3f}],"
-                         f" limit {sc.GAP_LIMIT_DB} dB: {verdict}")
+                         f" bracket gap {text(bracket[0])} to {text(bracket[1])}, limit {sc.GAP_LIMIT_DB} dB: {verdict}")
     return lines, verdicts
 
 
