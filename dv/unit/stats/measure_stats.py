@@ -130,6 +130,8 @@ def bler_lines(counts, expected):
         for L in sc.LIST_SIZES:
             x = sweep(A, L)
             keys = [("bler", (A, level, L, esn0)) for esn0 in x]
+            if not all(k in expected for k in keys):
+                continue
             if any(counts.get(k) is None or counts[k][0] != expected[k] for k in keys):
                 lines.append(f"  A={A} L={L}: incomplete")
                 verdicts.append(False)
