@@ -298,7 +298,7 @@ def main():
         results_path.parent.mkdir(parents=True, exist_ok=True)
         done = defaultdict(int)
         start = time.perf_counter()
-        with Pool(args.jobs) as pool, results_path.open("a") as log:
+        with Pool(args.jobs) as pool, results_path.open("w") as log:
             for kind, key, n, result, seconds in pool.imap_unordered(run_job, jobs):
                 cpu += seconds
                 log.write(json.dumps(dict(kind=kind, key=list(key), n=n, result=result, seconds=seconds,
