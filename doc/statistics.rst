@@ -1,11 +1,14 @@
 Plaster-WUS decoder statistics
 ==============================
 
-The statistical targets of the decoder are measured on the fixed-point
-decoder of the reference model (``plw_model.decoder``). Because the list
-decoder's own test (``make test-list_dec``) ties that model to the RTL bit for
-bit, its error rates are those of the design. Two make targets run the
-measurements:
+The statistical targets are measured on the fixed-point decoder of the
+reference model, the algorithm of the document *Plaster-WUS decoder
+algorithm*. The list decoder's own test (``make test-list_dec``) and the
+top-level tests tie that model to the RTL bit for bit, so its error rates are
+those of the design. The trial counts these figures need are far beyond the
+Python decoder (``plw_model.decoder``), so the measurements run a compiled
+copy of the same algorithm that the CI check compares with the model bit for
+bit.
 
 .. list-table::
    :header-rows: 1
@@ -14,66 +17,153 @@ measurements:
      - Contents
      - Run time
    * - ``make test-stats``
-     - the CI check: false detections with 8 CRC bits checked, and a
-       fixed-point block error rate at two points of a measured curve
-     - 36 s and 64 s in two runs (111 CPU seconds) with ``JOBS=8``
+     - the CI check: the compiled decoders against the model, false
+       detections with 8 CRC bits checked, and the fixed-point block error
+       rate at four points of a measured curve
+     - 85 to 91 s with ``JOBS=2`` (load average about 15)
    * - ``make stats``
-     - the full measurement outside CI: block error rate of the fixed-point
-       and floating-point decoders at L = 1, 2, 4 and 8, and false detections
-       with the full CRC, written to ``build/stats/report.txt``
-     - 2,026 s (50.5 CPU minutes) with ``JOBS=8`` and ``--trials 1500``
+     - the full measurement outside CI: block error rate gap at L = 1, 2, 4
+       and 8, false detections with the full CRC, and wake-up mode against
+       full search, written to ``build/stats/report.txt``
+     - @RUNTIME@
 
-Both take the process count from ``JOBS``. The run times above were taken on
-a machine shared with other jobs (load average 10 during ``make test-stats``
-and 22 to 38 during ``make stats``) and are upper bounds. ``make stats`` takes
-further options in ``STATS_ARGS`` (``--trials`` per sweep point,
-``--noise-trials`` per payload, ``--ci-scale`` for the CI reference points,
-``--seed``). It
-prints every point as it completes and ends with ``N passed, N failed``,
-where a target counts as passed only when it is shown at 95% confidence.
+Both take the process count from ``JOBS``. The run times were taken on a
+machine shared with other jobs and are upper bounds. ``make stats`` takes
+further options in ``STATS_ARGS``: ``--trials`` per sweep point,
+``--noise-scale`` for the noise-only decode counts, ``--windows`` per wake-up
+Es/N0, ``--parts`` to run only some of ``ci``, ``bler``, ``wake`` and
+``noise``, and ``--seed``. It prints every point as it completes, writes
+every finished job to ``build/stats/results.jsonl`` (a new run starts the
+file afresh), and ends with ``N passed, N failed``, where a target counts as
+passed only when it is shown at 95% confidence. With ``--from-results`` it
+writes the report from that file alone, which is how you get figures from a
+run that was cut short.
+
+Compiled decoders
+-----------------
+
+``dv/model/plw_model/fastdec.c`` holds two decoders, and
+``plw_model.fastdec`` builds it with the system C compiler (``cc -O2``) into
+``build/fastdec`` on first use and calls it through ``ctypes``. Set
+``PLW_FASTDEC_DIR`` to build elsewhere. Without a C compiler every
+statistics target fails.
+
+* ``FixedDecoder`` implements the fixed-point Fast-SSCL decoder step for
+  step as the model does: the same node decomposition, clipping, metric
+  rules, selection order and CRC bookkeeping, with early stop and the
+  reduced CRC option. It returns the outcome, list index, RNTI entry, metric,
+  selection count and decoded bits.
+* ``FloatDecoder`` is the floating-point reference of
+  ``plw_model.reference.scl_decode`` in its exact mode: a bit-by-bit CA-SCL
+  decoder with box-plus f, metric increments ln(1 + exp(∓λ)), no clipping,
+  and the CRC checked on the final list only.
+
+``make test-stats`` decodes 1,536 trials with the compiled and the model
+fixed-point decoder and requires the same outcome, selection count and, on a
+``HIT``, list index, RNTI entry, metric and decoded bits. The trials cover
+four codes and every list size:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - E, N, rate matching
+   * - A = 12, aggregation level 1
+     - 108, 128, puncturing
+   * - A = 140, aggregation level 2
+     - 216, 256, shortening
+   * - A = 40, aggregation level 4
+     - 432, 512, puncturing
+   * - A = 24, aggregation level 8
+     - 864, 512, repetition
+
+Each code runs 96 trials per list size, from 1 dB below to 1 dB above its
+10% block error point, one in six of them noise only. They alternate
+between four RNTI sets (the sent RNTI alone, the sent RNTI with another one,
+another RNTI alone, and two RNTIs that differ in all 16 masked bits), and
+one in three runs without early stop. 128 noise-only trials check 8 CRC
+bits only. In the last run the trials gave 574 ``HIT``, 228 ``CRC_FAIL`` and
+734 ``EARLY_STOP`` outcomes (338 of them stopped before the last bit) and
+used 100 Rate-0, 44 Rate-1, 124 repetition and 100 SPC nodes across the
+codes' schedules. The same check also compares every transmission of the
+batched channel with the model's own CRC, encoder, descrambler and rate
+recovery, and 80 trials of the compiled floating-point decoder with
+``scl_decode`` (same outcome and bits, metric within 10^−9 relative). When
+the SPC metric rule of the compiled decoder was altered for one trial run,
+the comparison reported mismatches at A = 12 and L = 8.
+
+In ``make stats`` a noise-only candidate, made and decoded, takes about 9 µs
+at L = 1 (A = 12) and about 70 µs (A = 12) or 190 µs (A = 140) at L = 8. The
+model decoder averaged 13 ms per trial over the codes of the bit-exact
+check.
 
 Channel and soft bits
 ---------------------
 
 A random payload is given its CRC masked with one RNTI, polar encoded and
-rate matched through ``plw_model.polar``, scrambled with a fixed c_init and
-sent over AWGN. Every code bit is a unit-amplitude symbol (bit 0 as +1) on
-one real dimension, which is QPSK seen per bit. Es/N0 is given per QPSK
-symbol, so the noise has variance σ² = 10^(−Es/N0 / 10) per dimension.
+rate matched as ``plw_model.polar`` does it, scrambled with a fixed c_init
+and sent over AWGN. The encoder is the model's own, applied to whole batches
+as the GF(2) affine map it is. Every code bit is a unit-amplitude symbol
+(bit 0 as +1) on one real dimension, which is QPSK seen per bit. Es/N0 is
+given per QPSK symbol, so the noise has variance σ² = 10^(−Es/N0 / 10) per
+dimension.
 
 The demodulator's soft bit is round(4y / σ), clipped to the 8-bit buffer
 range of −128 to 127, so the noise standard deviation is always 4 soft-bit
 units. This is the exact channel LLR 2y / σ² scaled by 2σ. The soft bits are
 then descrambled, rate recovered and decoded exactly as the model does for
 the block, and a trial counts as a block error unless the outcome is ``HIT``
-with the sent bits.
+with the sent bits. The soft bits of a noise-only candidate are round(4n)
+with n of unit variance, clipped the same way.
 
 The floating-point reference decodes the same received values. It takes the
-exact LLRs 2y / σ², unquantized, with shortened positions at +10^9, and
-decodes them with ``plw_model.reference.scl_decode`` in its box-plus mode. This
-is a plain bit-by-bit CA-SCL decoder at the same list size with no clipping,
-no special nodes and the CRC checked only at the end. The ``nrPolarDecode``
-function of py3gpp 0.6.0 was not used, because it is a successive-cancellation
-decoder without a list that decodes with N = 2^nmax and no pre-freezing.
-
-The smallest payload (A = 12) is measured at aggregation level 1 (E = 108,
-N = 128, puncturing) and the largest (A = 140) at aggregation level 2 (E = 216,
-N = 256, shortening), the smallest level that carries it. Both decoders
-decode the same transmissions at every point.
+exact LLRs 2y / σ², unquantized, with shortened positions at +10^9. The
+``nrPolarDecode`` function of py3gpp 0.6.0 is not used as the reference,
+because it is a successive-cancellation decoder without a list that decodes
+with N = 2^nmax and no pre-freezing.
 
 Block error rate
 ----------------
 
-Each curve has six points 0.25 dB apart around 1%, with 1,500 transmissions
-per point, so every row of the table below rests on 9,000 transmissions
-decoded by both decoders. The Es/N0 at 1% is found by log-linear interpolation
-between the two points that bracket it. The range in parentheses is where the
-curves of the lower and upper 95% Clopper-Pearson bounds of the points cross
-1%, and the gap range combines the fixed-point range with the floating-point
-one (the widest difference). A gap is shown only when the whole range is at
-most 0.25 dB.
+The smallest payload is measured at aggregation level 1 and the largest at
+aggregation level 2, the smallest level that carries it:
 
-.. list-table:: Es/N0 at 1% BLER in dB, ``make stats STATS_ARGS="--trials 1500"``, seed 1
+.. list-table::
+   :header-rows: 1
+
+   * - Payload
+     - K
+     - E
+     - N
+     - Rate matching
+   * - A = 12
+     - 36
+     - 108
+     - 128
+     - puncturing
+   * - A = 140
+     - 164
+     - 216
+     - 256
+     - shortening
+
+Each of the 16 curves (two payloads, four list sizes, two decoders) has five
+points 0.25 dB apart around 1%, with 40,000 transmissions per point, and
+both decoders decode the same transmissions. The Es/N0 at 1% comes from a
+maximum-likelihood logistic fit, logit(BLER) linear in Es/N0, over the five
+points. The 95% interval of the gap comes from a paired bootstrap: each of
+4,000 replicates redraws the transmissions of every point with their
+fixed-point and floating-point outcomes kept together, refits both curves,
+and takes the difference. The interval is the 2.5% to 97.5% percentile
+range. The fit does not follow every curve within its counts (the deviance
+on 3 degrees of freedom reaches 16 to 18 for A = 140 at L = 4), so the table
+also gives a range that assumes no curve shape. The bracket range of each
+curve is where the curves of the lower and upper 95% Clopper-Pearson bounds
+of the points cross 1% (log-linear between the bracketing points), and the
+bracket gap is the widest difference between the two ranges. Two 95% ranges
+combined this way hold jointly with at least 90% confidence.
+
+.. list-table:: Es/N0 at 1% BLER in dB, ``make stats``, seed 1, 200,000 transmissions per curve
    :header-rows: 1
 
    * - Payload
@@ -81,65 +171,80 @@ most 0.25 dB.
      - Fixed point
      - Floating point
      - Gap
-     - Target (gap at most 0.25 dB)
+     - Gap, 95% bootstrap
+     - Bracket gap
+     - Target (gap within ±0.25 dB)
    * - A = 12
      - 1
-     - 2.00 (1.52 to above 2.25)
-     - 1.75 (1.46 to above 2.25)
-     - +0.25 (range open)
-     - met by the estimate, not shown
+     - 1.82
+     - 1.76
+     - +0.06
+     - +0.045 to +0.075
+     - −0.04 to +0.11
+     - met
    * - A = 12
      - 2
-     - 0.73 (0.57 to 0.98)
-     - 0.68 (0.53 to 0.87)
-     - +0.05 (−0.30 to +0.45)
-     - met by the estimate, not shown
+     - 0.74
+     - 0.69
+     - +0.05
+     - +0.030 to +0.059
+     - −0.04 to +0.12
+     - met
    * - A = 12
      - 4
-     - 0.17 (0.02 to 0.52)
-     - 0.12 (−0.02 to 0.52)
-     - +0.05 (−0.50 to +0.54)
-     - met by the estimate, not shown
+     - 0.15
+     - 0.10
+     - +0.05
+     - +0.034 to +0.060
+     - −0.04 to +0.14
+     - met
    * - A = 12
      - 8
-     - −0.27 (−0.40 to above 0.25)
-     - −0.29 (−0.41 to above 0.25)
-     - +0.02 (range open)
-     - met by the estimate, not shown
+     - −0.25
+     - −0.30
+     - +0.04
+     - +0.032 to +0.055
+     - −0.03 to +0.14
+     - met
    * - A = 140
      - 1
-     - 6.00 (5.84 to 6.27)
-     - 5.95 (5.77 to 6.34)
-     - +0.05 (−0.50 to +0.50)
-     - met by the estimate, not shown
+     - 6.03
+     - 5.98
+     - +0.05
+     - +0.037 to +0.061
+     - −0.02 to +0.12
+     - met
    * - A = 140
      - 2
-     - 5.38 (5.27 to 5.55)
-     - 5.28 (5.18 to 5.43)
-     - +0.10 (−0.15 to +0.37)
-     - met by the estimate, not shown
+     - 5.43
+     - 5.39
+     - +0.04
+     - +0.026 to +0.046
+     - −0.02 to +0.10
+     - met
    * - A = 140
      - 4
-     - 5.07 (4.92 to 5.29)
-     - 5.03 (4.92 to 5.20)
-     - +0.04 (−0.28 to +0.37)
-     - met by the estimate, not shown
+     - 5.10
+     - 5.06
+     - +0.04
+     - +0.031 to +0.051
+     - −0.02 to +0.09
+     - met
    * - A = 140
      - 8
-     - 4.92 (4.82 to 5.07)
-     - 4.91 (4.81 to 5.07)
-     - +0.00 (−0.25 to +0.26)
-     - met by the estimate, not shown
+     - 4.86
+     - 4.83
+     - +0.03
+     - +0.021 to +0.036
+     - −0.02 to +0.08
+     - met
 
-Every gap estimate is within the target, and none is shown at 95%
-confidence. The point counts are in ``build/stats/report.txt``. Summed over
-the six points, the fixed-point decoder made more errors than the
-floating-point one at L = 1 and 2 (180 against 163 and 98 against 91 for
-A = 12, 225 against 208 and 103 against 84 for A = 140) and about as many at
-L = 4 and 8. The A = 12 curves at L = 1 and 8 fall slowly above 1% (15 and 12
-errors at 2.00 and 2.25 dB for L = 1), so their upper ends lie beyond the
-sweep, and the L = 1 estimate of +0.25 dB is exactly at the limit because
-both curves hit 1.0% on a sweep point.
+Every gap is shown within 0.25 dB at 95% confidence by both methods. The
+fixed-point decoder loses 0.03 to 0.06 dB. The point counts, with the
+transmissions that only one decoder got wrong, are in
+``build/stats/report.txt``. Only the aggregation level where each payload has
+its highest code rate is measured. The repetition case (aggregation level
+16), where most channel values are summed and clipped, is not measured.
 
 False detections
 ----------------
@@ -148,155 +253,161 @@ On a noise-only candidate a list decoder reports a false ``HIT`` with a
 probability of about L × (number of RNTIs checked) × 2^−24, because each of
 the L final paths passes a random 24-bit check with probability 2^−24. The
 distributed check keeps a flagged path in the list without letting it win,
-so the list cannot refill with paths that happen to pass. The soft bits of a
-noise-only candidate are round(4n) with n of unit variance, clipped as above.
+so the list cannot refill with paths that happen to pass. Each run below
+decodes noise-only candidates with the full CRC and early stop. Extra RNTIs
+are the first one plus multiples of 0x111, so they differ in several masked
+bits and those bits are checked only at the end.
 
-Showing the full-CRC bound at L = 8 with one RNTI (4.8 × 10^−7) needs the
-upper 95% bound to fall below it. With no false detection that takes about
-7.7 million decodes (6.3 million by the simpler rule of three).
+A bound is shown when the one-sided 95% Clopper-Pearson upper bound of the
+rate is no higher than the law. With no false detection that takes
+6.3 million decodes at L = 8 and one RNTI. A run is consistent with the law
+when the lower end of its two-sided 95% interval is no higher than the law,
+and above it otherwise.
 
-.. list-table:: False detections on noise-only candidates, one RNTI
+@NOISE_TABLE@
+
+@NOISE_TEXT@
+
+The CI check tests the same law with only CRC bits 0 to 7 checked, through
+the ``crc_bits`` argument of ``plw_model.decoder.decode`` (a measurement
+option whose default is the full check) and the same option of the compiled
+decoder. The bound is then L × 2^−8, and it fails when no false detection is
+seen or when the lower 95% bound of the measured rate is above the bound. A
+decoder that pruned failing paths and refilled the list would pass nearly
+every noise-only candidate in this mode.
+
+Wake-up
+-------
+
+The wake-up run uses the configuration of the top-level wake-up cases:
+search space set 0 is a common format 2_6 set with 2, 2 and 1 candidates at
+aggregation levels 2, 4 and 8, payload A = 24, list size 2 and a wake-up
+budget of 2. Every window has one wake-up occasion, and its 2_6 DCI with the
+PS-RNTI always sits on aggregation level 4, m = 1 (E = 432, N = 512), the
+fourth candidate in configured order. Every soft bit of the CORESET carries
+AWGN as described above, and the other candidates carry noise only.
+
+Two block models (``plw_model.block``) get the same LLR images: one with
+wake-up handling enabled, and one with ``WAKE_CTRL.ENABLE`` clear, which
+decodes every candidate (full search). Both run the model's own occasion,
+history and budget logic, with the decoder replaced by the compiled one,
+which gives the same outcome, metric, RNTI entry and bits (see Compiled
+decoders). A window is missed unless the PS-RNTI hit on the DCI's candidate
+with the sent payload is found, and in wake-up mode it must also give the
+window's decision. Because both modes see the same noise, the two miss
+counts are compared with the exact two-sided McNemar test on the windows
+that only one mode missed, at 5%. Decodes per occasion are counted in
+wake-up mode, and the upper bound is the mean plus 1.645 standard errors.
+The windows run in chunks of 1,000, each starting with an empty history, so
+every chunk pays once for learning the placement.
+
+Es/N0 = −4.6 dB is where full search misses about 1% of the DCIs, and
+−5.5 dB is the lower point.
+
+.. list-table:: Wake-up against full search, ``make stats``, seed 1, 20,000 windows per Es/N0
    :header-rows: 1
 
-   * - Payload
-     - L
-     - CRC bits checked
-     - Decodes
-     - False detections
-     - 95% interval
-     - Bound
-     - Result
-     - Measured by
-   * - A = 12
-     - 8
-     - 24
-     - 10,000
-     - 0
-     - 0 to 3.7 × 10^−4
-     - 4.8 × 10^−7
-     - not shown
-     - ``make stats``
-   * - A = 140
-     - 8
-     - 24
-     - 10,000
-     - 0
-     - 0 to 3.7 × 10^−4
-     - 4.8 × 10^−7
-     - not shown
-     - ``make stats``
-   * - A = 12
-     - 8
-     - 8
-     - 3,000
-     - 72
-     - 1.88% to 3.01%
-     - 3.12%
-     - below the bound
-     - ``make test-stats``
-   * - A = 140
-     - 8
-     - 8
-     - 1,500
-     - 42
-     - 2.03% to 3.77%
-     - 3.12%
-     - not above the bound
-     - ``make test-stats``
-   * - A = 12
-     - 2
-     - 8
-     - 3,000
-     - 16
-     - 0.31% to 0.86%
-     - 0.78%
-     - not above the bound
-     - ``make test-stats``
+   * - Es/N0
+     - Full search misses
+     - Wake-up misses
+     - Missed by one mode only
+     - McNemar p
+     - Decodes per occasion (95% upper bound)
+     - Target
+   * - −4.6 dB
+     - 204 (1.02%, 0.89% to 1.17%)
+     - 204 (1.02%, 0.89% to 1.17%)
+     - 0 and 0
+     - 1.0
+     - 1.0135 (1.0152)
+     - met
+   * - −5.5 dB
+     - 1,401 (7.01%, 6.66% to 7.37%)
+     - 1,401 (7.01%, 6.66% to 7.37%)
+     - 0 and 0
+     - 1.0
+     - 1.0867 (1.0910)
+     - met
 
-With 8 CRC bits the measured rates are 0.68 to 0.90 of the bound. If the
-full-CRC rate is a similar fraction of its bound, a run of 7.7 million decodes
-expects about three false detections and cannot show the bound either.
-Showing it then needs more than 10^8 decodes. What 7.7 million decodes can
-show is that the rate is not far above the bound. A decoder that pruned
-failing paths is estimated to give about 2^−14 per candidate, or some 470 false
-detections in such a run. The noise-only decodes of ``make stats`` (20,000
-in its last 50 s) suggest about 5 hours on the same shared machine for 7.7
-million.
+The ranges are two-sided 95% Clopper-Pearson intervals. Wake-up mode
+missed exactly the windows that full search missed, at both points, and no
+window was decided by a wrong or misplaced hit in either mode. That is
+expected here, because the decoder is deterministic and, once the history
+holds the placement, wake-up mode always decodes the DCI's candidate first,
+on the same soft bits as full search. A missed window costs the budget of two
+decodes, and the window after it is not budget-limited but still finds the
+DCI with its first decode, so the mean stays near 1 + 0.07 even at −5.5 dB.
+Full search decodes all five candidates of every occasion. The two points
+took 1,166 s of the run with 3 processes, together with the block error rate
+part.
 
-The CI check uses the same law with only CRC bits 0 to 7 checked, through the
-``crc_bits`` argument of ``plw_model.decoder.decode`` (a measurement option
-whose default is the full check). The bound is then L × 2^−8, and a few
-thousand decodes test it. The check fails when the lower 95% bound of the
-measured rate is above the bound. A decoder that pruned failing paths and
-refilled the list would pass nearly every noise-only candidate in this mode.
+``make test-top-wake_steady_noisy`` runs a shorter version on the RTL: 16
+windows of the same configuration and placement with AWGN made the same
+way, 14 at −4.6 dB and two at −8.0 dB. In the model's prediction three
+windows are missed (the two at −8.0 dB and one at −4.6 dB), each of them
+tries the budget of two candidates and ends with the default decision, and
+the window after each miss finds the DCI again with its first decode. The
+testbench compares every record, including each occasion's summary with its
+decode count and dispositions, every decision and every LLR release with the
+model. It passes (200 checks). The case does not check the mean decodes per
+occasion against 1.3, because its deliberate misses raise it to 23 decodes
+in 16 occasions. The noiseless ``make test-top-wake_steady`` measures that
+mean in the RTL.
 
 CI check
 --------
 
-``make test-stats`` runs seven checks with a fixed seed on 8 processes. The
-block error rate points were measured by ``make stats`` with another seed
-(the reference points in its report). At a point where the rate must be
-high, the check fails when fewer errors are seen than the 0.1% quantile of a
-binomial at the lower 95% bound of the measured rate. At a point where it
-must be low, it fails when more are seen than the 99.9% quantile at the upper
-bound.
+``make test-stats`` runs nine checks with a fixed seed. The block error rate
+points were measured by ``make stats`` with another seed (its CI reference
+points). At a point where the rate must be high, the check fails when fewer
+errors are seen than the 0.1% quantile of a binomial at the lower 95% bound
+of the measured rate. At a point where it must be low, it fails when more are
+seen than the 99.9% quantile at the upper bound.
 
 .. list-table:: ``make test-stats``, seed 7321
    :header-rows: 1
 
    * - Check
      - Trials
-     - Errors or false detections
+     - Result
      - Limit
+   * - compiled fixed-point decoder against the model
+     - 1,536
+     - 0 mismatches
+     - none, and every outcome and node type seen
+   * - compiled floating-point decoder against the model
+     - 80
+     - 0 mismatches
+     - none
    * - false detections, A = 12, L = 8, 8 CRC bits
-     - 3,000
-     - 72
+     - 20,000
+     - 463
      - lower 95% bound at most 3.12%
    * - false detections, A = 140, L = 8, 8 CRC bits
-     - 1,500
-     - 42
+     - 10,000
+     - 282
      - lower 95% bound at most 3.12%
    * - false detections, A = 12, L = 2, 8 CRC bits
-     - 3,000
-     - 16
+     - 20,000
+     - 140
      - lower 95% bound at most 0.78%
    * - BLER high, A = 12, L = 8, −1.5 dB
-     - 1,000
-     - 97
-     - at least 66 (measured 311 of 3,000)
+     - 3,000
+     - 298
+     - at least 254 (measured 654 of 6,000)
    * - BLER low, A = 12, L = 8, +0.5 dB
-     - 4,000
-     - 3
-     - at most 14 (measured 9 of 12,000)
+     - 12,000
+     - 14
+     - at most 40 (measured 34 of 24,000)
    * - BLER high, A = 140, L = 8, +4.0 dB
-     - 600
-     - 105
-     - at least 65 (measured 337 of 2,000)
-   * - BLER low, A = 140, L = 8, +5.5 dB
      - 2,000
-     - 0
-     - at most 8 (measured 2 of 6,000)
+     - 325
+     - at least 236 (measured 610 of 4,000)
+   * - BLER low, A = 140, L = 8, +5.5 dB
+     - 6,000
+     - 1
+     - at most 17 (measured 7 of 12,000)
 
-All seven checks pass. The run is deterministic for a given seed, whatever
-``JOBS`` is.
-
-Not yet shown
--------------
-
-The following targets are not shown at 95% confidence by the runs above:
-
-* The 0.25 dB gap at 1% BLER is met by every estimate and shown by none. At
-  1,500 transmissions per point the ranges reach 0.1 to 0.35 dB either side
-  of each crossing. Bringing the gap ranges within the limit takes roughly
-  six times as many transmissions per point (``--trials 9000``) and, for
-  A = 12 at L = 1 and 8, sweep points further above 1% (the sweep starts are
-  set in ``dv/unit/stats/measure_stats.py``). At the rate of the run above
-  that is about 3.5 hours on 8 processes.
-* The full-CRC false-detection bound is not shown. 10,000 decodes per payload
-  reach an upper bound of 3.7 × 10^−4, about 770 times the bound.
-
-The gap ranges combine two 95% ranges end to end, which is not a joint 95%
-confidence level, and they do not use the pairing of the trials. Only the
-aggregation level where each payload has its highest code rate is measured.
-The repetition case (aggregation level 16), where most channel values are
-summed and clipped, is not measured.
+All nine checks pass. With 8 CRC bits the measured false-detection rates are
+0.74 to 0.90 of the bound. The run is deterministic for a given seed,
+whatever ``JOBS`` is.

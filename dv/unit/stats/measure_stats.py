@@ -192,7 +192,7 @@ def noise_lines(counts, expected):
             verdict = "above the law"
         else:
             verdict = "consistent with the law, not shown"
-        verdicts.append(low <= bound)
+        verdicts.append(upper <= bound)
         lines.append(f"  A={A} AL{level} L={L} RNTIs={rntis}: {hits}/{n}, rate {hits / n:.3e}, 95% [{low:.3e}, "
                      f"{high:.3e}], one-sided upper {upper:.3e}, law {bound:.3e}: {verdict}")
     return lines, verdicts
