@@ -25,10 +25,12 @@ bit.
      - the full measurement outside CI: block error rate gap at L = 1, 2, 4
        and 8, false detections with the full CRC, and wake-up mode against
        full search, written to ``build/stats/report.txt``
-     - @RUNTIME@
+     - 5,109 s with ``JOBS=3`` (15,304 CPU seconds, load average 15 to 20)
 
 Both take the process count from ``JOBS``. The run times were taken on a
-machine shared with other jobs and are upper bounds. ``make stats`` takes
+machine shared with other jobs and are upper bounds. ``make stats`` was run
+with ``JOBS=3`` only. Its 15,304 CPU seconds come to about 32 minutes on 8
+free cores. ``make stats`` takes
 further options in ``STATS_ARGS``: ``--trials`` per sweep point,
 ``--noise-scale`` for the noise-only decode counts, ``--windows`` per wake-up
 Es/N0, ``--parts`` to run only some of ``ci``, ``bler``, ``wake`` and
@@ -240,7 +242,8 @@ combined this way hold jointly with at least 90% confidence.
      - met
 
 Every gap is shown within 0.25 dB at 95% confidence by both methods. The
-fixed-point decoder loses 0.03 to 0.06 dB. The point counts, with the
+fixed-point decoder loses 0.03 to 0.06 dB. The 1.6 million transmissions,
+each decoded by both decoders, took 2,325 CPU seconds of ``make stats``. The point counts, with the
 transmissions that only one decoder got wrong, are in
 ``build/stats/report.txt``. Only the aggregation level where each payload has
 its highest code rate is measured. The repetition case (aggregation level
@@ -264,9 +267,98 @@ rate is no higher than the law. With no false detection that takes
 when the lower end of its two-sided 95% interval is no higher than the law,
 and above it otherwise.
 
-@NOISE_TABLE@
+.. list-table:: False detections on noise-only candidates, 24 CRC bits, ``make stats``, seed 1
+   :header-rows: 1
 
-@NOISE_TEXT@
+   * - Payload
+     - L
+     - RNTIs
+     - Decodes
+     - False detections
+     - Rate, 95% interval
+     - One-sided 95% upper bound
+     - Law
+     - Result
+   * - A = 12
+     - 8
+     - 1
+     - 40,000,000
+     - 15
+     - 3.75 × 10^−7 (2.10 × 10^−7 to 6.19 × 10^−7)
+     - 5.77 × 10^−7
+     - 4.77 × 10^−7
+     - consistent, not shown
+   * - A = 140
+     - 8
+     - 1
+     - 7,700,000
+     - 3
+     - 3.90 × 10^−7 (8.03 × 10^−8 to 1.14 × 10^−6)
+     - 1.01 × 10^−6
+     - 4.77 × 10^−7
+     - consistent, not shown
+   * - A = 12
+     - 1
+     - 1
+     - 60,000,000
+     - 3
+     - 5.00 × 10^−8 (1.03 × 10^−8 to 1.46 × 10^−7)
+     - 1.29 × 10^−7
+     - 5.96 × 10^−8
+     - consistent, not shown
+   * - A = 12
+     - 2
+     - 1
+     - 40,000,000
+     - 1
+     - 2.50 × 10^−8 (6.33 × 10^−10 to 1.39 × 10^−7)
+     - 1.19 × 10^−7
+     - 1.19 × 10^−7
+     - shown
+   * - A = 12
+     - 4
+     - 1
+     - 30,000,000
+     - 4
+     - 1.33 × 10^−7 (3.63 × 10^−8 to 3.41 × 10^−7)
+     - 3.05 × 10^−7
+     - 2.38 × 10^−7
+     - consistent, not shown
+   * - A = 12
+     - 8
+     - 2
+     - 20,000,000
+     - 12
+     - 6.00 × 10^−7 (3.10 × 10^−7 to 1.05 × 10^−6)
+     - 9.72 × 10^−7
+     - 9.54 × 10^−7
+     - consistent, not shown
+   * - A = 12
+     - 8
+     - 8
+     - 8,000,000
+     - 31
+     - 3.88 × 10^−6 (2.63 × 10^−6 to 5.50 × 10^−6)
+     - 5.23 × 10^−6
+     - 3.81 × 10^−6
+     - consistent, not shown
+
+No run is above the law. Every measured rate is 0.21 to 1.02 times
+L × (number of RNTIs) × 2^−24, and the lower end of every interval lies below
+it, so the scaling with the list size and with the number of RNTIs follows
+the law. Only the L = 2 run shows its bound, with one false detection in
+40 million decodes.
+
+The L = 8 target with one RNTI is not shown. Its rate is 3.75 × 10^−7 for
+A = 12 (15 false detections in 40 million decodes) and 3.9 × 10^−7 for
+A = 140 (3 in 7.7 million), 0.79 and 0.82 of the bound, so the upper bounds
+stay above it. The 6.3 million decodes of the plan show the bound only when
+no false detection is seen at all, which a decoder that runs at 0.8 of the
+bound does in about 9% of runs. At that rate the upper bound falls below the
+law after about 1.1 × 10^8 decodes, about 3.5 CPU hours at A = 12 on this
+machine. With eight RNTIs the point estimate is 1.02 of the law, within its
+interval of 0.69 to 1.44. The noise-only runs took 11,835 CPU seconds of
+``make stats``.
 
 The CI check tests the same law with only CRC bits 0 to 7 checked, through
 the ``crc_bits`` argument of ``plw_model.decoder.decode`` (a measurement
@@ -338,8 +430,7 @@ on the same soft bits as full search. A missed window costs the budget of two
 decodes, and the window after it is not budget-limited but still finds the
 DCI with its first decode, so the mean stays near 1 + 0.07 even at −5.5 dB.
 Full search decodes all five candidates of every occasion. The two points
-took 1,166 s of the run with 3 processes, together with the block error rate
-part.
+took 1,133 CPU seconds of ``make stats``.
 
 ``make test-top-wake_steady_noisy`` runs a shorter version on the RTL: 16
 windows of the same configuration and placement with AWGN made the same
@@ -353,6 +444,36 @@ model. It passes (200 checks). The case does not check the mean decodes per
 occasion against 1.3, because its deliberate misses raise it to 23 decodes
 in 16 occasions. The noiseless ``make test-top-wake_steady`` measures that
 mean in the RTL.
+
+Results
+-------
+
+.. list-table:: Statistical targets, ``make stats``, seed 1
+   :header-rows: 1
+
+   * - Target
+     - Measured
+     - Result
+   * - fixed point within 0.25 dB of floating point at 1% BLER, A = 12 and
+       A = 140, L = 1 to 8
+     - gaps of +0.03 to +0.06 dB, every 95% bootstrap interval within
+       +0.021 to +0.075 dB, every bracket gap within −0.04 to +0.14 dB
+     - met, shown at 95%
+   * - false detections no higher than L × (number of RNTIs) × 2^−24
+     - L = 8, one RNTI: 3.75 × 10^−7 (A = 12) and 3.9 × 10^−7 (A = 140)
+       against 4.77 × 10^−7, upper bounds 5.77 × 10^−7 and 1.01 × 10^−6. No
+       run of any L or RNTI count significantly above its law
+     - not shown at 95%, consistent with the law
+   * - wake-up mode at most 1.3 decodes per occasion, miss rate within
+       statistical error of full search
+     - 1.0135 decodes per occasion (upper bound 1.0152) at −4.6 dB and 1.0867
+       (1.0910) at −5.5 dB, the same windows missed as full search
+       (McNemar p = 1.0 at both)
+     - met
+
+The block error rate gap of the repetition case (aggregation level 16) is
+not measured, and the false-detection bound at L = 8 needs about 10^8
+noise-only decodes at a rate close to the law.
 
 CI check
 --------
