@@ -20,7 +20,8 @@ bit.
      - the CI check: the compiled decoders against the model, false
        detections with 8 CRC bits checked, and the fixed-point block error
        rate at four points of a measured curve
-     - 85 to 91 s with ``JOBS=2`` (load average about 15)
+     - 20 s with ``JOBS=2`` on a lightly loaded machine, 85 to 91 s at load
+       average 15
    * - ``make stats``
      - the full measurement outside CI: block error rate gap at L = 1, 2, 4
        and 8, false detections with the full CRC, and wake-up mode against
