@@ -20,8 +20,8 @@ bit.
      - the CI check: the compiled decoders against the model, false
        detections with 8 CRC bits checked, and the fixed-point block error
        rate at four points of a measured curve
-     - 20 s with ``JOBS=2`` on a lightly loaded machine, 85 to 91 s at load
-       average 15
+     - 16 to 22 s with ``JOBS=2`` on a lightly loaded machine, 85 to 91 s at
+       load average 15
    * - ``make stats``
      - the full measurement outside CI: block error rate gap at L = 1, 2, 4
        and 8, false detections with the full CRC, and wake-up mode against
@@ -385,7 +385,8 @@ wake-up handling enabled, and one with ``WAKE_CTRL.ENABLE`` clear, which
 decodes every candidate (full search). Both run the model's own occasion,
 history and budget logic, with the decoder replaced by the compiled one,
 which gives the same outcome, metric, RNTI entry and bits (see Compiled
-decoders). A window is missed unless the PS-RNTI hit on the DCI's candidate
+decoders). ``make test-stats`` runs 30 windows at −5.5 dB both ways and
+requires the same misses and decodes in every window. A window is missed unless the PS-RNTI hit on the DCI's candidate
 with the sent payload is found, and in wake-up mode it must also give the
 window's decision. Because both modes see the same noise, the two miss
 counts are compared with the exact two-sided McNemar test on the windows
@@ -479,7 +480,7 @@ noise-only decodes at a rate close to the law.
 CI check
 --------
 
-``make test-stats`` runs nine checks with a fixed seed. The block error rate
+``make test-stats`` runs ten checks with a fixed seed. The block error rate
 points were measured by ``make stats`` with another seed (its CI reference
 points). At a point where the rate must be high, the check fails when fewer
 errors are seen than the 0.1% quantile of a binomial at the lower 95% bound
@@ -501,6 +502,10 @@ seen than the 99.9% quantile at the upper bound.
      - 80
      - 0 mismatches
      - none
+   * - wake-up block model, compiled decoder against model decoder, −5.5 dB
+     - 30 windows
+     - 35 and 150 decodes, 2 misses in each mode, the same with either decoder
+     - identical windows, at least one miss
    * - false detections, A = 12, L = 8, 8 CRC bits
      - 20,000
      - 463
@@ -530,6 +535,6 @@ seen than the 99.9% quantile at the upper bound.
      - 1
      - at most 17 (measured 7 of 12,000)
 
-All nine checks pass. With 8 CRC bits the measured false-detection rates are
+All ten checks pass. With 8 CRC bits the measured false-detection rates are
 0.74 to 0.90 of the bound. The run is deterministic for a given seed,
 whatever ``JOBS`` is.

@@ -25,6 +25,9 @@ FLOAT_CODES = ((12, 1), (140, 2))
 FLOAT_TRIALS = 10
 OTHER_RNTI = 0x2B07
 
+# Wake-up run of the block model with either decoder: (windows, Es/N0)
+WAKE_CASE = (30, -5.5)
+
 # Noise-only false detections with CRC bits 0 to 7 checked: (A, level, L, trials)
 FALSE_CASES = ((12, 1, 8, 20000), (140, 2, 8, 10000), (12, 1, 2, 20000))
 FALSE_CRC_BITS = 8
@@ -118,6 +121,21 @@ def float_job(job):
     return problems, FLOAT_TRIALS
 
 
+def wake_job(job):
+    """Block-model wake-up run with the compiled and with the model decoder; returns both results."""
+    windows, esn0 = job
+    sys.path.insert(0, str(sc.ROOT / "dv" / "tests" / "cases"))
+    sys.path.insert(0, str(sc.ROOT / "dv" / "top"))
+    from wake_modes import PS_RNTI, config
+
+    results = []
+    for fast in (True, False):
+        rng = sc.rng_for(SEED, 23)
+        wake, full, pairs = stats.wake_steady(config(), (0, 2, 1), PS_RNTI, windows, esn0, rng, fast=fast)
+        results.append((wake, full, pairs))
+    return results
+
+
 def noise_job(job):
     A, level, L, n = job
     rng = sc.rng_for(SEED, 11, A, L)
@@ -155,6 +173,7 @@ def main():
     with Pool(args.jobs) as pool:
         exact = pool.map_async(exact_job, [(A, level, base, L) for A, level, base in EXACT_CODES for L in LIST_SIZES])
         floating = pool.map_async(float_job, [(A, level, L) for A, level in FLOAT_CODES for L in LIST_SIZES])
+        wake = pool.apply_async(wake_job, (WAKE_CASE,))
         noise = pool.map_async(noise_job, list(FALSE_CASES))
         bler = pool.map_async(bler_job, [case[:5] for case in BLER_CASES])
 
@@ -212,6 +231,14 @@ def main():
             print(f"  {text}")
         result = report(not float_problems, f"compiled floating-point decoder matches the model on {float_trials} "
                                             f"trials, {len(float_problems)} mismatches", start)
+        passed, failed = passed + result[0], failed + result[1]
+
+        # Check the block model gives the same wake-up run with either decoder
+        (fast_wake, fast_full, fast_pairs), (model_wake, model_full, model_pairs) = wake.get()
+        ok = fast_pairs == model_pairs and (fast_wake, fast_full) == (model_wake, model_full) and model_wake.misses > 0
+        result = report(ok, f"wake-up block model with the compiled decoder matches the model decoder: {WAKE_CASE[0]} "
+                            f"windows at {WAKE_CASE[1]} dB, {model_wake.decodes} and {model_full.decodes} decodes, "
+                            f"{model_wake.misses} and {model_full.misses} misses", start)
         passed, failed = passed + result[0], failed + result[1]
 
     print(f"run time {time.perf_counter() - start:.0f} s")
