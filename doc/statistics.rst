@@ -17,9 +17,10 @@ bit.
      - Contents
      - Run time
    * - ``make test-stats``
-     - the CI check: the compiled decoders against the model, false
-       detections with 8 CRC bits checked, and the fixed-point block error
-       rate at four points of a measured curve
+     - the CI check: the compiled decoders against the model, the wake-up
+       block model with either decoder, false detections with 8 CRC bits
+       checked, and the fixed-point block error rate at four points of a
+       measured curve
      - 16 to 22 s with ``JOBS=2`` on a lightly loaded machine, 85 to 91 s at
        load average 15
    * - ``make stats``
@@ -386,8 +387,8 @@ decodes every candidate (full search). Both run the model's own occasion,
 history and budget logic, with the decoder replaced by the compiled one,
 which gives the same outcome, metric, RNTI entry and bits (see Compiled
 decoders). ``make test-stats`` runs 30 windows at −5.5 dB both ways and
-requires the same misses and decodes in every window. A window is missed unless the PS-RNTI hit on the DCI's candidate
-with the sent payload is found, and in wake-up mode it must also give the
+requires the same misses and decodes in every window. A window is missed
+unless the PS-RNTI hit on the DCI's candidate with the sent payload is found, and in wake-up mode it must also give the
 window's decision. Because both modes see the same noise, the two miss
 counts are compared with the exact two-sided McNemar test on the windows
 that only one mode missed, at 5%. Decodes per occasion are counted in
