@@ -388,8 +388,9 @@ history and budget logic, with the decoder replaced by the compiled one,
 which gives the same outcome, metric, RNTI entry and bits (see Compiled
 decoders). ``make test-stats`` runs 30 windows at −5.5 dB both ways and
 requires the same misses and decodes in every window. A window is missed
-unless the PS-RNTI hit on the DCI's candidate with the sent payload is found, and in wake-up mode it must also give the
-window's decision. Because both modes see the same noise, the two miss
+unless the PS-RNTI hit on the DCI's candidate with the sent payload is
+found, and in wake-up mode it must also give the window's decision. Because
+both modes see the same noise, the two miss
 counts are compared with the exact two-sided McNemar test on the windows
 that only one mode missed, at 5%. Decodes per occasion are counted in
 wake-up mode, and the upper bound is the mean plus 1.645 standard errors.
