@@ -245,9 +245,9 @@ combined this way hold jointly with at least 90% confidence.
 
 Every gap is shown within 0.25 dB at 95% confidence by both methods. The
 fixed-point decoder loses 0.03 to 0.06 dB. The 1.6 million transmissions,
-each decoded by both decoders, took 2,325 CPU seconds of ``make stats``. The point counts, with the
-transmissions that only one decoder got wrong, are in
-``build/stats/report.txt``. Only the aggregation level where each payload has
+each decoded by both decoders, took 2,325 CPU seconds of ``make stats``.
+The point counts, with the transmissions that only one decoder got wrong,
+are in ``build/stats/report.txt``. Only the aggregation level where each payload has
 its highest code rate is measured. The repetition case (aggregation level
 16), where most channel values are summed and clipped, is not measured.
 
@@ -346,8 +346,8 @@ and above it otherwise.
      - consistent, not shown
 
 No run is above the law. Every measured rate is 0.21 to 1.02 times
-L × (number of RNTIs) × 2^−24, and the lower end of every interval lies below
-it, so the scaling with the list size and with the number of RNTIs follows
+L × (number of RNTIs) × 2^−24, and the lower end of every interval lies
+below it, so the scaling with the list size and with the number of RNTIs follows
 the law. Only the L = 2 run shows its bound, with one false detection in
 40 million decodes.
 
