@@ -314,8 +314,8 @@ and above it otherwise.
      - 40,000,000
      - 1
      - 2.50 × 10^−8 (6.33 × 10^−10 to 1.39 × 10^−7)
-     - 1.19 × 10^−7
-     - 1.19 × 10^−7
+     - 1.186 × 10^−7
+     - 1.192 × 10^−7
      - shown
    * - A = 12
      - 4
