@@ -95,14 +95,14 @@ is incomplete is also in the README's known-issues list.
      - medium
      - split loop of at most three cycles; node, split and cycle counts from
        the schedule before the RTL; parallelism chosen from them
-     - ``make test-list_dec`` (worst trial 712 to 1,020 cycles for L = 1 to 8, three cycles per split) and ``make test-top-throughput``; passes
+     - ``make test-list_dec`` (worst trial 760, 825, 947 and 1,073 cycles at L = 1, 2, 4 and 8, budget 1,250, three cycles per split) and ``make test-top-throughput`` (32 worst-case decodes in 34,535 of 46,080 cycles); passes
    * - R12
      - One-port macros collided on every f/g step, and the list of
        macro-sized arrays was wrong
      - medium
      - no access pattern needs two accesses to a one-port array in a cycle;
        array sizes restated
-     - the decoder keeps each path's stage memories in flops of 4,088 bits, so no one-port macro is accessed twice in a cycle; ``make test-top-throughput`` passes; no synthesis report of the full design's memories yet
+     - the decoder keeps each path's LLR bank (4,088 bits) and partial-sum store (511 bits) in flops, below the macro size, and splits every stage above 4 into a lower and an upper array with one read and one write per cycle, so no one-port macro is used and the pattern is also legal for a 1R1W register file; ``make build/synth/plw_list_dec/done`` meets 2,713 ps at the slow corner (457 ps register to register); ``make test-top-throughput`` passes
    * - R13
      - The statistical targets cannot be shown in CI time (the false
        detection bound at L = 8 needs about 6.3 million decodes)
