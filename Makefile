@@ -6,6 +6,7 @@ SEED ?= 1
 JOBS ?= $(shell nproc)
 
 RTL_FILES := $(shell sed -e 's/\#.*//' rtl/plw.f)
+MACRO_MODEL_FILES := $(shell sed -e 's/\#.*//' rtl/plw_macros.f)
 VENV := $(BUILD)/venv
 PYTHON := $(abspath $(VENV))/bin/python
 
@@ -30,18 +31,22 @@ $(VENV)/.done: dv/requirements.txt
 
 lint:
 	@echo "== verilator lint"
-	$(VERILATOR) $(VLINT_FLAGS) $(RTL_FILES)
+	$(VERILATOR) $(VLINT_FLAGS) $(RTL_FILES) $(MACRO_MODEL_FILES)
 	@echo "== slang"
-	slang --top plw_top $(RTL_FILES)
+	slang --top plw_top $(RTL_FILES) $(MACRO_MODEL_FILES)
 
-ELAB_READ = read_slang --ignore-assertions --unroll-limit=65536 $(RTL_FILES) --top plw_top
+ELAB_READ = read_slang --ignore-assertions --no-proc --unroll-limit=65536 $(RTL_FILES) $(MACRO_MODEL_FILES) --top plw_top
+# Lower processes with every proc pass except proc_prune, which takes minutes on the constant
+# tables and only drops assignments that a later one overrides, so no check depends on it.
+ELAB_PROC = proc_clean; proc_rmdead; proc_init; proc_arst; proc_rom; proc_mux; proc_dlatch; proc_dff; \
+  proc_memwr; proc_clean
 ELAB_LATCH_LIST = tee -o $(BUILD)/elab/latches.txt select -list $(ELAB_LATCHES) %co:+[Q] w:* %i
 ELAB_LATCH_COUNT = tee -o $(BUILD)/elab/latch_count.txt select -count $(ELAB_LATCHES)
 
 elab:
 	@echo "== yosys elaboration checks"
 	mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -p '$(ELAB_READ); hierarchy -check -top plw_top; proc; opt_clean; $(ELAB_LATCH_LIST); $(ELAB_LATCH_COUNT); check -assert -noinit'
+	yosys -q -d -l $(BUILD)/elab/yosys.log -p '$(ELAB_READ); hierarchy -check -top plw_top; $(ELAB_PROC); opt_clean; $(ELAB_LATCH_LIST); $(ELAB_LATCH_COUNT); check -assert -noinit'
 	syn/check_latches.sh $(BUILD)/elab/latches.txt $(BUILD)/elab/latch_count.txt
 
 -include dv/unit/*/test.mk

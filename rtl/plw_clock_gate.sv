@@ -7,6 +7,18 @@ module plw_clock_gate (
   output logic clk_o
 );
 
+`ifdef PLW_ASAP7_ICG
+
+  // Map to the library clock gate, whose latch and AND are timed as one cell
+  ICGx1_ASAP7_75t_R u_icg (
+    .CLK (clk_i),
+    .ENA (enable_i),
+    .SE  (test_enable_i),
+    .GCLK(clk_o)
+  );
+
+`else
+
   logic enable_latch;
 
   // Latch the enable while the clock is low, as an ICG cell does. This is
@@ -18,5 +30,7 @@ module plw_clock_gate (
   end
 
   assign clk_o = clk_i & enable_latch;
+
+`endif
 
 endmodule

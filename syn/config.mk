@@ -10,6 +10,16 @@ export SDC_FILE = $(PLW_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
+
+# Map the decoder clock gate to the library cell instead of its latch model
+export VERILOG_DEFINES = -D PLW_ASAP7_ICG
+
+# List every shape the RAM wrappers can select, so that a new wrapper instance needs no
+# change here. Synthesis reads them as black boxes from their Liberty.
+include $(PLW_ROOT)/syn/macros.mk
+export ADDITIONAL_LEFS = $(foreach macro,$(PLW_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PLW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -1,4 +1,6 @@
-# Unit synthesis and slow-corner timing on ASAP7
+# Top and unit synthesis, slow-corner timing on ASAP7
+
+include syn/macros.mk
 
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_JOBS ?= 4
@@ -13,17 +15,57 @@ SYNTH_LIBS := $(addprefix $(abspath $(SYNTH_DIR))/lib/,$(addsuffix .lib,$(SYNTH_
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_ENV = SYNTH_OUT=$(abspath $(SYNTH_DIR))/$* SYNTH_UNIT=$* SYNTH_PERIOD=$(SYNTH_PERIOD) \
   SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_SEQ_LIB=$(filter %SEQ_RVT_SS_nldm_220123.lib,$(SYNTH_LIBS)) \
-  SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_FILE_LIST=rtl/plw.f SYNTH_SDC=syn/constraint.sdc \
+  SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_FILE_LIST=$(SYNTH_DIR)/unit_files.f SYNTH_SDC=syn/constraint.sdc \
   SYNTH_ABC_SCRIPT="$(SYNTH_ABC_SCRIPT)" SYNTH_DRIVER_CELL=BUFx2_ASAP7_75t_R SYNTH_LOAD=3.898
 
-.PHONY: synth synth-units synth-libs
+.PHONY: synth synth-top synth-units synth-libs
+
+# The whole design through the stock flow's synthesis, then timed with OpenSTA
+SYNTH_TOP_DIR := $(SYNTH_DIR)/top
+SYNTH_TOP_TIMEOUT ?= 7200
+SYNTH_TOP_RESULTS = $(SYNTH_TOP_DIR)/results/asap7/plw/base
+SYNTH_TOP_REPORTS = $(SYNTH_TOP_DIR)/reports/asap7/plw/base
+SYNTH_MACRO_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,$(addsuffix .lib,$(PLW_MACROS)))
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@test "$(SYNTH_PERIOD)" = 2713 || { echo "synth: clock period '$(SYNTH_PERIOD)' read from syn/constraint.sdc, expected 2713 ps"; exit 1; }
-	@rm -f $(addprefix $(SYNTH_DIR)/,$(addsuffix /done,$(SYNTH_UNITS)))
+	@rm -f $(SYNTH_TOP_DIR)/done $(addprefix $(SYNTH_DIR)/,$(addsuffix /done,$(SYNTH_UNITS)))
+	-$(MAKE) --no-print-directory synth-top
 	-$(MAKE) --no-print-directory -k -j $(SYNTH_JOBS) synth-units
-	python3 syn/synth_summary.py --dir $(SYNTH_DIR) --period $(SYNTH_PERIOD) $(SYNTH_UNITS)
+	python3 syn/synth_summary.py --dir $(SYNTH_DIR) --period $(SYNTH_PERIOD) --top $(SYNTH_TOP_DIR) $(SYNTH_UNITS)
+
+synth-top: $(SYNTH_TOP_DIR)/done
+
+$(SYNTH_TOP_DIR)/done: $(SYNTH_LIBS) $(RTL_FILES) rtl/plw.f syn/config.mk syn/macros.mk syn/constraint.sdc syn/sta_top.tcl
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@echo "== synth plw_top, stock flow synthesis, stopped after $(SYNTH_TOP_TIMEOUT) s"
+	@rm -rf $(SYNTH_TOP_DIR) && mkdir -p $(SYNTH_TOP_DIR)
+	@start=$$(date +%s); \
+	  timeout $(SYNTH_TOP_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYNTH_TOP_DIR)) synth \
+	    > $(SYNTH_TOP_DIR)/flow.log 2>&1; \
+	  status=$$?; echo "$$(( $$(date +%s) - start ))" > $(SYNTH_TOP_DIR)/synth_seconds.txt; \
+	  if [ $$status -ne 0 ]; then \
+	    echo "synth: plw_top stopped with status $$status after $$(cat $(SYNTH_TOP_DIR)/synth_seconds.txt) s, last pass:"; \
+	    grep -E '^[0-9.]+ Executing' $(SYNTH_TOP_DIR)/logs/asap7/plw/base/*.log 2>/dev/null | tail -3; \
+	    tail -5 $(SYNTH_TOP_DIR)/flow.log; exit 1; \
+	  fi
+	cp $(SYNTH_TOP_REPORTS)/synth_stat.txt $(SYNTH_TOP_DIR)/stat.txt
+	cp $(SYNTH_TOP_REPORTS)/synth_check.txt $(SYNTH_TOP_DIR)/check.txt
+	@echo "== time plw_top at the slow corner"
+	SYNTH_OUT=$(abspath $(SYNTH_TOP_DIR)) SYNTH_TOP=plw_top SYNTH_LIBS="$(SYNTH_LIBS)" \
+	  SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" SYNTH_NETLIST=$(SYNTH_TOP_RESULTS)/1_2_yosys.v \
+	  SYNTH_SDC=syn/constraint.sdc timeout 1800 sta -no_init -no_splash -exit syn/sta_top.tcl \
+	  > $(SYNTH_TOP_DIR)/sta.log 2>&1 || { tail -20 $(SYNTH_TOP_DIR)/sta.log; exit 1; }
+	@grep "worst setup slack" $(SYNTH_TOP_DIR)/sta.log
+	@touch $@
+
+# The unit script reads the macro models only to resolve the wrappers, which it replaces
+# with black boxes before mapping.
+$(SYNTH_DIR)/unit_files.f: rtl/plw.f rtl/plw_macros.f
+	@mkdir -p $(@D)
+	cat rtl/plw.f rtl/plw_macros.f > $@
 
 synth-units: $(addprefix $(SYNTH_DIR)/,$(addsuffix /done,$(SYNTH_UNITS)))
 
@@ -34,7 +76,8 @@ $(abspath $(SYNTH_DIR))/lib/%.lib:
 	@src=$(FLOW_HOME)/platforms/asap7/lib/NLDM/$*.lib; \
 	  if [ -f $$src.gz ]; then gunzip -c $$src.gz > $@; else cp $$src $@; fi
 
-$(SYNTH_DIR)/%/done: $(SYNTH_LIBS) syn/synth_unit.tcl syn/sta_unit.tcl syn/ram_liberty.py syn/constraint.sdc rtl/plw.f
+$(SYNTH_DIR)/%/done: $(SYNTH_LIBS) syn/synth_unit.tcl syn/sta_unit.tcl syn/ram_liberty.py syn/constraint.sdc \
+  $(SYNTH_DIR)/unit_files.f
 	@echo "== synth $*"
 	@rm -rf $(SYNTH_DIR)/$* && mkdir -p $(SYNTH_DIR)/$*
 	$(SYNTH_ENV) timeout 1800 yosys -q -l $(SYNTH_DIR)/$*/yosys.log -c syn/synth_unit.tcl > $(SYNTH_DIR)/$*/yosys.out 2>&1 || { tail -20 $(SYNTH_DIR)/$*/yosys.out; exit 1; }

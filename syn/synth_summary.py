@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Unit synthesis summary
+# Top and unit synthesis summary
 
 import argparse
 import re
@@ -25,6 +25,39 @@ def read_cells(stat_file):
     return total, flops
 
 
+def read_top_cells(stat_file):
+    total = None
+    area = None
+    flops = 0
+    macros = {}
+    for line in stat_file.read_text().splitlines():
+        match = re.match(r"^\s+(\d+)\s+\S+\s+cells$", line)
+        if match:
+            total = int(match.group(1))
+            continue
+        match = re.match(r"^\s+Chip area for (?:top )?module '\\?\S+': ([\d.]+)", line)
+        if match:
+            area = float(match.group(1))
+            continue
+        match = re.match(r"^\s+(\d+)\s+([\d.]+(?:[eE][+-]?\d+)?)\s+(\S+)$", line)
+        if not match:
+            continue
+        count, cell_area, cell = int(match.group(1)), float(match.group(2)), match.group(3)
+        if FLOP_PATTERN.match(cell):
+            flops += count
+        elif cell.startswith("fake"):
+            macros[cell] = (count, cell_area)
+    if total is None or area is None:
+        raise ValueError(f"no cell count or area in {stat_file}")
+    return total, flops, macros, area
+
+
+def read_unclocked(check_file):
+    text = check_file.read_text()
+    match = re.search(r"There (?:is|are) (\d+) unclocked", text)
+    return int(match.group(1)) if match else 0
+
+
 def read_check(check_file):
     match = re.search(r"Found and reported (\d+) problems", check_file.read_text())
     if not match:
@@ -46,11 +79,42 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True)
     parser.add_argument("--period", required=True)
+    parser.add_argument("--top", help="directory of the whole-design run")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
     rows = []
     errors = []
+    top_lines = []
+    if args.top:
+        top_dir = Path(args.top)
+        try:
+            if not (top_dir / "done").exists():
+                raise ValueError(f"synthesis or timing did not finish, see {top_dir}")
+            cells, flops, macros, area = read_top_cells(top_dir / "stat.txt")
+            problems = read_check(top_dir / "check.txt")
+            unclocked = read_unclocked(top_dir / "check_setup.rpt")
+            seconds = (top_dir / "synth_seconds.txt").read_text().strip()
+            paths = {name: read_path(top_dir / f"{name}.rpt")
+                     for name in ("timing", "internal", "input", "output")}
+        except (OSError, ValueError) as error:
+            errors.append(f"plw_top: {error}")
+        else:
+            macro_area = sum(count * cell_area for count, cell_area in macros.values())
+            top_lines.append(f"plw_top: {cells} cells, {flops} flops, area {area:.1f} um2 "
+                             f"({macro_area:.1f} um2 in macros), synthesis {seconds} s")
+            for cell, (count, cell_area) in sorted(macros.items()):
+                top_lines.append(f"plw_top macro: {count} x {cell}, {cell_area:.1f} um2")
+            labels = {"timing": "worst path", "internal": "register to register",
+                      "input": "from an input", "output": "to an output"}
+            for name, (slack, start, end) in paths.items():
+                top_lines.append(f"plw_top {labels[name]}: slack {slack} ps, {start} to {end}")
+            if problems:
+                errors.append(f"plw_top: {problems} netlist check problems")
+            if unclocked:
+                errors.append(f"plw_top: {unclocked} register pins without a clock")
+            if min(slack for slack, _, _ in paths.values()) < 0:
+                errors.append("plw_top: negative setup slack")
     for unit in args.units:
         unit_dir = Path(args.dir) / unit
 
@@ -74,6 +138,8 @@ def main():
 
     # Print the table
     lines = [f"Setup timing at the slow corner, clock period {args.period} ps", ""]
+    if top_lines:
+        lines += top_lines + [""]
     header = ("unit", "cells", "flops", "macros", "check_problems", "slack_ps", "startpoint", "endpoint",
               "internal_slack_ps", "internal_startpoint", "internal_endpoint")
     lines.append("\t".join(header))

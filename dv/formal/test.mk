@@ -6,7 +6,8 @@ FORMAL_JOBS ?= 4
 FORMAL_SIM_SEEDS := 1 2 3
 FORMAL_SIM_CYCLES ?= 20000
 
-FORMAL_SIM_RTL := rtl/plw_pkg.sv rtl/plw_dec_pkg.sv rtl/plw_ram_1r1w.sv rtl/plw_regs_queue.sv \
+FORMAL_SIM_RTL := rtl/plw_pkg.sv rtl/plw_dec_pkg.sv rtl/plw_ram_pkg.sv rtl/plw_ram_1r1w_macro.sv \
+  rtl/plw_ram_1r1w.sv $(MACRO_MODEL_FILES) rtl/plw_regs_queue.sv \
   rtl/plw_pm_sort.sv rtl/plw_skip_ctrl_bank.sv rtl/plw_skip_ctrl_history.sv \
   rtl/plw_skip_ctrl_inflight.sv rtl/plw_skip_ctrl_report.sv rtl/plw_skip_ctrl.sv \
   rtl/plw_list_dec_sched.sv rtl/plw_list_dec_bank.sv rtl/plw_list_dec_fg.sv \

@@ -16,11 +16,11 @@ TOP_RUN_FLAGS ?=
 top-bin: $(TOP_BIN)
 
 # Compile once, every case reuses the binary
-$(TOP_BIN): $(RTL_FILES) $(TOP_TB_FILES) dv/top/test.mk
+$(TOP_BIN): $(RTL_FILES) $(MACRO_MODEL_FILES) $(TOP_TB_FILES) dv/top/test.mk
 	@echo "== build top-level testbench"
 	mkdir -p $(TOP_BUILD)
 	@$(VERILATOR) $(VSIM_FLAGS) --timescale 1ps/1ps --top-module plw_tb_top \
-	  -Mdir $(TOP_BUILD)/obj -o Vplw_tb_top $(RTL_FILES) $(TOP_TB_FILES) \
+	  -Mdir $(TOP_BUILD)/obj -o Vplw_tb_top $(RTL_FILES) $(MACRO_MODEL_FILES) $(TOP_TB_FILES) \
 	  > $(TOP_BUILD)/build.log 2>&1 || \
 	  { tail -40 $(TOP_BUILD)/build.log; echo "0 passed, 1 failed"; exit 1; }
 

@@ -3,7 +3,8 @@
 CAND_GEN_BUILD := $(BUILD)/cand_gen
 CAND_GEN_SEEDS := 1 2 3
 CAND_GEN_ROMS := plw_cand_gen_rom_power.sv plw_cand_gen_rom_span.sv plw_cand_gen_rom_count.sv
-CAND_GEN_RTL := rtl/plw_pkg.sv rtl/plw_ram_1r1w.sv $(addprefix rtl/,$(CAND_GEN_ROMS)) \
+CAND_GEN_RTL := rtl/plw_pkg.sv rtl/plw_ram_pkg.sv rtl/plw_ram_1r1w_macro.sv rtl/plw_ram_1r1w.sv \
+  $(MACRO_MODEL_FILES) $(addprefix rtl/,$(CAND_GEN_ROMS)) \
   rtl/plw_cand_gen_mod.sv rtl/plw_cand_gen_cce.sv rtl/plw_cand_gen_hash.sv \
   rtl/plw_cand_gen_enum.sv rtl/plw_cand_gen_list.sv rtl/plw_cand_gen.sv
 CAND_GEN_DIR := dv/unit/cand_gen

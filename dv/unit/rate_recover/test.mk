@@ -3,7 +3,10 @@
 RATE_RECOVER_BUILD = $(BUILD)/rate_recover
 RATE_RECOVER_RTL := rtl/plw_pkg.sv \
   rtl/plw_polar_tables_pkg.sv \
+  rtl/plw_ram_pkg.sv \
+  rtl/plw_ram_1r1w_macro.sv \
   rtl/plw_ram_1r1w.sv \
+  $(MACRO_MODEL_FILES) \
   rtl/plw_rate_recover_pkg.sv \
   rtl/plw_rate_recover_params.sv \
   rtl/plw_rate_recover_accum.sv \
