@@ -1,30 +1,45 @@
-Plaster-WUS unit synthesis
-==========================
+Plaster-WUS synthesis
+=====================
 
-``make synth`` synthesizes each unit of ``plw_top`` on its own with Yosys on
-the ASAP7 standard cells and times the netlist with OpenSTA at the slow corner
-against the 2,713 ps clock of ``syn/constraint.sdc``. The units are taken one
-at a time because the whole design is large and its arrays belong in RAM
-macros, which this step leaves as black boxes.
+``make synth`` synthesizes the whole ``plw_top`` as one design with the
+synthesis step of the stock OpenROAD flow on ASAP7, then times the netlist
+with OpenSTA at the slow corner against the 2,713 ps clock of
+``syn/constraint.sdc``. It then synthesizes and times each unit on its own,
+which gives figures for every unit that finishes even when the whole design
+does not. Arrays over 4,096 bits are ASAP7 RAM macros, and the decoder clock
+gate is the library's integrated clock-gate cell.
 
-This is not the release flow. The release flow is ``make pnr``, which runs the
-full OpenROAD flow from ``syn/config.mk`` to a routed layout at both corners,
-and it is not built yet. The figures below are pre-placement estimates and
-must not be read as sign-off timing.
+This is not the release flow. The release flow is ``make pnr``, which takes
+the same ``syn/config.mk`` on to a routed layout at both corners, and it is
+not built yet. The figures
+below are pre-placement estimates and must not be read as sign-off timing.
 
 Running it
 ----------
 
 You need ``FLOW_HOME`` pointing at the OpenROAD flow, and ``yosys`` and ``sta``
-on the path. Then run::
+on the path. Then run one of these:
 
-   make synth
+.. list-table::
+   :header-rows: 1
 
-The units are built in parallel, ``SYNTH_JOBS`` at a time (default 4). Most
-units take between a few seconds and five minutes. Yosys is stopped after 30
-minutes and STA after 15 minutes per unit, and a stopped unit counts as a
-failure. ``SYNTH_ABC_SCRIPT`` selects the ABC script (default the flow's
-``abc_speed.script``, empty for the built-in script of Yosys ``abc``).
+   * - Target
+     - What it does
+   * - ``make synth``
+     - the whole design, then every unit, then the summary
+   * - ``make synth-top``
+     - the whole design only
+   * - ``make synth-units``
+     - the units only, ``SYNTH_JOBS`` at a time (default 4), without the
+       summary
+
+The flow's synthesis of the whole design is stopped after ``SYNTH_TOP_TIMEOUT``
+seconds (default 7,200) and its timing after 30 minutes. A unit is stopped
+after 30 minutes in Yosys or 15 minutes in STA. ``make synth`` runs every part
+even when an earlier one fails, prints the summary and fails if the whole
+design or any unit does not finish, if a report is missing or cannot be
+parsed, if a netlist check reports a problem, if a register of the whole
+design has no clock, or if any setup slack is negative.
 
 Every output goes to ``build/synth``:
 
@@ -33,227 +48,236 @@ Every output goes to ``build/synth``:
 
    * - File
      - Contents
-   * - ``build/synth/summary.txt``
-     - one line per unit with the figures of the results table
-   * - ``<unit>/netlist.v``
-     - mapped netlist, flops named after their register (``state_q[2]_reg``)
-   * - ``<unit>/stat.txt``
-     - cell count by type and area
-   * - ``<unit>/timing.rpt``
-     - worst setup path of the unit, port budgets included
-   * - ``<unit>/internal.rpt``
+   * - ``summary.txt``
+     - figures of the whole design and one line per unit
+   * - ``top/flow.log``, ``top/logs``
+     - output of the flow's synthesis steps
+   * - ``top/results/asap7/plw/base/1_2_yosys.v``
+     - mapped netlist of the whole design
+   * - ``top/stat.txt``, ``top/check.txt``
+     - cell count by type and area, Yosys netlist check
+   * - ``top/timing.rpt``
+     - worst setup path of the whole design, port budgets included
+   * - ``top/internal.rpt``
      - worst setup path from a register or macro to a register or macro
-   * - ``<unit>/endpoints.rpt``
-     - the ten worst endpoints
-   * - ``<unit>/check.txt``
-     - Yosys netlist check (undriven and multiply driven nets, loops)
-   * - ``<unit>/ram_macros.lib``
-     - timing models of the unit's RAM black boxes
+   * - ``top/input.rpt``, ``top/output.rpt``
+     - worst setup path from an input port and to an output port
+   * - ``top/endpoints.rpt``, ``top/hold.rpt``
+     - the 20 worst setup endpoints, the worst hold path
+   * - ``top/check_setup.rpt``
+     - register pins without a clock and unconstrained endpoints
+   * - ``<unit>/...``
+     - the same figures for each unit (``netlist.v``, ``stat.txt``,
+       ``timing.rpt``, ``internal.rpt``, ``endpoints.rpt``, ``check.txt``,
+       ``ram_macros.lib``)
 
-The target fails if a unit does not finish, if a report is missing or cannot
-be parsed, if the netlist check reports a problem, or if any setup slack is
-negative. It prints the summary table in every case.
+Whole-design synthesis
+----------------------
 
-Method
-------
+``syn/config.mk`` gives the flow the files of ``rtl/plw.f``, the slang
+front end, ``SYNTH_ARGS = -noabc`` (the flow runs its own ABC mapping after
+the generic synthesis), an empty adder map and the macro LEF and Liberty files
+of every shape that the RAM wrappers can select (``syn/macros.mk``). The flow
+reads the macros as black boxes from their Liberty, so their simulation models
+never reach synthesis. It also defines ``PLW_ASAP7_ICG``, which selects the
+library clock gate in ``plw_clock_gate``.
 
-Each unit top is read with ``read_slang --ignore-assertions``, keeping the
-hierarchy so that the RAM wrappers can be found. Processes are lowered with
-the individual ``proc`` passes except ``proc_prune``. That pass takes minutes
-on the constant tables of the polar code and only removes redundant
-assignments, so it is left out.
+OpenSTA then reads the five RVT slow-corner libraries of the platform, the
+macro Liberty files and the flow's netlist ``1_2_yosys.v``. It stops if any
+instance has no timing model, applies ``syn/constraint.sdc`` and reports the
+paths listed above. Before placement the clock is ideal, so the clock gate
+and the macros add no insertion delay, and net delay is only pin capacitance.
 
-Every instance of ``plw_ram_1p`` and ``plw_ram_1r1w`` is replaced by a black
-box of its own (``plw_ram_1r1w_macro_0`` and so on) with the port widths of
-that instance. A Liberty model is written for each box: read data is launched
-218 ps after the clock, and every input has a 50 ps setup and a 13 ps hold
-time to the clock. These are the figures of the ASAP7 fakeram macros, so the
-read data is treated as coming from a register and the inputs as going into
-one.
+RAM macros
+----------
 
-The rest is mapped as follows:
+The wrappers ``plw_ram_1p`` (one port, no write mask) and ``plw_ram_1r1w``
+(one read and one write port) keep their ports and timing: read data is
+registered and valid in the cycle after the read enable, and a read of the row
+written in the same cycle returns the old word. An array of 4,096 bits or
+fewer stays in flops. A larger one is tiled from one macro shape, in width
+and in depth, with the shape chosen by ``plw_ram_pkg`` from the array's
+``DEPTH`` and ``WIDTH`` as the one of least total macro area (LEF footprint
+times tile count). ``plw_ram_1p`` takes ``fakeram7`` shapes and ``plw_ram_1r1w``
+takes ``fakeregfile`` shapes. A depth tile is selected by the upper address
+bits, and the read data of the tile that was read is selected by a register of
+those bits. Unused columns of the last tile are written with zeros, and the
+``fakeregfile`` write mask is tied to all ones.
 
-#. ``synth -flatten -noabc`` for the generic netlist, with arrays that stay
-   outside the RAM wrappers mapped to flops
-#. ``dfflibmap`` on the slow-corner sequential library
-#. ``abc`` with the flow's own ``abc_speed.script`` at a delay target of
-   2,713 ps, with a ``BUFx2`` driver and a 3.898 fF load, which inserts
-   buffers on high-fanout nets and sizes the cells
-#. tie cells, ``setundef -zero``, ``splitnets`` and ``check``
-
-The libraries are the RVT slow-corner NLDM files that the platform gives as
-``WC_NLDM_LIB_FILES`` (AO, INVBUF, OA, SEQ and SIMPLE), with the platform's
-cells not to use (``*x1p*``, ``*xp*``, ``SDF*``, ``ICG*``).
-
-OpenSTA reads the same libraries, the macro models and the netlist, and stops
-if any instance has no timing model. It applies ``syn/constraint.sdc``
-without its ``current_design`` line, so the unit gets the block's clock
-(2,713 ps with 50 ps uncertainty) and the block's port budgets (40 % of the
-cycle on every input and output). Two paths are reported per unit:
-
-* the worst path overall, which can start or end at a unit port
-* the worst internal path, from a register or macro output to a register or
-  macro input
-
-Note that a unit port is not a port of the block. The 40 % budgets are exact
-for ports that reach ``plw_top`` (APB, LLR read port, AXI, power sideband) and
-pessimistic for ports between units, so a violation at a port between units
-must be checked against the unit on the other side before the RTL is changed.
-A path from a unit input straight to a unit output gets only 20 % of the
-cycle.
-
-What is not covered
--------------------
-
-* No placement or routing. Net delay is only the pin capacitance given by the
-  library, with no wire load model and no parasitics.
-* Ideal clocks. The decoder units (``plw_list_dec``, ``plw_pm_sort``,
-  ``plw_crc_check``) are timed on ``clk_i`` with no clock gate insertion delay.
-* RAM timing is the fixed macro figures above, not the Liberty of a chosen
-  macro shape. Whether the arrays fit the available fakeram and fakeregfile
-  shapes is not checked.
-* Setup only, at the slow corner only. There is no hold check and no
-  fast-corner run.
-* Each unit is timed alone. Paths that cross units are seen only as their two
-  halves against the port budgets, and ``plw_top`` itself (synchronizer and
-  clock gate) is not timed.
-* Reset is a false path, as the SDC states, and recovery and removal are not
-  checked.
-
-Results
--------
-
-The table below was measured by ``make synth`` on the RTL as it stood when
-this document was written, with the clock at 2,713 ps. Slack is in
-picoseconds. "Worst path" includes the port budgets of the SDC,
-and "internal path" runs from a register or RAM macro to a register or RAM
-macro.
+The current instances map as follows. Waste is the macro capacity that holds
+no data.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Cells
-     - Flops
-     - RAM boxes
-     - Worst slack
-     - Worst path
-     - Internal slack
-     - Internal path
-   * - ``plw_regs``
-     - 19,047
-     - 3,922
+   * - Instance
+     - Array
+     - Bits
+     - Macros
+     - Capacity
+     - Waste
+   * - ``plw_skip_ctrl`` ``u_cand_ram``
+     - 192 x 56, 1R1W
+     - 10,752
+     - 2 x ``fakeregfile_128x64`` (two in depth)
+     - 16,384
+     - 5,632 (34 %)
+   * - ``plw_rate_recover`` ``u_acc_ram``, two instances
+     - 32 x 176, 1R1W
+     - 5,632 each
+     - 4 x ``fakeregfile_32x46`` each (four in width)
+     - 5,888 each
+     - 256 each (4 %)
+   * - ``plw_rate_recover`` ``u_ctx_ram``
+     - 64 x 128, 1R1W
+     - 8,192
+     - 2 x ``fakeregfile_64x64`` (two in width)
+     - 8,192
      - 0
-     - 39.9
-     - ``apb_req_i[41]`` to ``apb_rsp_o[1]``
-     - 1839.8
-     - ``hit_count_q[0]_reg`` to ``hit_count_q[31]_reg``
-   * - ``plw_cand_gen``
-     - 31,425
-     - 4,676
-     - 1
-     - 492.6
-     - ``cfg_i[972]`` to ``occ_o[0]``
-     - 1445.2
-     - ``u_hash.c_rnti_q[1]_reg`` to ``u_hash.product_high[15]_reg``
-   * - ``plw_skip_ctrl``
-     - 42,886
-     - 6,740
-     - 1
-     - 389.2
-     - ``item_ready_i`` to ``outcome_ready_o``
-     - 1467.0
-     - ``issue_bank_reg`` to ``gen_bank[0].u_bank.issue_idx_i[6]_reg``
-   * - ``plw_llr_fetch``
-     - 25,463
-     - 3,606
-     - 0
-     - 1072.5
-     - ``beat_ready_i`` to ``u_pack.pack_q[143]_reg``
-     - 1546.1
-     - ``u_walk.starts_q[31]_reg`` to ``u_walk.ends_q[189]_reg``
-   * - ``plw_descramble``
-     - 2,202
-     - 455
-     - 0
-     - 330.1
-     - ``trial_ready_i`` to ``trial_ready_o``
-     - 2240.8
-     - ``trial_valid_o_reg`` to ``x1_q[10]_reg``
-   * - ``plw_pm_sort``
-     - 10,736
-     - 590
-     - 0
-     - 873.2
-     - ``metric_i[132]`` to ``before_q[251]_reg``
-     - 1702.7
-     - ``before_q[74]_reg`` to ``metric_o[61]_reg``
-   * - ``plw_crc_check``
-     - 20,463
-     - 2,587
-     - 0
-     - 923.4
-     - ``payload_size_i[0]`` to ``syndrome_q[33]_reg``
-     - 1402.3
-     - ``read_ptr_q[0]_reg`` to ``fail_q[1]_reg``
-   * - ``plw_dci_extract``
-     - 12,325
-     - 1,219
-     - 0
-     - 351.4
-     - ``rec_ready_i`` to ``item_ready_o``
-     - 1560.6
-     - ``u_deint.offset_q[3]_reg`` to ``dci_record[326]_reg``
-   * - ``plw_report_wr``
-     - 11,751
-     - 2,256
-     - 0
-     - -98.2
-     - ``ring_cfg_i[6]`` to ``ring_full_event_o``
-     - 1796.4
-     - ``alloc_ptr_q[0]_reg`` to ``entry_record_q[1152]_reg``
-   * - ``plw_rate_recover``
-     - not finished
-     -
-     -
-     -
-     -
-     -
-     -
-   * - ``plw_list_dec``
-     - not finished
-     -
-     -
-     -
-     -
+   * - ``plw_cand_gen_list`` ``u_attr_ram``
+     - 96 x 16, 1R1W
+     - 1,536
+     - flops
      -
      -
 
-Every internal path has more than 1,400 ps of slack, so no unit that was timed
-has a register-to-register problem at the slow corner before placement. The
-narrowest internal margin is in ``plw_crc_check`` and ``plw_cand_gen`` (the
-pipelined hashing multiply).
+That is twelve macros in all. The candidate array takes two 128-row
+macros because three ``fakeregfile_64x64`` would need more area, even though a
+third of their rows is unused.
 
-The one negative figure is a port-to-port path of ``plw_report_wr``. The ring
-read pointer from ``plw_regs`` goes through the occupancy subtract and the
-full compare to ``ring_full_event_o``, which returns to ``plw_regs``. Both
-ends are registers in ``plw_regs`` at the top level, where the path carries
-about 600 ps of logic, so it fails only because both unit ports get the 40 %
-budget. The ring-full event has since been registered in the RTL, which
-removes the compare from that port path; the unit has not been synthesized
-again after that change.
+The platform's Verilog stubs of ``fakeregfile_64x64`` and
+``fakeregfile_128x64`` list the pins of a one-port RAM, which do not match
+their LEF and Liberty. The models and the wrappers use the pins of the LEF and
+Liberty (``rdata_out``, ``raddr_in``, ``ren_in``, ``wdata_in``, ``waddr_in``,
+``wen_in``, ``wmask_in``, ``rclk``, ``wclk``), which are also those of the
+``fakeregfile_32x46`` stub.
 
-Two units did not finish, so they have no figures:
+Macro simulation models
+~~~~~~~~~~~~~~~~~~~~~~~
 
-* ``plw_rate_recover`` was stopped by the 30-minute limit inside the coarse
-  ``opt`` and ``memory`` passes, although the flattened unit has only about
-  6,000 word-level cells. The ``check`` pass of the stock ``synth`` script
-  did not finish in nine minutes on the same unit, which is why the script
-  runs the coarse steps itself.
-* ``plw_list_dec`` is about 350,000 generic gates before mapping. ABC did not
-  finish within the 30-minute limit with the flow's ``abc_speed.script``, and
-  a second run with the built-in script was stopped by the same limit.
+``rtl/plw_macros.f`` lists a simulation model for every shape, named as the
+macro in its LEF, in ``rtl/macros``. They are never synthesized. The Verilator
+lint, every Verilator build that contains a RAM wrapper, the ``make elab``
+read and the skip controller proof read them after ``rtl/plw.f``. The models
+behave as follows:
 
-These two units need a faster mapping (for example per submodule, keeping
-the hierarchy of ``plw_list_dec``) or a smaller netlist before ``make synth``
-passes.
+* A ``fakeram7`` model does one access per cycle. Its read data is valid only
+  in the cycle after a read. After a write or a cycle without an access it is
+  unknown, which Verilator turns into a random value, so a reader that expects
+  the word to be held, or that loses a read to a write in the same cycle,
+  sees wrong data.
+* A ``fakeregfile`` model writes the bits selected by the mask and reads on the
+  same edge. A read of the row written at the same edge returns the old word,
+  as the platform's behavioural model of the macro does. Its read data is
+  unknown after a cycle without a read.
+* Both assert that the enables and the addresses in use are known.
+
+The Liberty files give no rule for a read and a write of the same
+``fakeregfile`` row at one edge. The models follow the platform's model there
+because the wrapper promises the old word and its users rely on it. A real
+register file macro must be checked for this before tape-out.
+
+Clock gate
+----------
+
+``plw_clock_gate`` instantiates ``ICGx1_ASAP7_75t_R`` when ``PLW_ASAP7_ICG``
+is defined, which ``syn/config.mk`` does. Otherwise it is the latch and AND
+model that simulation, lint and ``make elab`` read, so the one latch that
+``make elab`` allows is this model's.
+
+The gated decoder clock is ``core_clock`` through the ICG, not a generated
+clock, because the cell neither divides nor inverts the clock. OpenSTA carries
+``core_clock`` through the cell to the decoder's registers and checks the
+enable against the cell's own setup and hold. Clock tree synthesis sees the
+ICG inside the tree of ``core_clock`` and balances the gated sinks with the
+free-running ones. The SDC therefore has no exception for the gate.
+
+Constraints
+-----------
+
+``syn/constraint.sdc`` has one clock of 2,713 ps with 50 ps uncertainty on
+``clk_i``. Every other input has a maximum delay of 40 % of the cycle and a
+minimum delay of 20 ps, and every output a maximum delay of 40 % of the cycle
+and a minimum delay of 20 ps. ``rst_ni`` is a false path because it is
+asynchronous at the pin and released through the synchronizer. Before
+placement the reset net is unbuffered, so recovery and removal are not
+checked.
+
+Unit synthesis
+--------------
+
+Each unit top is read by ``syn/synth_unit.tcl`` with ``read_slang`` keeping
+the hierarchy. Processes are lowered with the individual ``proc`` passes
+except ``proc_prune``, which takes minutes on the constant tables of the
+polar code and only removes redundant assignments. Every RAM wrapper instance
+is replaced by a black box of its own with the port widths of that instance,
+and ``syn/ram_liberty.py`` writes a Liberty model for it (read data 218 ps
+after the clock, 50 ps setup and 13 ps hold on every input). The unit script
+reads the macro models only to resolve the wrappers before it replaces them.
+
+The rest is mapped with ``synth -flatten -noabc``, ``dfflibmap``, ``abc`` with
+the flow's ``abc_speed.script`` (``SYNTH_ABC_SCRIPT``) at a delay target of
+2,713 ps, tie cells and ``check``, on the same slow-corner libraries and with
+the platform's cells not to use. ``syn/sta_unit.tcl`` times the netlist with
+the SDC without its ``current_design`` line, so a unit port gets the block's
+40 % budget. That budget is exact for ports that reach ``plw_top`` and
+pessimistic for ports between units, so a violation at a port between units
+must be checked against the unit on the other side before the RTL is changed.
+
+What is not covered
+-------------------
+
+* No placement or routing, no wire load model and no parasitics.
+* Ideal clocks, with no insertion delay at the clock gate or the macros.
+* Setup at the slow corner only. The hold report of the whole design is
+  printed for reference and does not fail the target. There is no fast-corner
+  run.
+* In the unit runs, RAM timing is the fixed figures above, not the Liberty of
+  the chosen macro shape, and paths that cross units are seen only as their
+  two halves against the port budgets.
+
+Results
+-------
+
+Whole design
+~~~~~~~~~~~~
+
+The flow's synthesis of ``plw_top`` was run on the RTL of this revision, with
+the same ``syn/config.mk`` as ``make synth-top``, and was stopped by hand
+after 66 minutes while it was still in the coarse passes. There are therefore
+no cell, flop, area or timing figures for the whole design yet. The steps took
+the following wall-clock times on a shared, fully loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Time
+     - Note
+   * - read and canonicalize (``1_1_yosys_canonicalize``)
+     - 7 min
+     - ``proc_prune`` 246 s of it, 2.3 GB peak memory
+   * - ``synth -run :fine``, processes and the first ``check``
+     - 9 min
+     -
+   * - flattening and the second ``check``
+     - 28 min
+     - the ``check`` pass alone about 23 min
+   * - coarse ``opt`` and ``fsm``
+     - 21 min
+     - stopped in the ``opt`` after ``fsm``
+
+The generic mapping, the flow's ABC run and the timing were not reached.
+``plw_list_dec`` and ``plw_rate_recover`` do not finish synthesis even on their
+own (see below), so the whole design cannot finish until they are smaller.
+The timing step and the summary of ``make synth-top`` have been run only on a
+small netlist written by hand with one macro, the clock gate and three flops,
+where the gated flops were clocked by ``core_clock`` and the enable was
+checked at the gate.
+
+Units
+~~~~~
+
+The unit figures that an earlier revision of this document gave were measured
+on RTL from before the macro mapping and have not been measured again, so they
+are left out. Run ``make synth-units`` for current figures.

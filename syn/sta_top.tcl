@@ -28,11 +28,10 @@ set macros [get_cells -quiet -hierarchical -filter "ref_name=~fake*"]
 set macro_clocks {}
 set macro_inputs {}
 foreach pin [get_pins -quiet -of_objects $macros] {
-  set lib_pin [get_lib_pins -quiet -of_objects $pin]
   if {[get_property $pin direction] ne "input"} {
     continue
   }
-  if {[get_property $lib_pin is_register_clock] || [regexp {/(clk|rclk|wclk)$} [get_full_name $pin]]} {
+  if {[regexp {/(clk|rclk|wclk)$} [get_full_name $pin]]} {
     lappend macro_clocks $pin
   } else {
     lappend macro_inputs $pin

@@ -100,11 +100,11 @@ def main():
         except (OSError, ValueError) as error:
             errors.append(f"plw_top: {error}")
         else:
-            macro_area = sum(count * cell_area for count, cell_area in macros.values())
+            macro_area = sum(cell_area for _, cell_area in macros.values())
             top_lines.append(f"plw_top: {cells} cells, {flops} flops, area {area:.1f} um2 "
                              f"({macro_area:.1f} um2 in macros), synthesis {seconds} s")
             for cell, (count, cell_area) in sorted(macros.items()):
-                top_lines.append(f"plw_top macro: {count} x {cell}, {cell_area:.1f} um2")
+                top_lines.append(f"plw_top macro: {count} x {cell}, {cell_area:.1f} um2 in all")
             labels = {"timing": "worst path", "internal": "register to register",
                       "input": "from an input", "output": "to an output"}
             for name, (slack, start, end) in paths.items():
