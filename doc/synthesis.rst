@@ -278,6 +278,103 @@ checked at the gate.
 Units
 ~~~~~
 
-The unit figures that an earlier revision of this document gave were measured
-on RTL from before the macro mapping and have not been measured again, so they
-are left out. Run ``make synth-units`` for current figures.
+The table below was measured by ``make synth-units`` on the RTL of this
+revision, one unit at a time, and summarized by ``syn/synth_summary.py`` as
+``make synth`` does. Slack is in picoseconds. "Worst path" includes the port
+budgets of the SDC, and "internal path" runs from a register or RAM box to a
+register or RAM box. ``plw_rate_recover`` and ``plw_list_dec`` were not run,
+because they did not finish in earlier runs and were being restructured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - RAM boxes
+     - Worst slack
+     - Worst path
+     - Internal slack
+     - Internal path
+   * - ``plw_regs``
+     - 19,047
+     - 3,922
+     - 0
+     - 39.9
+     - ``apb_req_i[41]`` to ``apb_rsp_o[1]``
+     - 1839.8
+     - ``hit_count_q[0]_reg`` to ``hit_count_q[31]_reg``
+   * - ``plw_cand_gen``
+     - 31,425
+     - 4,676
+     - 1
+     - 492.6
+     - ``cfg_i[972]`` to ``occ_o[0]``
+     - 1445.2
+     - ``u_hash.c_rnti_q[1]_reg`` to ``u_hash.product_high[15]_reg``
+   * - ``plw_skip_ctrl``
+     - 42,886
+     - 6,740
+     - 1
+     - 389.2
+     - ``item_ready_i`` to ``outcome_ready_o``
+     - 1467.0
+     - ``issue_bank_reg`` to ``gen_bank[0].u_bank.issue_idx_i[6]_reg``
+   * - ``plw_llr_fetch``
+     - 25,463
+     - 3,606
+     - 0
+     - 1072.5
+     - ``beat_ready_i`` to ``u_pack.pack_q[143]_reg``
+     - 1546.1
+     - ``u_walk.starts_q[31]_reg`` to ``u_walk.ends_q[189]_reg``
+   * - ``plw_descramble``
+     - 2,202
+     - 455
+     - 0
+     - 330.1
+     - ``trial_ready_i`` to ``trial_ready_o``
+     - 2240.8
+     - ``trial_valid_o_reg`` to ``x1_q[10]_reg``
+   * - ``plw_pm_sort``
+     - 10,736
+     - 590
+     - 0
+     - 873.2
+     - ``metric_i[132]`` to ``before_q[251]_reg``
+     - 1702.7
+     - ``before_q[74]_reg`` to ``metric_o[61]_reg``
+   * - ``plw_crc_check``
+     - 20,463
+     - 2,587
+     - 0
+     - 923.4
+     - ``payload_size_i[0]`` to ``syndrome_q[33]_reg``
+     - 1402.3
+     - ``read_ptr_q[0]_reg`` to ``fail_q[1]_reg``
+   * - ``plw_dci_extract``
+     - 12,325
+     - 1,219
+     - 0
+     - 351.4
+     - ``rec_ready_i`` to ``item_ready_o``
+     - 1560.6
+     - ``u_deint.offset_q[3]_reg`` to ``dci_record[326]_reg``
+   * - ``plw_report_wr``
+     - 12,942
+     - 2,257
+     - 0
+     - -114.7
+     - ``ring_cfg_i[1]`` to ``rec_ready_o``
+     - 1719.8
+     - ``alloc_ptr_q[7]_reg`` to ``alloc_ptr_q[1]_reg``
+
+Every internal path has more than 1,400 ps of slack, so no unit that was
+timed has a register-to-register problem at the slow corner before placement.
+
+The one negative figure is a port-to-port path of ``plw_report_wr``, from the
+ring configuration of ``plw_regs`` to ``rec_ready_o``, which goes to
+``plw_dci_extract``. A path from a unit input straight to a unit output gets
+only 20 % of the cycle from the two 40 % budgets, and both ends of this path
+are in other units, so it must be checked in the whole design before the RTL
+is changed.
