@@ -8,7 +8,10 @@ RATE_RECOVER_TABLES := plw_polar_tables_pkg.sv \
   plw_rate_recover_rom_subblock.sv
 RATE_RECOVER_RTL := rtl/plw_pkg.sv \
   rtl/plw_polar_tables_pkg.sv \
+  rtl/plw_ram_pkg.sv \
+  rtl/plw_ram_1r1w_macro.sv \
   rtl/plw_ram_1r1w.sv \
+  $(MACRO_MODEL_FILES) \
   rtl/plw_rate_recover_pkg.sv \
   rtl/plw_rate_recover_rom_reliability.sv \
   rtl/plw_rate_recover_rom_rank.sv \
