@@ -64,7 +64,14 @@ Modules
      - a plain floating-point SC list decoder used as the reference in
        comparisons
    * - ``stats``
-     - block error rate and false-detection counts with Clopper-Pearson bounds
+     - block error rate and false-detection counts with Clopper-Pearson bounds,
+       batched channel and noise-only runs, and the wake-up comparison
+   * - ``fastdec``
+     - the fixed-point list decoder of ``decoder`` and the floating-point
+       decoder of ``reference`` in C (``fastdec.c``), built with the system C
+       compiler at ``-O2`` on first use and called through ctypes, for the
+       statistical runs only; ``make test-stats`` checks it bit for bit
+       against ``decoder`` and ``reference``
 
 Sources of each function
 ------------------------

@@ -152,6 +152,12 @@ expiry or assertion.
      - mean decodes per wake-up occasion over 24 windows with the 2_6 DCI
        always at the same placement, against the target of 1.3
      - R6
+   * - ``wake_steady_noisy``
+     - the steady pattern over AWGN for 16 windows, two of them at an SNR low
+       enough that the 2_6 DCI is missed and the window closes with the
+       default, with every decode count, record and decision compared with the
+       model, so that the model's wake-up statistics stand for the RTL
+     - R6, R13
    * - ``cover_dispositions``
      - at list sizes 1, 2, 4 and 8 in turn: every disposition, a full
        search that finds the 2_6 DCI, a learned placement tried first, a
@@ -196,15 +202,14 @@ print the figure and fail when it misses the target.
      - Make target
    * - cycles for 32 worst-case decodes
      - at most 46,080
-     - 32,999
+     - 34,536
      - ``test-top-throughput``
    * - decodes per wake-up occasion, steady pattern
      - at most 1.3
      - 1.125 (27 decodes in 24 occasions)
      - ``test-top-wake_steady``
 
-The measured values are from runs with ``SEED`` 1, 2 and 3, which gave the
-same figures.
+The measured values are from runs with ``SEED`` 1 on the current RTL.
 
 Cover points
 ------------

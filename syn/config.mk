@@ -11,6 +11,11 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 
+# Keep the hierarchy through generic synthesis and mapping. A flat netlist of
+# the whole block spends most of an hour in the coarse checks and optimizations,
+# while identical submodules (the decoder's path banks) are mapped once here.
+export SYNTH_HIERARCHICAL = 1
+
 # Map the decoder clock gate to the library cell instead of its latch model
 export VERILOG_DEFINES = -D PLW_ASAP7_ICG
 
