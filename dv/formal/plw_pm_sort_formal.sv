@@ -7,6 +7,8 @@ module plw_pm_sort_formal
   parameter  int unsigned LIST_MAX   = plw_pkg::LIST_SIZE_MAX,
   // Run-time list size under proof, or 0 for any list size and candidate set
   parameter  int unsigned LIST_SIZE  = 0,
+  // Metric range under proof, or 0 for every metric value
+  parameter  int unsigned METRIC_SPAN = 0,
   localparam int unsigned CANDIDATES = 2 * LIST_MAX
 ) (
   input logic                         clk_i,
@@ -23,7 +25,14 @@ module plw_pm_sort_formal
   pm_t         [LIST_MAX-1:0] metric;
 
   // Unit under proof
-  plw_pm_sort u_sort (
+  // Yosys reads the unit on its own, with LIST_MAX set on its command line,
+  // because the unit's assertions use implications that its proof front end
+  // rejects. The override is therefore left to the simulator.
+  plw_pm_sort #(
+`ifndef FORMAL
+    .LIST_MAX(LIST_MAX)
+`endif
+  ) u_sort (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .valid_i         (valid_i),
@@ -170,6 +179,11 @@ module plw_pm_sort_formal
       if (LIST_SIZE != 0) begin
         assume (keep_i == path_count_t'(LIST_SIZE));
         assume ((cand_valid_i >> (2 * LIST_SIZE)) == '0);
+      end
+      if (METRIC_SPAN != 0) begin
+        for (int c = 0; c < CANDIDATES; c++) begin
+          assume (metric_i[c] < pm_t'(METRIC_SPAN));
+        end
       end
     end
   end

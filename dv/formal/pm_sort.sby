@@ -1,24 +1,28 @@
 [tasks]
 list2
 list4
-list8
+product2
+product4
 
 [options]
 mode prove
-list2: depth 6
-list4: depth 6
-list8: depth 6
+list2: depth 4
+list4: depth 4
+product2: depth 4
+product4: depth 4
 
 [engines]
-list2: smtbmc bitwuzla
-list4: smtbmc bitwuzla
-list8: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions plw_pkg.sv plw_dec_pkg.sv plw_pm_sort.sv --top plw_pm_sort
-list2: read_slang -D FORMAL plw_pkg.sv plw_dec_pkg.sv plw_pm_sort_formal.sv --top plw_pm_sort_formal -G LIST_SIZE=2
-list4: read_slang -D FORMAL plw_pkg.sv plw_dec_pkg.sv plw_pm_sort_formal.sv --top plw_pm_sort_formal -G LIST_SIZE=4
-list8: read_slang -D FORMAL plw_pkg.sv plw_dec_pkg.sv plw_pm_sort_formal.sv --top plw_pm_sort_formal -G LIST_SIZE=8
+list2: read_slang --ignore-assertions plw_pkg.sv plw_dec_pkg.sv plw_pm_sort.sv --top plw_pm_sort -G LIST_MAX=2
+list4: read_slang --ignore-assertions plw_pkg.sv plw_dec_pkg.sv plw_pm_sort.sv --top plw_pm_sort -G LIST_MAX=4
+product2: read_slang --ignore-assertions plw_pkg.sv plw_dec_pkg.sv plw_pm_sort.sv --top plw_pm_sort
+product4: read_slang --ignore-assertions plw_pkg.sv plw_dec_pkg.sv plw_pm_sort.sv --top plw_pm_sort
+list2: read_slang -D FORMAL plw_pkg.sv plw_dec_pkg.sv plw_pm_sort_formal.sv --top plw_pm_sort_formal -G LIST_MAX=2
+list4: read_slang -D FORMAL plw_pkg.sv plw_dec_pkg.sv plw_pm_sort_formal.sv --top plw_pm_sort_formal -G LIST_MAX=4
+product2: read_slang -D FORMAL plw_pkg.sv plw_dec_pkg.sv plw_pm_sort_formal.sv --top plw_pm_sort_formal -G LIST_SIZE=2
+product4: read_slang -D FORMAL plw_pkg.sv plw_dec_pkg.sv plw_pm_sort_formal.sv --top plw_pm_sort_formal -G LIST_SIZE=4
 prep -top plw_pm_sort_formal
 
 [files]

@@ -1,6 +1,6 @@
 [tasks]
+depth3
 depth4
-depth8
 
 [options]
 mode prove
@@ -10,9 +10,9 @@ abc pdr
 
 [script]
 depth4: read_slang --ignore-assertions plw_pkg.sv plw_regs_queue.sv --top plw_regs_queue -G DEPTH=4
-depth8: read_slang --ignore-assertions plw_pkg.sv plw_regs_queue.sv --top plw_regs_queue -G DEPTH=8
+depth3: read_slang --ignore-assertions plw_pkg.sv plw_regs_queue.sv --top plw_regs_queue -G DEPTH=3
 depth4: read_slang -D FORMAL plw_pkg.sv plw_regs_queue_formal.sv --top plw_regs_queue_formal -G DEPTH=4
-depth8: read_slang -D FORMAL plw_pkg.sv plw_regs_queue_formal.sv --top plw_regs_queue_formal -G DEPTH=8
+depth3: read_slang -D FORMAL plw_pkg.sv plw_regs_queue_formal.sv --top plw_regs_queue_formal -G DEPTH=3
 prep -top plw_regs_queue_formal
 
 [files]

@@ -3,15 +3,21 @@
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
+import shutil
+import signal
 import subprocess
 import sys
+import time
 
 HERE = pathlib.Path(__file__).resolve().parent
 PROPERTY = re.compile(r"^\s*(plw_formal_\w+)\s*:\s*\n\s*(assert|cover) property", re.MULTILINE)
 FAILED = re.compile(r"(?:failed assertion|unreached cover statement) (?:\S*\.)?(plw_formal_\w+)")
 DONE = re.compile(r"DONE \((\w+), rc=\d+\)")
+LONGEST = ("skip_ctrl", "list_dec")
+TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2", "bitwuzla"]
 
 
 def sections(text):
@@ -65,46 +71,73 @@ def describe(sby, task):
     return engine, kind, properties
 
 
-def run(sby, task, out):
-    """Run one task and return its status and log text."""
-    prefix = out / sby.stem
-    command = ["sby", "-f", "--prefix", str(prefix), sby.name]
+def run(sby, task, out, limit):
+    """Run one task in its own directory and return its status, log and time."""
+    # Give every task its own directory, because tasks that share a prefix
+    # also share one status database, which parallel runs corrupt.
+    workdir = out / (f"{sby.stem}_{task}" if task else sby.stem)
+    command = ["sby", "-f", "-d", str(workdir), sby.name]
     if task:
         command.append(task)
-    print(f"== formal {sby.stem} {task or ''} started", flush=True)
-    completed = subprocess.run(command, cwd=sby.parent, capture_output=True, text=True)
-    log = completed.stdout + completed.stderr
-    status = DONE.findall(log)
-    result = status[-1] if status else "ERROR"
-    print(f"== formal {sby.stem} {task or ''} {result}", flush=True)
-    workdir = pathlib.Path(f"{prefix}_{task}" if task else prefix)
+    name = f"{sby.stem} {task or ''}".rstrip()
+    print(f"== formal {name} started", flush=True)
+    start = time.monotonic()
+    # Run each task in its own process group, so that a time-out also ends its solvers
+    process = subprocess.Popen(command, cwd=sby.parent, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    try:
+        log, _ = process.communicate(timeout=limit)
+        status = DONE.findall(log)
+        result = status[-1] if status else "ERROR"
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGTERM)
+        try:
+            log, _ = process.communicate(timeout=10)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            log, _ = process.communicate()
+        result = "TIMEOUT"
+    seconds = time.monotonic() - start
+    print(f"== formal {name} {result} after {seconds:.0f} s", flush=True)
     workdir.mkdir(parents=True, exist_ok=True)
     (workdir / "run.log").write_text(log)
-    return result, log
+    return result, log, seconds
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True, type=pathlib.Path)
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--limit", type=int, default=600, help="seconds allowed per task")
     parser.add_argument("proofs", nargs="*", help="proof files, all of them by default")
     args = parser.parse_args()
     args.out = args.out.resolve()
     args.out.mkdir(parents=True, exist_ok=True)
 
+    # Fail at once on a missing tool
+    missing = [tool for tool in TOOLS if shutil.which(tool) is None]
+    if missing:
+        print(f"formal: missing tools: {' '.join(missing)}")
+        print("0 passed, 1 failed")
+        return 1
+
     files = [HERE / p for p in args.proofs] if args.proofs else sorted(HERE.glob("*.sby"))
+    # Start the longest proofs first
+    files.sort(key=lambda path: path.stem not in LONGEST)
     jobs = []
     for sby in files:
         tasks = sections(sby.read_text()).get("tasks", [None])
         jobs += [(sby, task) for task in tasks]
 
+    start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {job: pool.submit(run, *job, args.out) for job in jobs}
+        futures = {job: pool.submit(run, *job, args.out, args.limit) for job in jobs}
         results = {job: future.result() for job, future in futures.items()}
+    elapsed = time.monotonic() - start
 
     rows = []
     for sby, task in jobs:
-        result, log = results[(sby, task)]
+        result, log, seconds = results[(sby, task)]
         engine, kind, properties = describe(sby, task)
         failed = set(FAILED.findall(log))
         for name in properties:
@@ -116,17 +149,22 @@ def main():
                 outcome = "not failed before the first failure"
             else:
                 outcome = result
-            rows.append((f"{sby.stem}/{task}" if task else sby.stem, name, engine, kind, outcome))
+            rows.append((f"{sby.stem}/{task}" if task else sby.stem, name, engine, kind,
+                         f"{seconds:.0f} s", outcome))
+        if not properties:
+            rows.append((f"{sby.stem}/{task}" if task else sby.stem, "(no property found)", engine,
+                         kind, f"{seconds:.0f} s", "ERROR"))
 
-    header = ("proof", "property", "engine", "depth", "result")
+    header = ("proof", "property", "engine", "depth", "time", "result")
     widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header))]
     print()
     for row in [header] + rows:
         print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip())
 
-    passed = sum(1 for row in rows if row[4] == "PASS")
+    passed = sum(1 for row in rows if row[5] == "PASS")
     failed = len(rows) - passed
-    print(f"\n{passed} passed, {failed} failed")
+    print(f"\n{len(jobs)} tasks in {elapsed:.0f} s with {args.jobs} jobs")
+    print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and all(results[job][0] == "PASS" for job in jobs) else 1
 
 

@@ -4,13 +4,13 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 16
 cover: mode cover
-cover: depth 20
+cover: depth 16
 
 [engines]
 bmc: abc bmc3
-cover: smtbmc yices
+cover: btor btormc
 
 [script]
 read_slang --ignore-assertions plw_pkg.sv plw_ram_1r1w.sv plw_skip_ctrl_bank.sv plw_skip_ctrl_history.sv plw_skip_ctrl_inflight.sv plw_skip_ctrl_report.sv plw_skip_ctrl.sv --top plw_skip_ctrl

@@ -344,6 +344,11 @@ def decode(llr, frozen, K, A, L, rntis, early_stop=True, crc_bits=CRC_LENGTH):
     except _EarlyStop:
         return Outcome("EARLY_STOP", selections=state.selections, stopped_at_bit=state.bit_count)
 
+    return _final(state, entries, final_mask)
+
+
+def _final(state, entries, final_mask):
+    """Outcome of the final list: the lowest unflagged path that passes for some RNTI."""
     final = dict(selections=state.selections, ties=state.ties, final_bits=state.bits.astype(int),
                  final_metrics=state.pm.copy())
     passing = [(path, index) for path in range(state.pm.size) if not state.fail[path]
@@ -357,3 +362,22 @@ def decode(llr, frozen, K, A, L, rntis, early_stop=True, crc_bits=CRC_LENGTH):
     if state.fail.all():
         return Outcome("EARLY_STOP", stopped_at_bit=state.bit_count, **final)
     return Outcome("CRC_FAIL", **final)
+
+
+def check_decisions(K, A, rntis, steps):
+    """CRC check alone on given list decisions, as the decoder hands them over.
+
+    steps is a list of ("perm", parents) and ("bits", decoded) in decode
+    order, with decoded an array (paths, count) of bits in decode order.
+    Every step is applied, so a trial whose paths all fail ends as
+    EARLY_STOP with its final list. Path metrics are not modelled.
+    """
+    entries = sorted((int(index), int(value)) for index, value in rntis)
+    state = _State(np.zeros(1, dtype=np.int64), K, A, 1, entries, 0)
+    state.early_stop = False
+    for kind, data in steps:
+        if kind == "perm":
+            state.permute(np.asarray(data, dtype=int))
+        else:
+            state.apply_bits(np.asarray(data, dtype=np.int64))
+    return _final(state, entries, (1 << CRC_LENGTH) - 1)
