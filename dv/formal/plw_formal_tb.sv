@@ -48,6 +48,35 @@ module plw_formal_tb;
     .keep_i      (sort_keep)
   );
 
+  // Path-metric sorter at the proven sizes, on a slice of the same stimulus
+  path_count_t sort_keep2;
+  path_count_t sort_keep4;
+
+  assign sort_keep2 = (sort_keep > path_count_t'(2)) ? path_count_t'(2) : sort_keep;
+  assign sort_keep4 = (sort_keep > path_count_t'(4)) ? path_count_t'(4) : sort_keep;
+
+  plw_pm_sort_formal #(
+    .LIST_MAX(2)
+  ) u_sort2 (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .valid_i     (sort_valid),
+    .cand_valid_i(sort_cand_valid[3:0]),
+    .metric_i    (sort_metric[3:0]),
+    .keep_i      (sort_keep2)
+  );
+
+  plw_pm_sort_formal #(
+    .LIST_MAX(4)
+  ) u_sort4 (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .valid_i     (sort_valid),
+    .cand_valid_i(sort_cand_valid[7:0]),
+    .metric_i    (sort_metric[7:0]),
+    .keep_i      (sort_keep4)
+  );
+
   // Skip controller
   logic            skip_cand_offer;
   plw_cand_kind_e  skip_cand_kind;
@@ -250,7 +279,7 @@ module plw_formal_tb;
       if (cycle == cycles / 2) begin
         $display("reset in mid-traffic at cycle %0d", cycle);
         queue_checks += u_queue.checks_q;
-        sort_checks  += u_sort.checks_q;
+        sort_checks  += u_sort.checks_q + u_sort2.checks_q + u_sort4.checks_q;
         skip_checks  += u_skip.checks_q;
         dec_checks   += u_dec.checks_q;
         rst_n = 1'b0;
@@ -259,12 +288,13 @@ module plw_formal_tb;
       end
       if (cycle % 5000 == 0) begin
         $display("cycle %0d: %0d entries, %0d sorts, %0d summaries, %0d decodes checked", cycle,
-                 queue_checks + u_queue.checks_q, sort_checks + u_sort.checks_q,
+                 queue_checks + u_queue.checks_q,
+                 sort_checks + u_sort.checks_q + u_sort2.checks_q + u_sort4.checks_q,
                  skip_checks + u_skip.checks_q, dec_checks + u_dec.checks_q);
       end
     end
     queue_checks += u_queue.checks_q;
-    sort_checks  += u_sort.checks_q;
+    sort_checks  += u_sort.checks_q + u_sort2.checks_q + u_sort4.checks_q;
     skip_checks  += u_skip.checks_q;
     dec_checks   += u_dec.checks_q;
 
@@ -273,10 +303,12 @@ module plw_formal_tb;
     failed = 0;
     if (queue_checks >= MIN_CHECKS) passed++; else failed++;
     if (sort_checks >= MIN_CHECKS) passed++; else failed++;
+    if (u_sort2.checks_q >= MIN_CHECKS && u_sort4.checks_q >= MIN_CHECKS) passed++; else failed++;
     if (skip_checks >= MIN_CHECKS) passed++; else failed++;
     if (dec_checks >= MIN_CHECKS) passed++; else failed++;
     $display("occasion queue: %0d tracked entries checked", queue_checks);
-    $display("path-metric sorter: %0d survivor lists checked", sort_checks);
+    $display("path-metric sorter: %0d survivor lists checked, %0d and %0d at two and four paths since the reset",
+             sort_checks, u_sort2.checks_q, u_sort4.checks_q);
     $display("skip controller: %0d occasion summaries checked", skip_checks);
     $display("list decoder: %0d decodes checked", dec_checks);
     $display("%0d passed, %0d failed", passed, failed);

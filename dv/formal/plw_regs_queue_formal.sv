@@ -171,11 +171,25 @@ module plw_regs_queue_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     push_i && !pop |=> level == $past(level) + 1'b1);
 
+  plw_queue_level_drops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pop && !push_i |=> level == $past(level) - 1'b1);
+
+  plw_queue_level_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push_i == pop |=> level == $past(level));
+
   plw_queue_level_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) level <= level_t'(DEPTH));
 
   plw_queue_valid_level :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid == (level != '0));
+
+  plw_queue_full_level :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) full |-> level == level_t'(DEPTH));
+
+  plw_queue_level_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) level == level_t'(DEPTH) |-> full);
 
   plw_queue_chosen_in_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tracking_q |-> ahead_q < level);
@@ -188,6 +202,10 @@ module plw_regs_queue_formal
   plw_queue_chosen_flushed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tracked_pop |-> entry.flushed == flushed_q);
+
+  plw_queue_marker_unflushed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tracking_q && tracked_q.marker |-> !flushed_q);
 `endif
   // verible-verilog-format: on
 

@@ -444,6 +444,10 @@ module plw_skip_ctrl_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tracked_summary |-> table_ok && drained_ok);
 
+  plw_skip_trial_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    decode_push && !outcome_fire |-> decode_count_q < trial_count_t'(TRIAL_DEPTH));
+
   plw_skip_summary_ends_tracking :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tracked_summary |=> !tracking_q);
 `endif

@@ -7,6 +7,7 @@ from plw_vectors import (AXI_ERROR, CTRL_COMMIT, C_RNTI, CFG_ERROR, CLK_CTRL, CM
                          RING_RD_PTR, RING_SIZE, RING_WR_PTR, STATUS, STATUS_CMD_ERROR,
                          WAKE_CTRL, Config, CoresetCfg, FieldCfg, RntiCfg, Scenario,
                          SearchSpaceCfg, class_cfg, cs_cfg, rnti_reg, ss_cfg, summary_words)
+from plw_model.block import check_config
 
 BLOCK_ID = 0x504C5701
 CMD_ERR_CORESET_DISABLED = 1
@@ -110,6 +111,8 @@ def passing_variants():
         setattr(c.size_classes[0], "dormancy_bits", 5))
     yield "disabled CORESET with bad fields", lambda c: c.coresets.__setitem__(
         2, CoresetCfg(enable=False, num_groups=0, duration=0, bundle_size=1))
+    yield "set with RNTI entries 0 and 3", lambda c: setattr(c.search_spaces[0], "rnti_mask", 0b1001)
+    yield "set with RNTI entries 0 to 3", lambda c: setattr(c.search_spaces[0], "rnti_mask", 0b1111)
 
 
 def build():
@@ -200,6 +203,7 @@ def build():
         sc.say(f"passing commit: {name}")
         good = base.copy()
         change(good)
+        assert check_config(good) == (0, 0), f"the model refuses {name}"
         sc.configure(good, commit=False, previous=base)
         sc.commit(err=0)
         sc.wait_commit()
