@@ -103,13 +103,13 @@ def main():
 
     with open(args.table, "a") as handle:
         if not existing:
-            handle.write("id\tunit\tkind\ttest\tfile\tline\told\tnew\n")
+            handle.write("id\tunit\tkind\ttest\tfile\tline\told\tnew\twaiver\n")
         for kind, line in drawn:
             name, target, path, number = line.split("\t")
             rows = [row for row in eligible(path) if row[1] == int(number)]
             _, _, _, old, new, text = rows[0]
             mutated = text.replace(old, new, 1)
-            handle.write(f"M{next_id:02d}\t{name}\t{kind}\t{target}\t{path}\t{number}\t{text.strip()}\t{mutated.strip()}\n")
+            handle.write(f"M{next_id:02d}\t{name}\t{kind}\t{target}\t{path}\t{number}\t{text.strip()}\t{mutated.strip()}\t\n")
             next_id += 1
     print(f"added {len(drawn)} rows to {args.table}")
 

@@ -21,8 +21,8 @@ opt_clean
 equiv_make gold gate equiv
 hierarchy -top equiv
 async2sync
-equiv_simple -seq {depth}
-equiv_induct -seq {depth}
+equiv_simple -undef -seq {depth}
+equiv_induct -undef -seq {depth}
 equiv_status -assert
 """
 

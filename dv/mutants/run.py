@@ -9,6 +9,7 @@ import subprocess
 import sys
 
 COPY = ["rtl", "dv", "syn", "sw", "Makefile"]
+HERE = os.path.dirname(os.path.abspath(__file__))
 
 
 def apply(row, root):
@@ -51,9 +52,22 @@ def run_one(row, args):
                           cwd=root, capture_output=True, text=True)
     if lint.returncode != 0:
         return row["id"], "does not build", lint.stdout[-400:] + lint.stderr[-400:]
+    # Prove an equivalent mutant against the original instead of running a test
+    if row["test"].startswith("equiv:"):
+        top = row["test"].split(":", 1)[1]
+        try:
+            proof = subprocess.run([sys.executable, os.path.join(HERE, "equiv.py"), "--gold", args.repo,
+                                    "--gate", root, "--top", top, "--workdir",
+                                    os.path.join(root, "build", "equiv")],
+                                   capture_output=True, text=True, timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            return row["id"], "timeout", ""
+        output = proof.stdout + proof.stderr
+        return row["id"], "equivalent" if proof.returncode == 0 else "not shown equivalent", output[-300:]
+
     try:
-        test = subprocess.run(["make", "-s", row["test"], "JOBS=2"], cwd=root, capture_output=True,
-                              text=True, timeout=args.timeout)
+        test = subprocess.run(["make", "-s", row["test"], "JOBS=2"] + args.make_args, cwd=root,
+                              capture_output=True, text=True, timeout=args.timeout)
     except subprocess.TimeoutExpired:
         return row["id"], "timeout", ""
     output = test.stdout + test.stderr
@@ -71,13 +85,22 @@ def main():
     parser.add_argument("--repo", default=".")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--fast-build", action="store_true",
+                        help="compile the mutant testbenches' C++ at -O1, which builds faster")
     args = parser.parse_args()
+    args.repo = os.path.abspath(args.repo)
+    args.make_args = []
+    if args.fast_build:
+        args.make_args = ["VSIM_EXTRA=-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1"]
 
     with open(args.enabled) as handle:
         enabled = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
     with open(args.table) as handle:
         rows = [row for row in csv.DictReader(handle, delimiter="\t")]
-    waived = {row["id"] for row in rows if row.get("waiver")}
+    waived = {row["id"]: row["waiver"] for row in rows if row.get("waiver")}
+    if len(waived) > 2:
+        print(f"mutants: {len(waived)} waivers, at most two are allowed")
+        return 1
     known = set()
     if os.path.exists(args.known):
         with open(args.known) as handle:
@@ -96,12 +119,18 @@ def main():
                 print(tail, flush=True)
 
     killed = sum(1 for verdict in results.values() if verdict == "killed")
-    listed = sorted(ident for ident, verdict in results.items() if verdict == "survived" and ident in known)
+    equivalent = sorted(ident for ident, verdict in results.items() if verdict == "equivalent")
+    excused = sorted(ident for ident, verdict in results.items() if verdict == "survived" and ident in waived)
+    listed = sorted(ident for ident, verdict in results.items()
+                    if verdict == "survived" and ident in known and ident not in waived)
     bad = sorted(ident for ident, verdict in results.items()
-                 if verdict != "killed" and ident not in waived and ident not in listed)
+                 if verdict not in ("killed", "equivalent") and ident not in excused and ident not in listed)
+    print(f"killed: {killed}, proved equivalent: {' '.join(equivalent) or 'none'}")
+    for ident in excused:
+        print(f"waived {ident}: {waived[ident]}")
     print(f"known survivors, listed as known issues: {' '.join(listed) or 'none'}")
     print(f"unexpected results: {' '.join(bad) or 'none'}")
-    print(f"{killed} passed, {len(bad)} failed")
+    print(f"{killed + len(equivalent)} passed, {len(bad)} failed")
     return 1 if bad else 0
 
 
