@@ -26,10 +26,11 @@ by ``make test-formal-sim``, which is part of ``make test``. In that build
 every proof property runs as written, and each one also has a concurrent
 twin with implications, named in the tables below, which the proof front end
 does not take. The random drivers respect the same rules that the proofs
-assume. The sorter harness runs at eight, four and two paths. The simulation also runs the decoder harness with the product
-sorter in place of the free sorter inputs. A run lasts 20,000 cycles with a
-reset in the middle of traffic, for seeds 1 to 3, and fails when an assertion
-fires or when a harness checks fewer than 20 transactions.
+assume. The sorter harness runs at eight, four and two paths, and the
+decoder harness runs with the product sorter in place of the free sorter
+inputs. A run lasts 20,000 cycles with a reset in the middle of traffic, for
+seeds 1 to 3, and fails when an assertion fires or when a harness checks
+fewer than 20 transactions.
 
 Yosys reads each unit separately from its harness, with the unit's own
 assertions ignored, because those use implications that the Yosys front end

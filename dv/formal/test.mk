@@ -18,7 +18,7 @@ FORMAL_SIM_BIN := $(FORMAL_BUILD)/sim/Vplw_formal_tb
 
 .PHONY: formal test-formal-sim
 
-# Every proof, outside CI; fails on any failed or undecided proof
+# Every proof; fails on a failed, undecided or timed-out proof and on a missing tool
 formal:
 	@echo "== formal proofs"
 	@mkdir -p $(FORMAL_BUILD)

@@ -66,7 +66,7 @@ def run_one(row, args):
         return row["id"], "equivalent" if proof.returncode == 0 else "not shown equivalent", output[-300:]
 
     try:
-        test = subprocess.run(["make", "-s", row["test"], "JOBS=2"] + args.make_args, cwd=root,
+        test = subprocess.run(["make", "-s", row["test"], "JOBS=2"], cwd=root,
                               capture_output=True, text=True, timeout=args.timeout)
     except subprocess.TimeoutExpired:
         return row["id"], "timeout", ""
@@ -85,13 +85,8 @@ def main():
     parser.add_argument("--repo", default=".")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--fast-build", action="store_true",
-                        help="compile the mutant testbenches' C++ at -O1, which builds faster")
     args = parser.parse_args()
     args.repo = os.path.abspath(args.repo)
-    args.make_args = []
-    if args.fast_build:
-        args.make_args = ["VSIM_EXTRA=-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1"]
 
     with open(args.enabled) as handle:
         enabled = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
@@ -106,6 +101,8 @@ def main():
         with open(args.known) as handle:
             known = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
     selected = [row for row in rows if row["unit"] in enabled]
+    # Start the rows whose check rebuilds the top-level or decoder testbench first
+    selected.sort(key=lambda row: not row["test"].startswith(("test-top-", "test-list_dec")))
     print(f"mutants: {len(rows)} in the table, {len(selected)} of enabled units {sorted(enabled)}")
 
     results = {}
