@@ -54,7 +54,7 @@ test-units: $(UNIT_TESTS)
 test: test-units $(TOP_TESTS)
 	@echo "== all tests done"
 
-mutants:
+mutants: venv
 	@echo "== mutants of units whose own tests pass"
 	python3 dv/mutants/run.py --workdir $(BUILD)/mutants --jobs 4
 
