@@ -16,10 +16,11 @@ and task under ``build/formal``, ``FORMAL_JOBS`` tasks at a time (4 by
 default), prints a table with one row per property (proof, property, engine,
 depth, run time and result) and ends with ``N passed, N failed``. It fails
 when any proof fails, stays undecided, runs past its time limit of ten minutes
-or cannot run, and it stops at once when ``sby``, ``yosys``, ``yosys-abc``,
-``yosys-smtbmc``, ``yices-smt2`` or ``bitwuzla`` is missing. It installs
-nothing. Every task runs in its own directory, because tasks that share one
-SymbiYosys prefix also share a status database, which parallel runs corrupt.
+or cannot run. It stops at once when ``sby``, ``yosys``, ``yosys-abc``,
+``yosys-smtbmc``, ``yices-smt2``, ``bitwuzla`` or ``btormc`` is missing, and
+it installs nothing. Every task runs in its own directory, because tasks that
+share one SymbiYosys prefix also share a status database, which parallel runs
+corrupt.
 
 The harnesses are also built with Verilator and driven with random stimulus
 by ``make test-formal-sim``, which is part of ``make test``. In that build

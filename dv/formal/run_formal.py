@@ -17,7 +17,7 @@ PROPERTY = re.compile(r"^\s*(plw_formal_\w+)\s*:\s*\n\s*(assert|cover) property"
 FAILED = re.compile(r"(?:failed assertion|unreached cover statement) (?:\S*\.)?(plw_formal_\w+)")
 DONE = re.compile(r"DONE \((\w+), rc=\d+\)")
 LONGEST = ("skip_ctrl", "list_dec")
-TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2", "bitwuzla"]
+TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2", "bitwuzla", "btormc"]
 
 
 def sections(text):
