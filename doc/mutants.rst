@@ -52,6 +52,16 @@ undefined or the undefined value cannot reach a matched signal. The check of
 M16 proved all 3,079 matched signals of ``plw_crc_check`` in 11 minutes on
 the shared machine (5 minutes of processor time).
 
+Results
+-------
+
+``make mutants`` ran all 30 rows in 2,972 seconds (50 minutes) with four
+jobs, on the shared eight-core machine at a load average of 17 to 19. Most
+of that time goes into the 17 rows whose test rebuilds the top-level
+testbench, about 6 minutes each at that load. The run ends with 23 passed,
+0 failed: 22 mutants killed, M16 proved equivalent, M01 and M26 waived, and
+M18, M21, M28, M29 and M30 listed as known survivors.
+
 Surviving lines
 ---------------
 
