@@ -241,9 +241,11 @@ Results
 -------
 
 The figures below were measured by ``make formal`` with ``FORMAL_JOBS=4`` on
-the shared eight-core machine, at a load average of about 14. The ten tasks
-took 279 seconds in all, set by the decoder task, which ran for its whole
-length. Each time is the task's own wall-clock time.
+the shared eight-core machine, at a load average of 3 to 5. The ten tasks
+took 277 seconds in all, set by the decoder task, which ran for its whole
+length. Each time is the task's own wall-clock time. An earlier run at a
+load average of about 14 took 279 seconds, with each task within 10 seconds
+of the times below.
 
 .. list-table:: Proof results (``make formal``)
    :header-rows: 1
@@ -261,7 +263,7 @@ length. Each time is the task's own wall-clock time.
    * - occasion queue, depth 4
      - ``abc pdr``
      - unbounded
-     - 20 s
+     - 21 s
      - pass, all seven properties
    * - sorter, two paths, L = 1 and 2
      - ``smtbmc bitwuzla``
@@ -271,37 +273,37 @@ length. Each time is the task's own wall-clock time.
    * - sorter, four paths, L = 1 to 4
      - ``smtbmc bitwuzla``
      - k-induction, k = 4
-     - 29 s
+     - 27 s
      - pass, all five properties
    * - sorter, eight paths, L = 2
      - ``smtbmc bitwuzla``
      - k-induction, k = 4
-     - 7 s
+     - 6 s
      - pass, all five properties
    * - sorter, eight paths, L = 4
      - ``smtbmc bitwuzla``
      - k-induction, k = 4
-     - 18 s
+     - 19 s
      - pass, all five properties
    * - candidate dispositions
      - ``abc bmc3``
      - bounded, 16 cycles
-     - 74 s
+     - 80 s
      - no counterexample, all seven properties
    * - candidate dispositions, cover
      - ``btor btormc``
      - 16 cycles
-     - 78 s
+     - 86 s
      - all three covers reached, at cycles 11 and 14
    * - decoder stop
      - ``smtbmc yices``
      - bounded, 24 cycles
-     - 279 s
+     - 277 s
      - no counterexample, all three properties
    * - decoder stop, cover
      - ``smtbmc yices``
      - 24 cycles
-     - 39 s
+     - 44 s
      - both covers reached, at cycles 4 and 5
 
 The run ends with 49 passed, 0 failed. ``make test-formal-sim`` passes on
