@@ -86,8 +86,8 @@ every later entry out of its place, and a reordered entry pops at the wrong
 count. The proof uses the property directed reachability engine
 (``abc pdr``), so it holds for all time, at depths of 3 and 4. Depth 3 covers
 the pointer wrap of a depth that is not a power of two. The product depth of
-8 also passes, but took 9 minutes on the shared machine, so it is not part of
-``make formal``.
+8 also passes when its task is run on its own with ``sby``, but that took 9
+minutes on the shared machine, so it is not part of ``make formal``.
 
 Path-metric sorter
 ------------------
@@ -146,8 +146,8 @@ bit), so the index fixes both. Metrics are free 12-bit values in every task.
 Every task uses k-induction with k = 4, which is enough because a result
 depends only on the request two cycles earlier. List size 8 at the product
 size is not proved. Its k-induction with k = 6 was stopped undecided after 28
-minutes in the base case, and a bounded run to depth 5, the first depth that
-holds a complete result, was still unsolved after 5 minutes. List size 8 is
+minutes in the base case, and a bounded run to depth 5 with ``sby``, the
+first depth that holds a complete result, was still unsolved after 5 minutes. List size 8 is
 checked only by the harness simulation and by the decoder tests.
 
 Candidate dispositions

@@ -48,9 +48,9 @@ the original from the matched signals around it, looking two cycles back
 the end of a vector is dropped, as the language reference requires. A read
 past the end gives an undefined value, and undefined values are modelled,
 so a mutant is shown equivalent only where the original's value is itself
-undefined or the undefined value cannot reach a matched signal. The check of
-M16 proved all 3,079 matched signals of ``plw_crc_check`` in 11 minutes on
-the shared machine (5 minutes of processor time).
+undefined or the undefined value cannot reach a matched signal. Run on its own for
+M16, the check proved all 3,079 matched signals of ``plw_crc_check`` in 11
+minutes on the shared machine (5 minutes of processor time).
 
 Results
 -------
