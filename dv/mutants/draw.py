@@ -71,6 +71,8 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--units", required=True, help="unit=test-target,file,file;...")
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--control", type=int, help="control rows to draw (default half of --count)")
+    parser.add_argument("--data", type=int, help="data rows to draw (default half of --count)")
     parser.add_argument("--seed", default="plaster")
     parser.add_argument("--workdir", default="build/mutants")
     args = parser.parse_args()
@@ -94,12 +96,14 @@ def main():
         with open(args.table) as handle:
             existing = list(csv.reader(handle, delimiter="\t"))[1:]
     taken = {(row[3], row[4]) for row in existing}
-    next_id = len(existing) + 1
+    next_id = max((int(row[0][1:]) for row in existing), default=0) + 1
+    wanted = {"control": args.control if args.control is not None else args.count // 2,
+              "data": args.data if args.data is not None else args.count // 2}
 
     drawn = []
     for kind in ("control", "data"):
         lines = [line for line in pool[kind] if tuple(line.split("\t")[2:4]) not in taken]
-        drawn += [(kind, line) for line in shuf(lines, args.count // 2, f"{args.seed}-{kind}", args.workdir)]
+        drawn += [(kind, line) for line in shuf(lines, wanted[kind], f"{args.seed}-{kind}", args.workdir)]
 
     with open(args.table, "a") as handle:
         if not existing:
