@@ -14,7 +14,7 @@ PYTHON := $(abspath $(VENV))/bin/python
 VERILATOR ?= verilator
 VLINT_FLAGS := --lint-only -Wall --top-module plw_top rtl/lint_waivers.vlt
 VSIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -O2 --no-assert-case
+  --x-assign unique --x-initial unique -O2 --no-assert-case $(VSIM_EXTRA)
 VSIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 UNIT_TESTS :=

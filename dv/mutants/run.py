@@ -11,6 +11,19 @@ import sys
 COPY = ["rtl", "dv", "syn", "sw", "Makefile"]
 HERE = os.path.dirname(os.path.abspath(__file__))
 
+# Mutant builds keep each module in its own C++ files and share a compiler cache, so a copy
+# recompiles little more than the module that carries its fault
+MUTANT_MAKE_ARGS = ["COVER=0", "VSIM_EXTRA=-fno-inline --output-split 3000"]
+
+
+def build_env(args):
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env["CCACHE_DIR"] = os.path.abspath(os.path.join(args.workdir, "ccache"))
+        env["CCACHE_BASEDIR"] = os.path.abspath(args.repo)
+    return env
+
 
 def apply(row, root):
     path = os.path.join(root, row["file"])
@@ -30,8 +43,8 @@ def apply(row, root):
     return True
 
 
-def run_one(row, args):
-    root = os.path.abspath(os.path.join(args.workdir, row["id"]))
+def copy_tree(args, name):
+    root = os.path.abspath(os.path.join(args.workdir, name))
     shutil.rmtree(root, ignore_errors=True)
     os.makedirs(root)
     for item in COPY:
@@ -40,6 +53,22 @@ def run_one(row, args):
             shutil.copytree(source, os.path.join(root, item), ignore=shutil.ignore_patterns("__pycache__"))
         elif os.path.exists(source):
             shutil.copy(source, root)
+    return root
+
+
+def warm_cache(args):
+    root = copy_tree(args, "base")
+    targets = ["top-bin", "build/list_dec/obj_q4/Vtb_list_dec", "build/list_dec/obj_q2/Vtb_list_dec"]
+    print(f"mutants: building the unmodified testbenches to fill the compiler cache", flush=True)
+    build = subprocess.run(["make", "-s", f"JOBS={2 * args.jobs}"] + MUTANT_MAKE_ARGS + targets, cwd=root,
+                           env=build_env(args), capture_output=True, text=True)
+    if build.returncode != 0:
+        print(build.stdout[-400:] + build.stderr[-400:])
+    return build.returncode == 0
+
+
+def run_one(row, args):
+    root = copy_tree(args, row["id"])
     if not apply(row, root):
         return row["id"], "line gone", ""
     venv = os.path.abspath(os.path.join(args.repo, "build", "venv"))
@@ -66,8 +95,8 @@ def run_one(row, args):
         return row["id"], "equivalent" if proof.returncode == 0 else "not shown equivalent", output[-300:]
 
     try:
-        test = subprocess.run(["make", "-s", row["test"], "JOBS=2", "COVER=0"], cwd=root,
-                              capture_output=True, text=True, timeout=args.timeout)
+        test = subprocess.run(["make", "-s", row["test"], "JOBS=2"] + MUTANT_MAKE_ARGS, cwd=root,
+                              env=build_env(args), capture_output=True, text=True, timeout=args.timeout)
     except subprocess.TimeoutExpired:
         return row["id"], "timeout", ""
     output = test.stdout + test.stderr
@@ -104,6 +133,11 @@ def main():
     # Start the rows whose check rebuilds the top-level or decoder testbench first
     selected.sort(key=lambda row: not row["test"].startswith(("test-top-", "test-list_dec")))
     print(f"mutants: {len(rows)} in the table, {len(selected)} of enabled units {sorted(enabled)}")
+
+    if not warm_cache(args):
+        print("mutants: the unmodified testbenches do not build")
+        print("0 passed, 1 failed")
+        return 1
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
