@@ -16,6 +16,12 @@ export ADDER_MAP_FILE =
 # while identical submodules (the decoder's path banks) are mapped once here.
 export SYNTH_HIERARCHICAL = 1
 
+# Raise the flow's memory limit to the largest constant table. Every array over
+# 4,096 bits that Yosys still infers here is a ROM (hashing powers, modulo spans,
+# CRC remainders, polar reliability and rank), which maps to logic; every RAM of
+# that size sits behind a wrapper and is a macro.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 # Map the decoder clock gate to the library cell instead of its latch model
 export VERILOG_DEFINES = -D PLW_ASAP7_ICG
 

@@ -75,7 +75,8 @@ def run_one(row, args):
     os.makedirs(os.path.join(root, "build"), exist_ok=True)
     if os.path.isdir(venv):
         os.symlink(venv, os.path.join(root, "build", "venv"))
-    files = [line.split("#")[0].strip() for line in open(os.path.join(root, "rtl", "plw.f"))]
+    files = [line.split("#")[0].strip() for list_file in ("plw.f", "plw_macros.f")
+             for line in open(os.path.join(root, "rtl", list_file))]
     lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                            "--top-module", "plw_top"] + [name for name in files if name],
                           cwd=root, capture_output=True, text=True)

@@ -42,12 +42,16 @@ dormancy decision.
 - DCI records and occasion summaries as 64-byte AXI4 bursts into a ring, with
   replay after a write error; wake-up decisions through a four-entry queue to
   the power controller.
+- RAMs over 4,096 bits on ASAP7 fakeram and fakeregfile macros behind two
+  wrappers, with simulation models in `rtl/macros`, and the decoder clock gate
+  on the library's integrated clock-gate cell.
 
 The interface, registers and record formats are in `doc/interface.rst`, the
 decoder algorithm and its schedule in `doc/decoder.rst`, the reference model
 in `doc/model.rst`, the test plan in `doc/verification.rst`, the proofs in
-`doc/formal.rst`, the statistical measurements in `doc/statistics.rst`, the
-unit synthesis results in `doc/synthesis.rst` and the design review in
+`doc/formal.rst`, the mutants in `doc/mutants.rst`, the statistical
+measurements in `doc/statistics.rst`, the synthesis results in
+`doc/synthesis.rst` and the design review in
 `doc/design_review.rst`. The register header for software is `sw/plw_regs.h`.
 
 ## LLR buffer size
@@ -68,54 +72,64 @@ scrambling sequence and tables from py3gpp 0.6.0. That version has no DCI,
 PDCCH or list-decoding functions and implements only the repetition case of
 polar rate matching, so the model implements search-space hashing, CCE-to-REG
 mapping, puncturing, shortening, the pre-frozen set and the fixed-point
-decoder from the TS sections (`doc/model.rst`).
+decoder from the TS sections (`doc/model.rst`). The statistical runs use a C
+copy of the model's decoders, built with the system C compiler and checked
+bit for bit against the model in CI.
 
 The tools come with the machine image: Verilator 5.052, slang, Yosys with
-`read_slang`, and Python 3.11. Python packages are pinned in
-`dv/requirements.txt` (NumPy, SciPy, py3gpp 0.6.0) and installed into
-`build/venv` by `make venv`.
+`read_slang`, SymbiYosys, OpenSTA and the OpenROAD flow on ASAP7, and Python
+3.11. Python packages are pinned in `dv/requirements.txt` (NumPy, SciPy,
+py3gpp 0.6.0) and installed into `build/venv` by `make venv`. `.ci/run`
+installs gcc, ccache and python3-venv with apt where they are missing.
 
 | Command | What it does |
 |---|---|
-| `make lint test elab` | the CI checks: Verilator `-Wall` and slang lint, unit and top-level tests, Yosys elaboration checks |
-| `make mutants` | one-line RTL faults of the units whose own tests pass, each against its test |
-| `make formal` | SymbiYosys proofs (outside CI) |
-| `make stats` | statistical measurements with the reference model (outside CI) |
-| `make synth` | unit-level synthesis and timing on ASAP7 (outside CI) |
-| `.ci/run` | installs the Python packages and runs all of the above |
+| `make lint test elab` | Verilator `-Wall` and slang lint, unit and top-level tests (directed, random on fixed seeds), Yosys elaboration checks |
+| `make coverage` | merges the line, branch and cover-point coverage that `make test` records and checks it |
+| `make formal` | SymbiYosys proofs of the occasion queue, sorter, dispositions and decoder stop bound |
+| `make mutants` | 30 one-line RTL faults, each on a copy of the tree against its test or an equivalence check |
+| `make regress SEEDS=N` | N more seeds of the random top-level test (outside CI) |
+| `make stats` | BLER, false-detection and wake-up statistics with the compiled model decoders (outside CI) |
+| `make synth` | whole-design synthesis through the stock flow and unit synthesis, timed at the slow corner (outside CI) |
+| `.ci/run` | installs what is missing and runs lint, test, elab, coverage, formal and the mutants |
 
-The test command is `make lint test elab`; `.ci/run` runs it with `-j4` and
-then `make mutants`.
+The test command is `make lint test elab`. `.ci/run` runs it with half the
+machine's cores as make jobs, then `make coverage`, `make formal` and
+`make mutants`.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| 32 worst-case decodes (A = 140, AL16, L = 8), from the push to the 32nd OKAY response | at most 46,080 cycles | 32,999 cycles | `make test-top-throughput` |
-| Worst trial in the decoder (A = 140, AL16, N = 512), context hand-over to outcome | at most 1,250 cycles | 712 (L = 1), 777 (L = 2), 896 (L = 4), 1,020 (L = 8) | `make test-list_dec` |
+| 32 worst-case decodes (A = 140, AL16, L = 8), from the push to the 32nd OKAY response | at most 46,080 cycles | 34,536 cycles | `make test-top-throughput` |
+| Worst trial in the decoder (A = 140, AL16, N = 512), context hand-over to outcome | at most 1,250 cycles | 760 (L = 1), 825 (L = 2), 947 (L = 4), 1,073 (L = 8) | `make test-list_dec` |
 | Candidate list of a 64-candidate occasion, pop to first candidate | at most 400 cycles | 90 cycles | `make test-cand_gen` |
-| Rate recovery of an AL16, N = 512 trial, first beat to context valid | within the 600-cycle front budget | 143 cycles | `make test-rate_recover` |
+| LLR fetch of the worst AL16 candidate, trial to last beat | within the 600-cycle front budget | 126 read beats, 176 cycles | `make test-llr_fetch` |
+| Rate recovery of an AL16, N = 512 trial, first beat to context valid | within the 600-cycle front budget | 144 cycles | `make test-rate_recover` |
 | Decodes per wake-up occasion, steady pattern | at most 1.3 | 1.125 (27 in 24 occasions) | `make test-top-wake_steady` |
-| Fixed point against a floating-point list decoder at 1% BLER, A = 12 and 140, L = 1 to 8 | within 0.25 dB | every point estimate within 0.25 dB, not shown at 95% confidence | `make stats` |
+| Fixed point against a floating-point list decoder at 1% BLER, A = 12 and 140, L = 1, 2, 4, 8 | within 0.25 dB | +0.03 to +0.06 dB, every 95% interval within +0.021 to +0.075 dB | `make stats` |
+| False detection with the full CRC, L = 8, one RNTI | at most 8 × 2^-24 (4.77e-7) per candidate | A = 12: 15 in 40 million (3.75e-7, 95% upper bound 5.77e-7); A = 140: 3 in 7.7 million; not shown | `make stats` |
+| False detection, L = 1, 2, 4 and L = 8 with 2 and 8 RNTIs | at most L × RNTIs × 2^-24 | 0.21 to 1.02 of the law, none significantly above it | `make stats` |
 | False detection with 8 of the 24 CRC bits checked, L = 2 and 8 | about L × 2^-8 per candidate | consistent with the law | `make test-stats` |
-| False detection with the full CRC, L = 8, one RNTI | at most L × 2^-24 per candidate | not shown (0 in 10,000 decodes) | `make stats` |
+| Wake-up mode on AWGN, steady pattern, 20,000 windows per SNR | at most 1.3 decodes per occasion, miss rate as full search | 1.0135 (−4.6 dB, 1.02% missed) and 1.0867 (−5.5 dB, 7.0% missed) decodes per occasion; the same windows missed as full search | `make stats` |
+| Random top-level test, 12 fixed seeds over the whole configuration space | every record, decision and release as the model | all pass | `make test-top-random` |
+| RTL line and branch coverage (excluded points listed with reasons) | at least 90% | see `doc/verification.rst` | `make coverage` |
+| Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 457 ps (decoder f or g step) | `make synth` |
 
 The decoder figures are bit-exact against the reference model at every list
-size. The statistical figures and their confidence bounds are in
-`doc/statistics.rst`.
+size. The statistical figures, their methods and confidence bounds are in
+`doc/statistics.rst`, the synthesis figures in `doc/synthesis.rst`.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| BLER gap not shown at 95% confidence | the point estimates are within 0.25 dB, but showing the bound needs about six times the trials of the last `make stats` run (about 3.5 hours) |
-| Full-CRC false-detection bound not shown | it needs about 6.3 million noise-only decodes at L = 8; only 10,000 were run |
-| Wake-up miss rate against full search not measured statistically | the top-level steady pattern is noiseless, so every window is decided by a hit in both modes |
-| CI takes longer than the ten-minute aim | `.ci/run` took 22 minutes on 8 cores: `make elab` takes about eleven minutes, mostly in Yosys on the decoder's unrolled partial-sum logic, and the top-level mutants rebuild the testbench |
-| No coverage target and no gate-level simulation | `make coverage`, the synthesized-netlist test in Icarus and `make pnr` are not built yet |
-| RAM wrappers are behavioural | `plw_ram_1p` and `plw_ram_1r1w` have no ASAP7 macro mapping yet, so the full design cannot go through the flow |
+| Full-CRC false-detection bound at L = 8 not shown | the measured rate is about 0.8 of the bound, so a 95% upper bound below it needs about 1.1 × 10^8 decodes at A = 12; 4.8 × 10^7 were run |
+| BLER gap at aggregation level 16 not measured | the BLER runs use A = 12 at AL1 and A = 140 at AL2; the repetition case is checked only bit for bit |
 | N = 32 and 64 never occur through the ports | with K of at least 36 and E = 108 × AL, the mother code is 128 or more; those paths are checked only in the rate-recovery unit's N-selection sweep and the decoder's direct N = 64 trial |
-| `make formal` fails on one task | the sorter proof at L = 8, beyond the L = 2 and 4 that the plan asks for, was still undecided after 28 minutes; the other 39 properties pass (`doc/formal.rst`) |
-| Decode length proved only as a stop bound | a whole decode needs several hundred cycles on the full datapath, beyond what the engines reached; the proof covers the end of a decode within 16 cycles of an abort or early stop, bounded at 24 cycles |
-| `make synth` fails for two units | `plw_rate_recover` and `plw_list_dec` do not finish Yosys synthesis within 30 minutes, so they have no timing figures; the nine other units meet 2.713 ns before placement (`doc/synthesis.rst`) |
-| Ten mutants survive | M01, M05, M16, M18, M21, M22, M26, M28, M29 and M30 of `dv/mutants/mutants.tsv` survive their tests and are not yet shown equivalent; the reasons are in `dv/mutants/known_survivors.txt` |
+| Decode length proved only as a stop bound | a whole decode needs several hundred cycles on the full datapath; the proof covers the end of a decode within 16 cycles of an abort or early stop, bounded at 24 cycles, and the 1,250-cycle bound is measured by `make test-list_dec` |
+| Sorter proved at L = 2 and 4 only | the L = 8 sorter was undecided after 28 minutes and is checked in simulation; the occasion queue is proved at depths 3 and 4, and depth 8 (9 minutes) is outside `make formal` |
+| Mutant equivalence uses Yosys's equivalence passes, not eqy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour; `dv/mutants/equiv.py` runs the same passes directly |
+| Platform register-file stubs disagree with their LEF | the Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins; the models in `rtl/macros` follow the LEF and Liberty, and a same-cycle read and write of one row is modelled as returning the old word, which a real macro must be checked for |
+| No gate-level simulation and no `make pnr` | the synthesized-netlist test in Icarus and the routed flow are not built yet |
+| Internal ready during reset | `plw_llr_fetch` raises its trial ready while reset is asserted; no transfer can occur because the skip controller shares the reset, and the block's ports follow the reset rules of the interface specification |
