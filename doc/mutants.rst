@@ -55,12 +55,22 @@ minutes on the shared machine (5 minutes of processor time).
 Results
 -------
 
-``make mutants`` ran all 30 rows in 2,972 seconds (50 minutes) with four
-jobs, on the shared eight-core machine at a load average of 17 to 19. Most
-of that time goes into the 17 rows whose test rebuilds the top-level
-testbench, about 6 minutes each at that load. The run ends with 23 passed,
-0 failed: 22 mutants killed, M16 proved equivalent, M01 and M26 waived, and
-M18, M21, M28, M29 and M30 listed as known survivors.
+The decoder's restructure removed the lines of M18, M19 and M21, so their
+rows left the table, and a later draw added M31, M32 and M33 on lines of the
+restructured decoder (data logic, as the three removed rows were). Rows whose
+line had only moved keep their text with the new line number. M12's line, an
+``if`` on the reset of the abort and error-clear pulses, was first run
+against ``test-top-registers``, which never aborts, so its row now names
+``test-top-abort``.
+
+``make mutants`` builds each mutant's testbench without module inlining and
+through a compiler cache that a build of the unmodified tree fills first, so
+a mutant recompiles little more than its own module. It ran all 30 rows in
+12 minutes 47 seconds with four jobs on the eight-core machine, most of it
+the equivalence check of M16. The run ended with 22 mutants killed, M16
+proved equivalent, M01 and M26 waived, and M28, M29, M30 and M33 listed as
+known survivors. M12 was then run alone against ``test-top-abort`` and is
+killed.
 
 Surviving lines
 ---------------
@@ -103,7 +113,11 @@ killed by a test, proved equivalent, waived or listed as a known survivor.
      - skip controller
      - release-only trial defaults to ones
      - known survivor
-   * - M18, M21, M29, M30
+   * - M12
+     - register block
+     - abort and error-clear pulses held in reset
+     - killed by ``test-top-abort``
+   * - M29, M30, M33
      - list decoder
      - see ``dv/mutants/known_survivors.txt``
      - known survivors
