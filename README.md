@@ -132,4 +132,5 @@ size. The statistical figures, their methods and confidence bounds are in
 | Mutant equivalence uses Yosys's equivalence passes, not eqy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour; `dv/mutants/equiv.py` runs the same passes directly |
 | Platform register-file stubs disagree with their LEF | the Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins; the models in `rtl/macros` follow the LEF and Liberty, and a same-cycle read and write of one row is modelled as returning the old word, which a real macro must be checked for |
 | No gate-level simulation and no `make pnr` | the synthesized-netlist test in Icarus and the routed flow are not built yet |
+| Four mutants survive | M28, M29, M30 and M33 of `dv/mutants/mutants.tsv` survive their tests and are not shown equivalent; the reasons are in `dv/mutants/known_survivors.txt`. M01 and M26 are waived with their reasons in the table |
 | Internal ready during reset | `plw_llr_fetch` raises its trial ready while reset is asserted; no transfer can occur because the skip controller shares the reset, and the block's ports follow the reset rules of the interface specification |
