@@ -5,8 +5,10 @@ COVER_BUILD := $(BUILD)/cover
 COVER_DATA := $(COVER_BUILD)/data
 COVER_DIR := dv/cover
 COVER_MIN ?= 90
-COVER_UNIT_TESTS := test-cand_gen test-list_dec test-rate_recover test-formal-sim test-llr_fetch
-COVER_TESTS = $(COVER_UNIT_TESTS) $(TOP_TESTS)
+COVER_UNIT_TESTS := test-cand_gen test-list_dec test-rate_recover test-formal-sim test-llr_fetch \
+  test-crc_check
+COVER_TESTS = $(COVER_UNIT_TESTS) $(filter-out test-top-random,$(TOP_TESTS)) \
+  $(addprefix test-top-random-,$(RANDOM_SEEDS))
 
 # Instrument the builds that the tests already use, so coverage only merges and reports.
 # Every run names its own data file, because one target can run its binary several times.
@@ -25,7 +27,7 @@ $(COVER_STAMP):
 	touch $@
 
 $(TOP_BIN) $(CAND_GEN_LIST_BIN) $(CAND_GEN_ARITH_BIN) $(FORMAL_SIM_BIN) $(LLR_FETCH_BIN) \
-  $(LIST_DEC_BUILD)/obj_q4/Vtb_list_dec $(LIST_DEC_BUILD)/obj_q2/Vtb_list_dec: $(COVER_STAMP)
+  $(LIST_DEC_BUILD)/obj_q4/Vtb_list_dec $(LIST_DEC_BUILD)/obj_q2/Vtb_list_dec $(CRC_CHECK_BIN): $(COVER_STAMP)
 
 # Cover points of the top-level testbench
 TOP_TB_FILES += dv/top/plw_tb_cover.sv

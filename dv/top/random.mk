@@ -44,7 +44,8 @@ $(TOP_BUILD)/$(RANDOM_CASE)_%/program.txt: dv/tests/cases/$(RANDOM_CASE).py $(TO
 $(RANDOM_RUNS): test-top-random-%: $(TOP_BIN) $(TOP_BUILD)/$(RANDOM_CASE)_%/program.txt
 	@echo "== random seed $*"
 	@dir=$(TOP_BUILD)/$(RANDOM_CASE)_$*; rm -f $$dir/result; \
-	  $(TOP_BIN) +vectors=$$dir +verilator+rand+reset+2 +verilator+seed+$* $(TOP_RUN_FLAGS) 2>&1 | \
+	  $(TOP_BIN) +vectors=$$dir +verilator+rand+reset+2 +verilator+seed+$* $(COVER_RUN_FLAGS) \
+	    $(TOP_RUN_FLAGS) 2>&1 | \
 	    tee $$dir/sim.log | sed -e '/^- /d' -e '/^[0-9]* passed, [0-9]* failed$$/d' -e 's/^/seed $*: /'; \
 	  status=$${PIPESTATUS[0]}; \
 	  summary=$$(grep -E $(TOP_SUMMARY) $$dir/sim.log | tail -1); \

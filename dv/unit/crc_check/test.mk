@@ -23,7 +23,7 @@ test-crc_check: venv $(CRC_CHECK_BIN)
 	    --out $(CRC_CHECK_BUILD)/seed$$seed/vectors.txt || exit 1; \
 	  echo "== CRC check trials, seed $$seed"; \
 	  $(CRC_CHECK_BIN) +vectors=$(CRC_CHECK_BUILD)/seed$$seed/vectors.txt +verilator+rand+reset+2 \
-	    +verilator+seed+$$seed > $(CRC_CHECK_BUILD)/seed$$seed/sim.log 2>&1; \
+	    +verilator+seed+$$seed $(COVER_RUN_FLAGS) > $(CRC_CHECK_BUILD)/seed$$seed/sim.log 2>&1; \
 	  status=$$?; cat $(CRC_CHECK_BUILD)/seed$$seed/sim.log; \
 	  [ $$status -eq 0 ] || { echo "test-crc_check seed $$seed failed"; exit 1; }; \
 	  grep -Eq '^[0-9]+ passed, 0 failed$$' $(CRC_CHECK_BUILD)/seed$$seed/sim.log || \
