@@ -291,7 +291,9 @@ after ``make test``. Every Verilator build of ``make test`` carries
 ``--coverage-line --coverage-user``, and every run writes its own data file
 into ``build/cover/data``. The target merges the newest data of each unit test
 with a simulation (``test-cand_gen``, ``test-list_dec``, ``test-rate_recover``,
-``test-llr_fetch``, ``test-formal-sim``) and of each top-level case with ``verilator_coverage``,
+``test-llr_fetch``, ``test-crc_check``, ``test-formal-sim``), of each
+top-level case and of each CI seed of the random test with
+``verilator_coverage``,
 writes an annotated copy of the sources into ``build/cover/annotate``, and
 reads the merged database. A line or branch point counts as hit when any
 instance of its module hit it. Points in the testbench are not counted.
@@ -327,11 +329,11 @@ with its reason. They are of four kinds:
      - Make target
    * - lines of ``rtl/`` hit
      - at least 90 %
-     - 99.8 % (1,560 of 1,563)
+     - 99.9 % (1,579 of 1,581)
      - ``coverage``
    * - branches of ``rtl/`` hit
      - at least 90 %
-     - 99.2 % (875 of 882)
+     - 99.6 % (908 of 912)
      - ``coverage``
    * - cover point bins hit
      - every bin that is not a known gap
@@ -339,11 +341,12 @@ with its reason. They are of four kinds:
      - ``coverage``
 
 The figures are from ``make test`` with ``SEED`` 1 followed by
-``make coverage``, with 52 points excluded. The weakest files are
-``plw_rate_recover_accum`` (15 of 16 branches), ``plw_rate_recover_params``
-(21 of 22 branches), ``plw_cand_gen_enum`` (23 of 24 branches) and
-``plw_skip_ctrl`` (42 of 43 lines, 68 of 70 branches). The 10 points that no
-test reaches yet are listed in ``build/cover/uncovered.txt``.
+``make coverage``, with 52 points excluded, on a clean clone with the random
+test's CI seeds included. The weakest files are ``plw_rate_recover_params``
+(21 of 22 branches), ``plw_cand_gen_enum`` (23 of 24 branches),
+``plw_list_dec_paths`` (58 of 59 lines, 29 of 30 branches) and
+``plw_skip_ctrl`` (42 of 43 lines, 69 of 70 branches). The 6 points that no
+test reaches are listed in ``build/cover/uncovered.txt``.
 
 The only known gap is the flush whose queue head leaves in the same cycle
 (``plw_cg_flush.cp_stage.head_leaving``). It needs the ``CTRL.FLUSH`` write

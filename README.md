@@ -113,7 +113,8 @@ machine's cores as make jobs, then `make coverage`, `make formal` and
 | False detection with 8 of the 24 CRC bits checked, L = 2 and 8 | about L × 2^-8 per candidate | consistent with the law | `make test-stats` |
 | Wake-up mode on AWGN, steady pattern, 20,000 windows per SNR | at most 1.3 decodes per occasion, miss rate as full search | 1.0135 (−4.6 dB, 1.02% missed) and 1.0867 (−5.5 dB, 7.0% missed) decodes per occasion; the same windows missed as full search | `make stats` |
 | Random top-level test, 12 fixed seeds over the whole configuration space | every record, decision and release as the model | all pass | `make test-top-random` |
-| RTL line and branch coverage (excluded points listed with reasons) | at least 90% | see `doc/verification.rst` | `make coverage` |
+| RTL line and branch coverage (52 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,579 of 1,581), 99.6% of branches (908 of 912) | `make coverage` |
+| Cover-point bins | every bin, or a listed known gap | 142 of 143, the one gap listed | `make coverage` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 457 ps (decoder f or g step) | `make synth` |
 
 The decoder figures are bit-exact against the reference model at every list
@@ -131,6 +132,7 @@ size. The statistical figures, their methods and confidence bounds are in
 | Sorter proved at L = 2 and 4 only | the L = 8 sorter was undecided after 28 minutes and is checked in simulation; the occasion queue is proved at depths 3 and 4, and depth 8 (9 minutes) is outside `make formal` |
 | Mutant equivalence uses Yosys's equivalence passes, not eqy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour; `dv/mutants/equiv.py` runs the same passes directly |
 | Platform register-file stubs disagree with their LEF | the Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins; the models in `rtl/macros` follow the LEF and Liberty, and a same-cycle read and write of one row is modelled as returning the old word, which a real macro must be checked for |
+| One cover-point bin not hit | a flush in the cycle in which the generator pops the queue head needs an APB write placed on a chosen cycle of the design, which the testbench cannot do (`dv/cover/known_gaps.txt`) |
 | No gate-level simulation and no `make pnr` | the synthesized-netlist test in Icarus and the routed flow are not built yet |
 | Four mutants survive | M28, M29, M30 and M33 of `dv/mutants/mutants.tsv` survive their tests and are not shown equivalent; the reasons are in `dv/mutants/known_survivors.txt`. M01 and M26 are waived with their reasons in the table |
 | Internal ready during reset | `plw_llr_fetch` raises its trial ready while reset is asserted; no transfer can occur because the skip controller shares the reset, and the block's ports follow the reset rules of the interface specification |
