@@ -12,8 +12,11 @@ puts "== $top: read netlist"
 read_verilog $::env(SYNTH_NETLIST)
 link_design $top
 
-# Stop if any instance is left without a timing model
+# Stop if any leaf instance is left without a timing model
 foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
   set ref [get_property $cell ref_name]
   if {[get_lib_cells -quiet */$ref] eq ""} {
     error "$top: instance [get_full_name $cell] of $ref has no timing model"
@@ -22,6 +25,15 @@ foreach cell [get_cells -hierarchical *] {
 
 puts "== $top: constraints"
 read_sdc $::env(SYNTH_SDC)
+
+# Leave the paths of the synchronized reset to the placed design. Before
+# placement it reaches about 10,000 flops and the decoder clock enable through
+# one unbuffered net, whose slew makes every such path meaningless.
+set reset_sources [get_cells -quiet -hierarchical {u_sync*stage_q*}]
+if {[llength $reset_sources] == 0} {
+  error "$top: reset synchronizer flops not found"
+}
+set_false_path -from $reset_sources
 
 # Collect the macro pins, which all_registers does not return
 set macros [get_cells -quiet -hierarchical -filter "ref_name=~fake*"]

@@ -31,6 +31,11 @@ def read_top_cells(stat_file):
     flops = 0
     macros = {}
     for line in stat_file.read_text().splitlines():
+        # Count only the totals of a hierarchical netlist, which follow its per-module lists
+        if line.strip() == "=== design hierarchy ===":
+            flops = 0
+            macros = {}
+            continue
         match = re.match(r"^\s+(\d+)\s+\S+\s+cells$", line)
         if match:
             total = int(match.group(1))
