@@ -80,13 +80,27 @@ the generic synthesis), an empty adder map and the macro LEF and Liberty files
 of every shape that the RAM wrappers can select (``syn/macros.mk``). The flow
 reads the macros as black boxes from their Liberty, so their simulation models
 never reach synthesis. It also defines ``PLW_ASAP7_ICG``, which selects the
-library clock gate in ``plw_clock_gate``.
+library clock gate in ``plw_clock_gate``. The flow runs with
+``SYNTH_HIERARCHICAL = 1``, so the hierarchy is kept through generic synthesis
+and mapping. A flat run spent over an hour in the coarse checks and
+optimizations of the whole block without finishing. ``SYNTH_MEMORY_MAX_BITS``
+is raised to 8,192 bits, the largest constant table, because the flow also
+counts ROMs as memories. Every array over 4,096 bits that Yosys still infers
+is a ROM (hashing powers, modulo spans, CRC remainders, polar reliability and
+rank), which maps to logic. Every RAM of that size is a macro behind a
+wrapper.
 
 OpenSTA then reads the five RVT slow-corner libraries of the platform, the
 macro Liberty files and the flow's netlist ``1_2_yosys.v``. It stops if any
-instance has no timing model, applies ``syn/constraint.sdc`` and reports the
-paths listed above. Before placement the clock is ideal, so the clock gate
+leaf instance has no timing model, applies ``syn/constraint.sdc`` and reports
+the paths listed above. Before placement the clock is ideal, so the clock gate
 and the macros add no insertion delay, and net delay is only pin capacitance.
+The paths launched by the reset synchronizer are set false in this step only.
+Until placement builds its tree, the synchronized reset reaches about 10,000
+flops and the decoder clock enable through one unbuffered inverter, whose
+slew of about 99 ns makes every such path meaningless. The placed design must
+time them, including the path from the synchronizer to the clock gate's
+enable.
 
 RAM macros
 ----------
@@ -262,38 +276,45 @@ Results
 Whole design
 ~~~~~~~~~~~~
 
-The flow's synthesis of ``plw_top`` was run on the RTL of this revision, with
-the same ``syn/config.mk`` as ``make synth-top``, and was stopped by hand
-after 66 minutes while it was still in the coarse passes. There are therefore
-no cell, flop, area or timing figures for the whole design yet. The steps took
-the following wall-clock times on a shared, fully loaded machine.
+The figures below come from the flow's synthesis of ``plw_top`` with
+``syn/config.mk``, as ``make synth-top`` runs it, followed by the timing step
+of ``syn/sta_top.tcl`` on its netlist. The synthesis took 40 minutes on the
+shared machine. The timing step was run again by hand with the same command
+after two changes to the script, which skip hierarchical instances in the
+timing-model check and set the reset synchronizer's paths false. The whole of
+``make synth`` has not been run since those changes.
 
 .. list-table::
    :header-rows: 1
 
-   * - Step
-     - Time
-     - Note
-   * - read and canonicalize (``1_1_yosys_canonicalize``)
-     - 7 min
-     - ``proc_prune`` 246 s of it, 2.3 GB peak memory
-   * - ``synth -run :fine``, processes and the first ``check``
-     - 9 min
-     -
-   * - flattening and the second ``check``
-     - 28 min
-     - the ``check`` pass alone about 23 min
-   * - coarse ``opt`` and ``fsm``
-     - 21 min
-     - stopped in the ``opt`` after ``fsm``
+   * - Figure
+     - Value
+   * - cells
+     - 652,420
+   * - flops
+     - 80,534
+   * - macros
+     - 2 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
+   * - clock gates
+     - 1 ``ICGx1_ASAP7_75t_R``
+   * - area
+     - 85,830 µm², macros included
+   * - worst setup slack
+     - 96.8 ps, ``apb_req_i[46]`` to ``apb_rsp_o[0]``, input to output
+   * - worst register-to-register slack
+     - 518.6 ps, ``u_list_dec/state_q[2]`` to an LLR bank row of path 4
+       (the f or g step)
+   * - worst hold slack
+     - −29.4 ps, ``apb_req_i[10]`` to ``u_regs/axi_error_clear_o``, with ideal
+       clocks and the 20 ps minimum input delay
 
-The generic mapping, the flow's ABC run and the timing were not reached.
-``plw_list_dec`` and ``plw_rate_recover`` do not finish synthesis even on their
-own (see below), so the whole design cannot finish until they are smaller.
-The timing step and the summary of ``make synth-top`` have been run only on a
-small netlist written by hand with one macro, the clock gate and three flops,
-where the gated flops were clocked by ``core_clock`` and the enable was
-checked at the gate.
+The decoder holds most of the design: its eight LLR banks are 20,644 cells
+each and its path state 96,975 cells. The worst setup path is the APB
+response of ``plw_regs``, which gets only 20 % of the cycle as a path from an
+input to an output. The hold figure is at the slow corner before clock tree
+synthesis, where hold is not yet repaired, and it is not a check of this
+step. The maximum slew of the unbuffered reset net is also reported as
+violated until placement.
 
 Units
 ~~~~~

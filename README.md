@@ -115,6 +115,7 @@ machine's cores as make jobs, then `make coverage`, `make formal` and
 | Random top-level test, 12 fixed seeds over the whole configuration space | every record, decision and release as the model | all pass | `make test-top-random` |
 | RTL line and branch coverage (52 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,579 of 1,581), 99.6% of branches (908 of 912) | `make coverage` |
 | Cover-point bins | every bin, or a listed known gap | 142 of 143, the one gap listed | `make coverage` |
+| Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 652,420 cells, 80,534 flops, 12 register-file macros, 85,830 µm²; worst setup slack 96.8 ps (APB input to output), register to register 518.6 ps (decoder f or g step) | `make synth` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 457 ps (decoder f or g step) | `make synth` |
 
 The decoder figures are bit-exact against the reference model at every list
@@ -133,6 +134,8 @@ size. The statistical figures, their methods and confidence bounds are in
 | Mutant equivalence uses Yosys's equivalence passes, not eqy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour; `dv/mutants/equiv.py` runs the same passes directly |
 | Platform register-file stubs disagree with their LEF | the Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins; the models in `rtl/macros` follow the LEF and Liberty, and a same-cycle read and write of one row is modelled as returning the old word, which a real macro must be checked for |
 | One cover-point bin not hit | a flush in the cycle in which the generator pops the queue head needs an APB write placed on a chosen cycle of the design, which the testbench cannot do (`dv/cover/known_gaps.txt`) |
+| Reset paths not timed yet | before placement the synchronized reset is one unbuffered net, so the timing step of `make synth` sets the synchronizer's paths false; recovery, removal and the path from the synchronizer to the decoder clock gate's enable must be timed in the placed design |
+| `make synth` not rerun as a whole | the whole-design figures come from the flow's synthesis and a rerun of its timing step after the timing script was changed; the 40-minute synthesis was not repeated |
 | No gate-level simulation and no `make pnr` | the synthesized-netlist test in Icarus and the routed flow are not built yet |
 | Four mutants survive | M28, M29, M30 and M33 of `dv/mutants/mutants.tsv` survive their tests and are not shown equivalent; the reasons are in `dv/mutants/known_survivors.txt`. M01 and M26 are waived with their reasons in the table |
 | Internal ready during reset | `plw_llr_fetch` raises its trial ready while reset is asserted; no transfer can occur because the skip controller shares the reset, and the block's ports follow the reset rules of the interface specification |
