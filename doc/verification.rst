@@ -680,6 +680,20 @@ covers more in the model among the 3,615 that the writer ranks (every
 at ``JOBS=2`` on a machine shared with other builds, most of it in the
 Verilator build.
 
+CRC check unit test
+-------------------
+
+``make test-crc_check`` runs ``plw_crc_check`` alone against list decisions
+that ``dv/unit/crc_check/gen_vectors.py`` writes with the outcome of each
+trial from the model's ``check_decisions``. The testbench plays the decoder
+side: it loads the interleaver pattern through the read port, sends the
+permutations and decoded bits of each trial in decode order and compares the
+outcome, the passing list index and the RNTI entry. Its starved trials offer
+decoded bits before the interleaver entries they need have loaded, which the
+decoder's own test never does, and other trials have several passing paths,
+corrupted paths and RNTI sets that share their high byte. It runs on two
+seeds.
+
 Limitations
 -----------
 
@@ -687,8 +701,8 @@ The following are not checked at the top level:
 
 * the ports between power-up and the first rising clock edge in reset, because
   a synchronized reset that starts low from random initial state has no
-  falling edge in simulation; the gate-level run that starts from X covers
-  power-up;
+  falling edge in simulation; a gate-level run that starts from X would cover
+  power-up, and none exists yet;
 
 * that a running decode ends within 16 cycles of an abort, and that a decision
   reaches the decision queue before the summary of its command;
