@@ -95,7 +95,12 @@ installs gcc, ccache and python3-venv with apt where they are missing.
 
 The test command is `make lint test elab`. `.ci/run` runs it with half the
 machine's cores as make jobs, then `make coverage`, `make formal` and
-`make mutants`.
+`make mutants`. On a clean clone with an empty HOME, limited to six of this
+machine's eight cores, `.ci/run` passed in 29 minutes: lint, test and elab
+7.5 minutes, coverage 2 seconds, formal 4.5 minutes and the mutants 17
+minutes. Limited to two cores, the same stages took 15.7, 0, 9 and 37
+minutes, about 63 minutes in all (measured stage by stage on the same
+revision of the RTL).
 
 ## Measured results
 
