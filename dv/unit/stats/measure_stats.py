@@ -110,7 +110,7 @@ def build_jobs(args):
         for esn0 in WAKE_SNRS:
             jobs += chunks("wake", (esn0,), args.windows, WAKE_CHUNK, args.seed)
     if "noise" in parts:
-        for A, level, L, rntis, decodes in NOISE_RUNS:
+        for A, level, L, rntis, decodes in args.noise_runs or NOISE_RUNS:
             total = int(decodes * args.noise_scale)
             jobs += chunks("noise", (A, level, L, rntis), total, NOISE_CHUNK[L], args.seed)
     return jobs
@@ -258,11 +258,20 @@ def report(counts, expected, header):
     return lines, len(verdicts) - passed
 
 
+def noise_run(text):
+    fields = [int(field) for field in text.split(",")]
+    if len(fields) != 5:
+        raise argparse.ArgumentTypeError("expected A,level,L,RNTIs,decodes")
+    return tuple(fields)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--trials", type=int, default=40000, help="transmissions per sweep point")
     parser.add_argument("--noise-scale", type=float, default=1.0, help="scale of the noise-only decode counts")
     parser.add_argument("--windows", type=int, default=20000, help="wake-up windows per Es/N0")
+    parser.add_argument("--noise-run", dest="noise_runs", action="append", type=noise_run,
+                        help="A,level,L,RNTIs,decodes of a noise-only run in place of the default set (repeatable)")
     parser.add_argument("--parts", default="ci,bler,wake,noise", help="comma list of ci, bler, wake, noise")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=8)
