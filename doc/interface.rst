@@ -102,7 +102,9 @@ internal reset is released two rising clock edges after ``rst_ni`` rises.
 While the internal reset is asserted, ``PREADY`` is low, so no APB transfer is
 accepted, and ``llr_req_o.en``, ``axi_req_o.aw_valid``, ``axi_req_o.w_valid``,
 ``pwr_req_o.valid`` and ``irq_o`` are low. An APB access may start in the first
-cycle after the internal reset ends and is served normally.
+cycle after the internal reset ends and is served normally. An access whose
+setup phase falls in reset is decoded in the first cycle after the reset ends,
+so it takes one wait state more than it would otherwise.
 
 A reset in the middle of a decode discards every command, candidate, record and
 decision in the block. AXI bursts that were in flight are abandoned, so the
@@ -124,6 +126,11 @@ queue, a commit into a full queue and a commit while another is pending; these
 have the side effects listed below. ``PSTRB`` selects the bytes written; a byte
 whose strobe is low keeps its value. Reserved bits read as zero and ignore
 writes. ``PPROT`` is ignored.
+
+The block decodes each transfer in its setup phase, so the report writer is
+judged idle or not in that cycle. A record that reaches the writer during the
+access phase of an accepted ``RING_BASE`` or ``RING_SIZE`` write waits until
+the write is done.
 
 Configuration and commit
 ------------------------

@@ -52,10 +52,15 @@ module plw_regs
   typedef logic [NUM_INTERRUPTS-1:0] irq_bits_t;
   typedef logic [COUNTER_WIDTH-1:0] counter_t;
 
-  typedef enum logic {
-    COMMIT_IDLE,
-    COMMIT_CHECK
-  } commit_state_e;
+  // Transfer kind, decoded one cycle ahead of the access
+  typedef struct packed {
+    logic write;
+    logic push;
+    logic overflow;
+    logic commit;
+    logic refused_pending;
+    logic refused_full;
+  } access_t;
 
   // APB request fields
   logic                         psel;
@@ -85,8 +90,6 @@ module plw_regs
   end
 
   // Control and status state
-  logic                                   alive_q;
-  commit_state_e                          commit_state_q;
   logic                                   commit_pending_q;
   plw_cfg_t                               pending_q;
   plw_cfg_t                               active_q;
@@ -140,7 +143,8 @@ module plw_regs
   logic                                   shadow_write;
 
   // Commit check
-  logic                                   check_start;
+  logic                                   check_start_q;
+  logic                                   check_finishing;
   logic                                   check_done;
   plw_cfg_error_e                         check_code;
   logic             [CFG_INDEX_WIDTH-1:0] check_index;
@@ -157,28 +161,30 @@ module plw_regs
   logic                                   command_pop;
 
   // Access decode
-  logic                                   apb_access;
+  logic                                   apb_decode;
   logic                                   apb_ready;
-  logic                                   apb_error;
   logic                                   transfer_done;
   logic                                   write_done;
+  logic                                   decoded_q;
+  logic                                   ready_q;
+  logic                                   error_q;
+  logic             [ APB_DATA_WIDTH-1:0] read_data_q;
+  access_t                                access_d;
+  access_t                                access_q;
+  logic                                   access_error;
   logic                                   mapped;
-  logic                                   apb_setup;
-  logic                                   mapped_q;
-  logic                                   read_only_q;
-  logic                                   ring_select_q;
-  logic [APB_DATA_WIDTH-1:0]              read_data_q;
   logic                                   ring_select;
   logic                                   ring_busy;
-  logic                                   register_write;
+  logic                                   queue_full_next;
+  logic                                   commit_pending_next;
   logic                                   ctrl_write;
   logic                                   commit_request;
-  logic                                   commit_checked;
+  logic                                   push_request;
+  logic                                   register_write;
   logic                                   commit_accept;
   logic                                   commit_check_fail;
   logic                                   commit_refused_pending;
   logic                                   commit_refused_full;
-  logic                                   push_request;
   logic                                   push_accept;
   logic                                   push_overflow;
   logic                                   flush_request;
@@ -305,70 +311,95 @@ module plw_regs
     endcase
   end
 
-  // Classify the access
-  assign apb_access = psel && penable && alive_q;
+  // Classify the transfer in its setup phase. PADDR, PWRITE, PWDATA and PSTRB hold from
+  // setup to the end of the access, so PREADY and PSLVERR come from flops and only PSEL and
+  // PENABLE gate them. The queue and the pending commit are taken as they will stand in the
+  // access phase, because a pop can happen during setup but a push cannot.
   assign mapped = ctrl_status_hit || shadow_hit;
   assign ring_select = paddr == REG_RING_BASE || paddr == REG_RING_SIZE;
   assign ring_busy = ring_select && !ring_idle_i;
+  assign queue_full_next = queue_full && !queue_pop;
+  assign commit_pending_next = commit_pending_q && !marker_pop;
 
-  assign ctrl_write = apb_access && pwrite && paddr == REG_CTRL && pstrb[0];
+  assign ctrl_write = pwrite && paddr == REG_CTRL && pstrb[0];
   assign commit_request = ctrl_write && pwdata[CTRL_COMMIT];
+  assign push_request = pwrite && paddr == REG_CMD_PUSH && pstrb[0] && pwdata[0];
+
   // A commit is refused at once while another is pending or the queue is full,
   // so only a commit whose marker can be placed waits for the check.
-  assign commit_checked = commit_request && !commit_pending_q && !queue_full;
-  assign push_request = apb_access && pwrite && paddr == REG_CMD_PUSH && pstrb[0] && pwdata[0];
+  always_comb begin
+    access_d                 = '0;
+    access_d.write           = pwrite && mapped && !read_only && !ring_busy;
+    access_d.push            = push_request && !queue_full_next;
+    access_d.overflow        = push_request && queue_full_next;
+    access_d.commit          = commit_request && !commit_pending_next && !queue_full_next;
+    access_d.refused_pending = commit_request && commit_pending_next;
+    access_d.refused_full    = commit_request && !commit_pending_next && queue_full_next;
+  end
 
-  // Hold PREADY low while the commit check runs
-  assign check_start = commit_state_q == COMMIT_IDLE && commit_checked;
-  assign apb_ready   = apb_access &&
-                       ((commit_state_q == COMMIT_CHECK) ? check_done : !commit_checked);
+  assign access_error = !mapped
+                     || (pwrite && read_only)
+                     || (pwrite && ring_busy)
+                     || access_d.overflow
+                     || access_d.refused_pending
+                     || access_d.refused_full;
 
+  // Decode in the first cycle of every transfer. That is the setup phase, or an access
+  // phase whose setup fell in reset, which then takes one wait state.
+  assign apb_decode = psel && !decoded_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decoded_q     <= 1'b0;
+      ready_q       <= 1'b0;
+      error_q       <= 1'b0;
+      check_start_q <= 1'b0;
+      access_q      <= '0;
+    end else begin
+      decoded_q     <= psel && !transfer_done;
+      ready_q       <= apb_decode ? !access_d.commit : check_finishing;
+      error_q       <= apb_decode && access_error;
+      check_start_q <= apb_decode && access_d.commit;
+      if (apb_decode) begin
+        access_q <= access_d;
+      end
+    end
+  end
+
+  // Sample read data with the decode, so no port-to-port path runs from PADDR
+  // through the read multiplexers to PRDATA.
+  always_ff @(posedge clk_i) begin
+    if (apb_decode) begin
+      read_data_q <= ctrl_status_rdata | shadow_rdata;
+    end
+  end
+
+  // Complete the transfer, after the commit check if one runs
+  assign apb_ready = psel && penable && ready_q;
   assign transfer_done = apb_ready;
   assign write_done = transfer_done && pwrite;
 
-  assign apb_error = transfer_done && (!mapped_q
-                                    || (pwrite && read_only_q)
-                                    || (pwrite && ring_select_q && !ring_idle_i)
-                                    || (push_request && queue_full)
-                                    || (commit_request && commit_pending_q)
-                                    || (commit_request && queue_full));
-
-  assign register_write = write_done && mapped && !read_only && !ring_busy;
+  assign register_write = write_done && access_q.write;
   assign shadow_write = register_write && shadow_hit;
 
   // Commit outcomes, flush first
   assign flush_request = write_done && ctrl_write && pwdata[CTRL_FLUSH];
-  assign commit_accept          = write_done && commit_request && commit_state_q == COMMIT_CHECK
-                                  && check_code == CFG_ERR_NONE;
-  assign commit_check_fail      = write_done && commit_request && commit_state_q == COMMIT_CHECK
-                                  && check_code != CFG_ERR_NONE;
-  assign commit_refused_pending = write_done && commit_request && commit_pending_q;
-  assign commit_refused_full = write_done && commit_request && !commit_pending_q && queue_full;
+  assign commit_accept = write_done && access_q.commit && check_code == CFG_ERR_NONE;
+  assign commit_check_fail = write_done && access_q.commit && check_code != CFG_ERR_NONE;
+  assign commit_refused_pending = write_done && access_q.refused_pending;
+  assign commit_refused_full = write_done && access_q.refused_full;
   assign abort_request = write_done && ctrl_write && pwdata[CTRL_ABORT];
   assign clear_request = write_done && ctrl_write && pwdata[CTRL_AXI_ERROR_CLEAR];
 
-  assign push_accept = write_done && push_request && !queue_full;
-  assign push_overflow = write_done && push_request && queue_full;
+  assign push_accept = write_done && access_q.push;
+  assign push_overflow = write_done && access_q.overflow;
 
-  // Sample read data and address decode in the setup phase, so no port-to-port
-  // path runs from PADDR through the read multiplexers to PRDATA.
-  assign apb_setup = psel && !penable;
-
-  always_ff @(posedge clk_i) begin
-    if (apb_setup) begin
-      read_data_q <= ctrl_status_rdata | shadow_rdata;
-      mapped_q <= mapped;
-      read_only_q <= read_only;
-      ring_select_q <= ring_select;
-    end
-  end
-
-  // APB response
+  // Gate read data with the ready flop alone, high only in the last access cycle
   always_comb begin
     apb_rsp_o         = '0;
     apb_rsp_o.pready  = apb_ready;
-    apb_rsp_o.pslverr = apb_error;
-    apb_rsp_o.prdata  = apb_ready ? read_data_q : '0;
+    apb_rsp_o.pslverr = psel && penable && error_q;
+    apb_rsp_o.prdata  = ready_q ? read_data_q : '0;
   end
 
   // Shadow configuration
@@ -388,9 +419,10 @@ module plw_regs
   plw_regs_check u_check (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .start_i       (check_start),
+    .start_i       (check_start_q),
     .shadow_i      (shadow),
     .active_i      (active_q),
+    .finishing_o   (check_finishing),
     .done_o        (check_done),
     .code_o        (check_code),
     .index_o       (check_index),
@@ -429,26 +461,6 @@ module plw_regs
   assign queue_pop   = queue_valid_o && queue_ready_i;
   assign marker_pop  = queue_pop && queue_entry_o.marker;
   assign command_pop = queue_pop && !queue_entry_o.marker;
-
-  // Accept APB transfers once out of reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alive_q <= 1'b0;
-    end else begin
-      alive_q <= 1'b1;
-    end
-  end
-
-  // Commit sequencing
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commit_state_q <= COMMIT_IDLE;
-    end else if (check_start) begin
-      commit_state_q <= COMMIT_CHECK;
-    end else if (transfer_done) begin
-      commit_state_q <= COMMIT_IDLE;
-    end
-  end
 
   // Configuration banks and epoch
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -583,7 +595,9 @@ module plw_regs
       staging_q    <= staging_d;
       ring_cfg_q   <= ring_cfg_d;
       clock_ctrl_q <= clock_ctrl_d;
-      ring_reset_q <= register_write && ring_select;
+      // Hold the writer in ring reset during the access, because it was found idle in the
+      // setup phase and must not take a record into the old ring before the write lands.
+      ring_reset_q <= apb_decode && access_d.write && ring_select;
     end
   end
 
@@ -670,12 +684,32 @@ module plw_regs
       pstrb
   ));
 
+  plw_regs_decode_in_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel && !penable |-> apb_decode);
+
+  plw_regs_decode_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_decode |=> queue_full == $past(
+      queue_full_next
+  ) && commit_pending_q == $past(
+      commit_pending_next
+  ));
+
+  plw_regs_error_one_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) error_q |-> ready_q && !access_q.commit);
+
+  plw_regs_ready_last_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_q |-> psel && penable);
+
   plw_regs_check_holds_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    commit_state_q == COMMIT_CHECK |-> commit_request && !commit_pending_q);
+    check_start_q |-> psel && penable && commit_request && !commit_pending_q && !queue_full);
 
   plw_regs_check_wait_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) check_start |-> ##[1:16] check_done);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_start_q |-> ##[1:16] check_done);
+
+  plw_regs_check_done_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    check_done |-> apb_ready && access_q.commit);
 
   plw_regs_one_pending_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -705,7 +739,16 @@ module plw_regs
 
   plw_regs_ring_write_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    register_write && ring_select |-> ring_idle_i);
+    register_write && ring_select |-> ring_reset_o && $past(
+      ring_idle_i
+  ));
+
+  // Check in reset, so no disable. The first edge is skipped, because a reset that is
+  // low from power-up has no falling edge to clear the flops before it.
+  plw_regs_quiet_in_reset :
+  assert property (@(posedge clk_i) 1'b1 ##1 !rst_ni |->
+    !apb_rsp_o.pready && !apb_rsp_o.pslverr && !queue_valid_o && !abort_valid_o
+      && !ring_reset_o && !axi_error_clear_o && !irq_o);
 
   // verible-verilog-format: on
 

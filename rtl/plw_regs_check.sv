@@ -10,6 +10,7 @@ module plw_regs_check
   input  logic                             start_i,
   input  plw_cfg_t                         shadow_i,
   input  plw_cfg_t                         active_i,
+  output logic                             finishing_o,
   output logic                             done_o,
   output plw_cfg_error_e                   code_o,
   output logic           [INDEX_WIDTH-1:0] index_o,
@@ -303,6 +304,7 @@ module plw_regs_check
     end
   end
 
+  assign finishing_o    = stage_valid_q[NUM_STAGES-2];
   assign done_o         = stage_valid_q[NUM_STAGES-1];
   assign code_o         = code_q;
   assign index_o        = index_q;
@@ -324,6 +326,14 @@ module plw_regs_check
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> !$isunknown(
       code_o
   ) && code_o != CFG_ERR_PENDING);
+
+  plw_regs_check_finishing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) finishing_o |=> done_o);
+
+  // Check in reset, so no disable. The first edge is skipped, because a reset that is
+  // low from power-up has no falling edge to clear the flops before it.
+  plw_regs_check_quiet_in_reset :
+  assert property (@(posedge clk_i) 1'b1 ##1 !rst_ni |-> !finishing_o && !done_o);
 
   // verible-verilog-format: on
 

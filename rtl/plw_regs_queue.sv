@@ -114,6 +114,11 @@ module plw_regs_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_o && entry_o.marker |-> !entry_o.flushed);
 
+  // Check in reset, so no disable. The first edge is skipped, because a reset that is
+  // low from power-up has no falling edge to clear the flops before it.
+  plw_regs_queue_quiet_in_reset :
+  assert property (@(posedge clk_i) 1'b1 ##1 !rst_ni |-> !valid_o && !full_o);
+
   // verible-verilog-format: on
 
 endmodule
