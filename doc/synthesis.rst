@@ -311,7 +311,9 @@ timing-model check and set the reset synchronizer's paths false. The whole of
 The decoder holds most of the design: its eight LLR banks are 20,644 cells
 each and its path state 96,975 cells. The worst setup path is the APB
 response of ``plw_regs``, which gets only 20 % of the cycle as a path from an
-input to an output. The hold figure is at the slow corner before clock tree
+input to an output. These whole-design figures were measured before the APB
+response was decoded in the setup phase (see Units) and have not been measured
+again since. The hold figure is at the slow corner before clock tree
 synthesis, where hold is not yet repaired, and it is not a check of this
 step. The maximum slew of the unbuffered reset net is also reported as
 violated until placement.
@@ -342,13 +344,13 @@ path" runs from a register or RAM macro to a register or RAM macro.
      - Internal slack
      - Internal path
    * - ``plw_regs``
-     - 19,047
-     - 3,922
+     - 19,780
+     - 3,927
      - 0
-     - 39.9
-     - ``apb_req_i[41]`` to ``apb_rsp_o[1]``
-     - 1839.8
-     - ``hit_count_q[0]_reg`` to ``hit_count_q[31]_reg``
+     - 394.1
+     - ``apb_req_i[53]`` to ``apb_rsp_o[33]``
+     - 1983.4
+     - ``u_check.code_o[0]_reg`` to ``u_queue.entries_q[99]_reg``
    * - ``plw_cand_gen``
      - 31,425
      - 4,676
@@ -434,9 +436,15 @@ Every unit in the table meets 2,713 ps before placement, through the port
 budgets and register to register. The narrowest internal margin is the f or g
 step of ``plw_list_dec`` (457 ps), followed by ``plw_crc_check`` (1,046 ps)
 and ``plw_cand_gen`` (the pipelined hashing multiply). The narrowest overall
-figure is the APB response of ``plw_regs``, which goes from ``apb_req_i`` to
-``apb_rsp_o`` in the same cycle for a zero-wait-state access, so it gets only
-20 % of the cycle.
+figure is the path of ``plw_list_dec`` from ``abort_tag_i`` to
+``sort_valid_o`` (104.9 ps). The APB response of ``plw_regs`` still goes from
+``apb_req_i`` to ``apb_rsp_o`` in the same cycle for a zero-wait-state access,
+but the transfer is decoded in its setup phase, so only ``PSEL`` and
+``PENABLE`` reach ``PREADY`` and ``PSLVERR``, where they are ANDed with a
+flop. In the row above, ``apb_req_i[53]`` is ``PSEL`` and ``apb_rsp_o[33]``
+is ``PREADY``. The row of ``plw_regs`` was measured with
+``make build/synth/plw_regs/done`` after that change. Before it, the worst
+slack was 39.9 ps, from ``PADDR`` through the access decode to ``PRDATA``.
 
 ``plw_report_wr`` had a negative port-to-port path from the ring read pointer
 to the ring-full event and to ``rec_ready_o``, which returns to
