@@ -491,6 +491,15 @@ record words, tags and LLR beat data are hexadecimal, and every other number
        ``PSLVERR``
    * - ``poll A D M N``
      - read A until the masked data equals D, failing after N cycles
+   * - ``observe K A M V1 V2 V3 V4``
+     - read A; the data under mask M must equal one of V1 to V4,
+       and it is kept as observation K for ``recif`` and ``altif`` lines; a
+       value is repeated to allow fewer
+   * - ``mark``, ``at N``
+     - take the cycle in which the last APB transfer completed as the
+       reference, then place the next APB transfer so that it completes N
+       cycles after it; the step fails while the poller runs, and the
+       transfer fails when it cannot complete in that cycle
    * - ``load I``
      - the demodulator writes image I once its region is free; the next
        accepted push is taken as the command that owns it
@@ -547,9 +556,15 @@ of it may be seen. The entries are:
      - a record, word 0 first
    * - ``orec G K W0 .. W7``
      - a record of the K-th push of fill group G
+   * - ``recif K V W0 .. W7``
+     - a record that is expected only when observation K was V; otherwise
+       only its alternatives are accepted
    * - ``alt W0 .. W7``
      - another record that is accepted in place of the previous one (the
        summary of a command aborted at a point the test does not pin down)
+   * - ``altif K V W0 .. W7``
+     - as ``alt``, but accepted only when observation K was V (the summary
+       of a queue head that may have left the queue before a flush)
    * - ``dec W D V T H``
      - a power decision: wake, dormancy, dormancy valid, window tag, from hit
    * - ``rel T``, ``orel G K T``

@@ -48,7 +48,17 @@ package plw_tb_pkg;
     int exp_record_segment[$];
     int exp_record_group[$];
     int exp_record_index[$];
+    int exp_record_key[$];
+    logic [31:0] exp_record_value[$];
     logic [511:0] alternatives[int][$];
+    int alternative_key[int][$];
+    logic [31:0] alternative_value[int][$];
+    logic [31:0] observed[int];
+
+    // A record or alternative that depends on an observation
+    function bit allowed(int key, logic [31:0] value);
+      return key < 0 || observed.exists(key) && observed[key] == value;
+    endfunction
     int record_pos;
     logic [16:0] exp_decision[$];
     int exp_decision_segment[$];
@@ -146,16 +156,29 @@ package plw_tb_pkg;
         return;
       end
       expected = exp_record[record_pos];
-      match = (seen === expected);
+      match = seen === expected &&
+          allowed(exp_record_key[record_pos], exp_record_value[record_pos]);
       if (!match && alternatives.exists(record_pos)) begin
         foreach (alternatives[record_pos][a]) begin
-          if (seen === alternatives[record_pos][a]) begin
+          if (!match && seen === alternatives[record_pos][a] && allowed(
+                  alternative_key[record_pos][a], alternative_value[record_pos][a]
+              )) begin
+            $display("[%0d] record %0d (tag %02h) matches alternative %0d", cycle,
+                     records_seen - 1, seen[15:8], a + 1);
             match = 1;
             expected = seen;
           end
         end
       end
       record_pos++;
+      if (!match && alternatives.exists(record_pos - 1)) begin
+        $display("  record %0d: %0d alternatives, none allowed by the observations and equal",
+                 records_seen - 1, alternatives[record_pos-1].size());
+      end
+      if (!match && seen === expected) begin
+        $display("  record %0d: observation %0d does not allow the expected record",
+                 records_seen - 1, exp_record_key[record_pos-1]);
+      end
       if (!match) begin
         for (int w = 0; w < RECORD_BEATS; w++) begin
           if (seen[64*w+:64] !== expected[64*w+:64]) begin
@@ -236,6 +259,7 @@ package plw_tb_pkg;
       int index;
       logic [63:0] word[8];
       logic [31:0] value[5];
+      int key;
 
       seg = -1;
       fd  = $fopen({dir, "/records.txt"}, "r");
@@ -246,10 +270,27 @@ package plw_tb_pkg;
         if ($sscanf(line, "%s", op) != 1) continue;
         group = -1;
         index = 0;
+        key = -1;
+        value[0] = '0;
         if (op == "seg") begin
           seg++;
           segment_prefix.push_back(line.substr(4, 9) == "prefix");
           continue;
+        end else if (op == "recif") begin
+          void'($sscanf(
+              line,
+              "recif %d %h %h %h %h %h %h %h %h %h",
+              key,
+              value[0],
+              word[0],
+              word[1],
+              word[2],
+              word[3],
+              word[4],
+              word[5],
+              word[6],
+              word[7]
+          ));
         end else if (op == "rec") begin
           void'($sscanf(
               line,
@@ -293,6 +334,28 @@ package plw_tb_pkg;
           ));
           alternatives[exp_record.size()-1].push_back(
               {word[7], word[6], word[5], word[4], word[3], word[2], word[1], word[0]});
+          alternative_key[exp_record.size()-1].push_back(-1);
+          alternative_value[exp_record.size()-1].push_back('0);
+          continue;
+        end else if (op == "altif") begin
+          void'($sscanf(
+              line,
+              "altif %d %h %h %h %h %h %h %h %h %h",
+              key,
+              value[0],
+              word[0],
+              word[1],
+              word[2],
+              word[3],
+              word[4],
+              word[5],
+              word[6],
+              word[7]
+          ));
+          alternatives[exp_record.size()-1].push_back(
+              {word[7], word[6], word[5], word[4], word[3], word[2], word[1], word[0]});
+          alternative_key[exp_record.size()-1].push_back(key);
+          alternative_value[exp_record.size()-1].push_back(value[0]);
           continue;
         end else begin
           return 0;
@@ -302,6 +365,8 @@ package plw_tb_pkg;
         exp_record_segment.push_back(seg);
         exp_record_group.push_back(group);
         exp_record_index.push_back(index);
+        exp_record_key.push_back(key);
+        exp_record_value.push_back(value[0]);
       end
       $fclose(fd);
 
@@ -367,6 +432,8 @@ package plw_tb_pkg;
     logic [31:0] rdata;
     bit slverr;
     bit done;
+    longint unsigned at_cycle;
+    longint unsigned done_cycle;
   endclass
 
   class apb_driver;
@@ -378,6 +445,8 @@ package plw_tb_pkg;
     logic [31:0] ring_size;
     bit ring_changed;
     int unsigned pushes;
+    longint unsigned last_done;
+    longint unsigned next_at;
     bit trace;
     bit irq_check;
     bit irq_expected;
@@ -396,6 +465,7 @@ package plw_tb_pkg;
       ring_size = '0;
       ring_changed = 1'b1;
       pushes = 0;
+      next_at = 0;
       irq_check = 1'b0;
     endfunction
 
@@ -446,7 +516,11 @@ package plw_tb_pkg;
           vif.apb_req.penable = 1'b1;
           setup = 0;
           access = 1;
-        end else if (requests.try_get(current)) begin
+        end else if (requests.try_peek(
+                current
+            ) && (current.at_cycle == 0 || cycle + 1 >= current.at_cycle)) begin
+          // A timed transfer starts its setup phase one cycle before its access cycle
+          void'(requests.try_get(current));
           vif.apb_req.psel = 1'b1;
           vif.apb_req.penable = 1'b0;
           vif.apb_req.pwrite = current.write;
@@ -471,6 +545,7 @@ package plw_tb_pkg;
         if (access && vif.apb_rsp.pready) begin
           current.rdata = vif.apb_rsp.prdata;
           current.slverr = vif.apb_rsp.pslverr;
+          current.done_cycle = cycle;
           current.done = 1'b1;
           access = 0;
           snoop(current);
@@ -491,11 +566,22 @@ package plw_tb_pkg;
       item.wdata = wdata;
       item.strb  = strb;
       bus.get(1);
+      item.at_cycle = next_at;
+      next_at = 0;
       requests.put(item);
       while (!item.done) @(posedge vif.clk);
       bus.put(1);
-      rdata  = item.rdata;
+      last_done = item.done_cycle;
+      rdata = item.rdata;
       slverr = item.slverr;
+      if (item.at_cycle != 0) begin
+        check(item.done_cycle == item.at_cycle, $sformatf(
+              "APB transfer to %03h in cycle %0d, placed for cycle %0d",
+              addr,
+              item.done_cycle,
+              item.at_cycle
+              ));
+      end
     endtask
 
     task automatic write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hf,

@@ -154,6 +154,8 @@ module plw_tb_top;
     int unsigned start_okay;
     longint unsigned start_reads;
     longint unsigned poll_start;
+    longint unsigned mark_cycle;
+    logic [31:0] allowed[4];
     real mean;
 
     fd = $fopen({dir, "/program.txt"}, "r");
@@ -163,6 +165,7 @@ module plw_tb_top;
     end
     start_cycle = cycle;
     start_okay  = 0;
+    mark_cycle  = 0;
     line_number = 0;
     while ($fgets(
         line, fd
@@ -192,6 +195,38 @@ module plw_tb_top;
                   mask
                   ));
           end
+        end
+        "observe": begin
+          void'($sscanf(
+              line,
+              "observe %d %h %h %h %h %h %h",
+              arg[0],
+              addr,
+              mask,
+              allowed[0],
+              allowed[1],
+              allowed[2],
+              allowed[3]
+          ));
+          apb.read(addr[11:0], rdata, slverr);
+          check(!slverr, $sformatf("line %0d: read %03h PSLVERR", line_number, addr));
+          arg[1] = 0;
+          foreach (allowed[i]) begin
+            if ((rdata & mask) === allowed[i]) arg[1] = 1;
+          end
+          check(arg[1] == 1, $sformatf(
+                "line %0d: read %03h = %08h mask %08h, none of %08h %08h %08h %08h",
+                line_number,
+                addr,
+                rdata,
+                mask,
+                allowed[0],
+                allowed[1],
+                allowed[2],
+                allowed[3]
+                ));
+          board.observed[arg[0]] = rdata & mask;
+          $display("[%0d] observation %0d: %03h = %08h", cycle, arg[0], addr, rdata & mask);
         end
         "poll": begin
           void'($sscanf(line, "poll %h %h %h %d", addr, data, mask, arg[0]));
@@ -304,6 +339,17 @@ module plw_tb_top;
               board.wake_occasions > 0 &&
                 board.wake_decodes * 1000 <= arg[0] * board.wake_occasions,
               "mean wake-up decodes per occasion");
+        end
+        "mark":  mark_cycle = apb.last_done;
+        "at": begin
+          void'($sscanf(line, "at %d", arg[0]));
+          apb.next_at = mark_cycle + arg[0];
+
+          // Only the program may use the bus, or a poll would take the placed cycle
+          check(!sw.polling, $sformatf(
+                "line %0d: a placed transfer needs the poller off", line_number));
+          check(apb.next_at > cycle, $sformatf(
+                "line %0d: cycle %0d after the mark has passed", line_number, arg[0]));
         end
         "watchdog": begin
           void'($sscanf(line, "watchdog %d", arg[0]));

@@ -134,6 +134,7 @@ class Scenario:
         self.fill_groups = 0
         self.fills = []
         self.alternatives = {}
+        self.conditions = {}
         self.model = None
         if model:
             from plw_model_adapter import ModelBlock
@@ -181,6 +182,25 @@ class Scenario:
 
     def wait(self, cycles):
         self.op(f"wait {cycles}")
+
+    def mark(self):
+        """Take the cycle in which the last APB transfer completed as the reference of at()."""
+        self.op("mark")
+
+    def at(self, cycles):
+        """Place the next APB transfer so that it completes cycles after the mark. The poller
+        must be off, so that no other transfer holds the bus."""
+        if cycles < 2:
+            raise ValueError("a transfer completes at least two cycles after the previous one")
+        self.op(f"at {cycles}")
+
+    def observe(self, key, addr, values, mask=0xFFFFFFFF):
+        """APB read whose masked data must be one of values; the testbench keeps it as
+        observation key, which can decide the expected records (flush_at_pop)."""
+        if not 0 < len(values) <= 4:
+            raise ValueError("an observation allows one to four values")
+        values = list(values) + [values[-1]] * (4 - len(values))
+        self.op(f"observe {key} {addr:03x} {mask:08x} " + " ".join(f"{v:08x}" for v in values))
 
     def sync(self):
         """Wait until the outputs of everything pushed so far have been seen."""
@@ -288,8 +308,62 @@ class Scenario:
         for records in outcomes:
             if records[-1] not in summaries:
                 summaries.append(records[-1])
-        self.alternatives[tag] = summaries[1:]
+        self.alternatives[tag] = [(summary, None, None) for summary in summaries[1:]]
         self.write(CTRL, CTRL_ABORT | (tag & 0xFF) << 8, err=0, abort_completed=0)
+
+    def flush_at_pop(self, in_queue, cycle, key):
+        """CTRL.FLUSH placed cycle cycles after the mark while in_queue commands wait in a
+        queue without commit markers, the oldest of which may leave the queue around then.
+        QUEUE_STATUS is read two cycles before the flush as observation 2 key and two cycles
+        after it as observation 2 key + 1. The oldest command must be flushed when it was still
+        queued after the flush (level in_queue after), and taken as usual when it had left
+        before the flush (level in_queue - 1 before); in between both outcomes are allowed.
+        The other commands must be flushed either way."""
+        import copy
+        block = self.model.block
+        if any(entry.marker for entry in block.queue):
+            raise ValueError("flush_at_pop needs a queue without commit markers")
+        commands = [entry.command for entry in block.queue]
+        if not 0 < in_queue <= len(commands):
+            raise ValueError(f"{in_queue} commands in the queue, the model holds {len(commands)}")
+        head = commands[len(commands) - in_queue].tag
+
+        # Run the model both ways
+        outcomes = []
+        for flushed in (in_queue, in_queue - 1):
+            memo = {id(block.records): list(block.records), id(block.trials): list(block.trials),
+                    id(block.decisions): list(block.decisions),
+                    id(block.releases): list(block.releases)}
+            trial = copy.deepcopy(self.model, memo)
+            trial.write(CTRL, CTRL_FLUSH, dut_pslverr=0, flush_in_queue=flushed)
+            trial.drain()
+            records, tags, decisions, releases = trial.take()
+            outcomes.append(([(t, w) for t, w in zip(tags, records)], decisions, releases))
+
+        # Only the summary of the oldest command may differ
+        (flushed_records, decisions, releases), (left_records, left_decisions, left_releases) = \
+            outcomes
+        head_flushed = [w for t, w in flushed_records if t == head]
+        head_left = [w for t, w in left_records if t == head]
+        if len(head_flushed) != 1 or len(head_left) != 1:
+            raise AssertionError(f"flush at the pop of {head:#x}: its command must make no DCI "
+                                 f"record ({len(head_left) - 1} when it is not flushed)")
+        others = [[(t, w) for t, w in records if t != head] for records in
+                  (flushed_records, left_records)]
+        if others[0] != others[1] or decisions != left_decisions or releases != left_releases:
+            raise AssertionError(f"flush at the pop of {head:#x}: the other outputs depend on "
+                                 "whether it was flushed")
+        if head in self.alternatives:
+            raise ValueError(f"tag {head:#x} already has alternative records")
+        self.conditions[head] = (2 * key, in_queue)
+        self.alternatives[head] = [(head_left[0], 2 * key + 1, in_queue - 1)]
+
+        self.at(cycle - 2)
+        self.observe(2 * key, QUEUE_STATUS, [in_queue, in_queue - 1], mask=0xF)
+        self.at(cycle)
+        self.write(CTRL, CTRL_FLUSH, err=0, flush_in_queue=in_queue)
+        self.at(cycle + 2)
+        self.observe(2 * key + 1, QUEUE_STATUS, [in_queue, in_queue - 1], mask=0xF)
 
     def abort(self, tag, completed):
         """CTRL.ABORT of tag after completed decodes of it have returned (None: no effect)."""
@@ -429,7 +503,7 @@ class Scenario:
 
     # Expected outputs written by hand from the interface specification
     def expect_record(self, words, group=None, index=0):
-        self.segments[-1].records.append((words, group, index, []))
+        self.segments[-1].records.append((words, group, index, [], None))
 
     def expect_release(self, tag, group=None, index=0):
         self.segments[-1].releases.append((tag, group, index))
@@ -448,11 +522,12 @@ class Scenario:
                 group, _ = fill_of[tag]
                 index = seen.get(("rec", tag), 0)
                 seen[("rec", tag)] = index + 1
-                segment.records.append((words, group, index, []))
+                segment.records.append((words, group, index, [], None))
             elif tag in self.alternatives and words[0] & 0xFF == 2:
-                segment.records.append((words, None, 0, self.alternatives.pop(tag)))
+                segment.records.append((words, None, 0, self.alternatives.pop(tag),
+                                        self.conditions.pop(tag, None)))
             else:
-                segment.records.append((words, None, 0, []))
+                segment.records.append((words, None, 0, [], None))
         for tag in releases:
             if tag in fill_of:
                 group, _ = fill_of[tag]
@@ -484,14 +559,20 @@ class Scenario:
         with open(os.path.join(out, "records.txt"), "w") as f:
             for segment in self.segments:
                 f.write("seg prefix\n" if segment.prefix else "seg full\n")
-                for words, group, index, alternatives in segment.records:
+                for words, group, index, alternatives, condition in segment.records:
                     text = " ".join(f"{w & (2**64 - 1):016x}" for w in words)
-                    if group is None:
+                    if condition is not None:
+                        f.write(f"recif {condition[0]} {condition[1]:08x} {text}\n")
+                    elif group is None:
                         f.write(f"rec {text}\n")
                     else:
                         f.write(f"orec {group} {index} {text}\n")
-                    for other in alternatives:
-                        f.write("alt " + " ".join(f"{w & (2**64 - 1):016x}" for w in other) + "\n")
+                    for other, key, value in alternatives:
+                        text = " ".join(f"{w & (2**64 - 1):016x}" for w in other)
+                        if key is None:
+                            f.write(f"alt {text}\n")
+                        else:
+                            f.write(f"altif {key} {value:08x} {text}\n")
         with open(os.path.join(out, "decisions.txt"), "w") as f:
             for segment in self.segments:
                 f.write("seg\n")

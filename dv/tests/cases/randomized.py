@@ -586,7 +586,7 @@ def tally(sc):
     """Dispositions of every expected summary record."""
     counts = dict.fromkeys(DISPOSITIONS, 0)
     for segment in sc.segments:
-        for words, _, _, _ in segment.records:
+        for words, *_ in segment.records:
             if words[0] & 0xFF != 2:
                 continue
             for i in range((words[0] >> 40) & 0x7F):
