@@ -132,6 +132,16 @@ expiry or assertion.
    * - ``flush``
      - flush with a commit marker in the queue while the block is stalled
      -
+   * - ``flush_pop``
+     - 45 rounds of four commands of one decode each, pushed back to back,
+       with a flush placed 24 to 68 cycles after the last push, one offset
+       per round, so that the flush lands before, in and after the cycle in
+       which the third command leaves the queue. ``QUEUE_STATUS`` is read two
+       cycles before and two cycles after the flush. The third command must
+       be flushed when it was still queued after the flush and must run as
+       usual when it had left before it, and either outcome is accepted in
+       between. The fourth is always flushed.
+     -
    * - ``limits``
      - a common set of 10 and two UE-specific sets of 30 on one CORESET
        accepted at commit and decoded per occasion, the over-limit mask, every
@@ -267,7 +277,7 @@ in ``dv/cover/known_gaps.txt`` with its reason.
      - the queue is empty, holds commands only, holds a commit marker, is
        full, or its head leaves in the cycle of the flush
      - every ``CTRL.FLUSH`` write
-     - ``flush`` (marker), ``cover_queue``
+     - ``flush`` (marker), ``flush_pop`` (head leaving), ``cover_queue``
    * - ``plw_cg_event``
      - the occasion queue full, a refused push, the ring full, ``SLVERR``
        and ``DECERR`` responses, a replayed burst, the decision queue full, a
@@ -348,10 +358,13 @@ test's CI seeds included. The weakest files are ``plw_rate_recover_params``
 ``plw_skip_ctrl`` (42 of 43 lines, 69 of 70 branches). The 6 points that no
 test reaches are listed in ``build/cover/uncovered.txt``.
 
-The only known gap is the flush whose queue head leaves in the same cycle
-(``plw_cg_flush.cp_stage.head_leaving``). It needs the ``CTRL.FLUSH`` write
-to complete in the cycle in which the generator pops the head, and the
-testbench cannot place an APB write on a chosen cycle of the design.
+The flush whose queue head leaves in the same cycle
+(``plw_cg_flush.cp_stage.head_leaving``) is hit by ``flush_pop``, which places
+the ``CTRL.FLUSH`` write on each cycle of a window around the pop. The window
+is set from the current RTL, in which the third command leaves the queue in
+the cycle of a flush that completes 43 cycles after the last push. A change
+that moves the pop out of the window leaves the bin unhit, so ``make
+coverage`` fails until the window is moved.
 
 Instrumentation makes the builds and runs of ``make test`` slower, and
 ``make coverage`` itself takes about 2 seconds. The figures below were

@@ -138,7 +138,6 @@ size. The statistical figures, their methods and confidence bounds are in
 | Sorter proved at L = 2 and 4 only | the L = 8 sorter was undecided after 28 minutes and is checked in simulation; the occasion queue is proved at depths 3 and 4, and depth 8 (9 minutes) is outside `make formal` |
 | Mutant equivalence uses Yosys's equivalence passes, not eqy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour; `dv/mutants/equiv.py` runs the same passes directly |
 | Platform register-file stubs disagree with their LEF | the Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins; the models in `rtl/macros` follow the LEF and Liberty, and a same-cycle read and write of one row is modelled as returning the old word, which a real macro must be checked for |
-| One cover-point bin not hit | a flush in the cycle in which the generator pops the queue head needs an APB write placed on a chosen cycle of the design, which the testbench cannot do (`dv/cover/known_gaps.txt`) |
 | Reset paths not timed yet | before placement the synchronized reset is one unbuffered net, so the timing step of `make synth` sets the synchronizer's paths false; recovery, removal and the path from the synchronizer to the decoder clock gate's enable must be timed in the placed design |
 | `make synth` not rerun as a whole | the whole-design figures come from the flow's synthesis and a rerun of its timing step after the timing script was changed; the 40-minute synthesis was not repeated |
 | No gate-level simulation and no `make pnr` | the synthesized-netlist test in Icarus and the routed flow are not built yet |
