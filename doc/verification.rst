@@ -347,7 +347,7 @@ with its reason. They are of four kinds:
      - ``coverage``
    * - cover point bins hit
      - every bin that is not a known gap
-     - 142 of 143, one known gap
+     - 143 of 143, no known gap
      - ``coverage``
 
 The figures are from ``make test`` with ``SEED`` 1 followed by
@@ -361,10 +361,12 @@ test reaches are listed in ``build/cover/uncovered.txt``.
 The flush whose queue head leaves in the same cycle
 (``plw_cg_flush.cp_stage.head_leaving``) is hit by ``flush_pop``, which places
 the ``CTRL.FLUSH`` write on each cycle of a window around the pop. The window
-is set from the current RTL, in which the third command leaves the queue in
-the cycle of a flush that completes 43 cycles after the last push. A change
-that moves the pop out of the window leaves the bin unhit, so ``make
-coverage`` fails until the window is moved.
+is set from the current RTL. In ``make test-top-flush_pop`` the third command
+is flushed in the rounds with offsets up to 42 and runs as usual from offset
+43 on, and the log names every round whose summary matched the alternative.
+The round at offset 43, run alone with coverage, is the one that hits the
+bin. A change that moves the pop out of the window leaves the bin unhit, so
+``make coverage`` fails until the window is moved.
 
 Instrumentation makes the builds and runs of ``make test`` slower, and
 ``make coverage`` itself takes about 2 seconds. The figures below were
@@ -735,6 +737,10 @@ The following are not checked at the top level:
 * that a running decode ends within 16 cycles of an abort, and that a decision
   reaches the decision queue before the summary of its command;
 * abort of a command that shares its tag with another in the block;
+* that a command leaving the queue in the cycle of a flush is not flushed,
+  because the ports show the pop only through ``QUEUE_STATUS``, so
+  ``flush_pop`` accepts either outcome when the head leaves within two cycles
+  of the flush;
 * the decoder clock gate and ``CLK_CTRL`` other than by read-back;
 * ``RING_RD_PTR`` written more than the ring size behind ``RING_WR_PTR``.
 
