@@ -132,6 +132,16 @@ expiry or assertion.
    * - ``flush``
      - flush with a commit marker in the queue while the block is stalled
      -
+   * - ``flush_pop``
+     - 45 rounds of four commands of one decode each, pushed back to back,
+       with a flush placed 24 to 68 cycles after the last push, one offset
+       per round, so that the flush lands before, in and after the cycle in
+       which the third command leaves the queue. ``QUEUE_STATUS`` is read two
+       cycles before and two cycles after the flush. The third command must
+       be flushed when it was still queued after the flush and must run as
+       usual when it had left before it, and either outcome is accepted in
+       between. The fourth is always flushed.
+     -
    * - ``limits``
      - a common set of 10 and two UE-specific sets of 30 on one CORESET
        accepted at commit and decoded per occasion, the over-limit mask, every
@@ -267,7 +277,7 @@ in ``dv/cover/known_gaps.txt`` with its reason.
      - the queue is empty, holds commands only, holds a commit marker, is
        full, or its head leaves in the cycle of the flush
      - every ``CTRL.FLUSH`` write
-     - ``flush`` (marker), ``cover_queue``
+     - ``flush`` (marker), ``flush_pop`` (head leaving), ``cover_queue``
    * - ``plw_cg_event``
      - the occasion queue full, a refused push, the ring full, ``SLVERR``
        and ``DECERR`` responses, a replayed burst, the decision queue full, a
@@ -337,7 +347,7 @@ with its reason. They are of four kinds:
      - ``coverage``
    * - cover point bins hit
      - every bin that is not a known gap
-     - 142 of 143, one known gap
+     - 143 of 143, no known gap
      - ``coverage``
 
 The figures are from ``make test`` with ``SEED`` 1 followed by
@@ -348,10 +358,15 @@ test's CI seeds included. The weakest files are ``plw_rate_recover_params``
 ``plw_skip_ctrl`` (42 of 43 lines, 69 of 70 branches). The 6 points that no
 test reaches are listed in ``build/cover/uncovered.txt``.
 
-The only known gap is the flush whose queue head leaves in the same cycle
-(``plw_cg_flush.cp_stage.head_leaving``). It needs the ``CTRL.FLUSH`` write
-to complete in the cycle in which the generator pops the head, and the
-testbench cannot place an APB write on a chosen cycle of the design.
+The flush whose queue head leaves in the same cycle
+(``plw_cg_flush.cp_stage.head_leaving``) is hit by ``flush_pop``, which places
+the ``CTRL.FLUSH`` write on each cycle of a window around the pop. The window
+is set from the current RTL. In ``make test-top-flush_pop`` the third command
+is flushed in the rounds with offsets up to 42 and runs as usual from offset
+43 on, and the log names every round whose summary matched the alternative.
+The round at offset 43, run alone with coverage, is the one that hits the
+bin. A change that moves the pop out of the window leaves the bin unhit, so
+``make coverage`` fails until the window is moved.
 
 Instrumentation makes the builds and runs of ``make test`` slower, and
 ``make coverage`` itself takes about 2 seconds. The figures below were
@@ -491,6 +506,15 @@ record words, tags and LLR beat data are hexadecimal, and every other number
        ``PSLVERR``
    * - ``poll A D M N``
      - read A until the masked data equals D, failing after N cycles
+   * - ``observe K A M V1 V2 V3 V4``
+     - read A; the data under mask M must equal one of V1 to V4,
+       and it is kept as observation K for ``recif`` and ``altif`` lines; a
+       value is repeated to allow fewer
+   * - ``mark``, ``at N``
+     - take the cycle in which the last APB transfer completed as the
+       reference, then place the next APB transfer so that it completes N
+       cycles after it; the step fails while the poller runs, and the
+       transfer fails when it cannot complete in that cycle
    * - ``load I``
      - the demodulator writes image I once its region is free; the next
        accepted push is taken as the command that owns it
@@ -547,9 +571,15 @@ of it may be seen. The entries are:
      - a record, word 0 first
    * - ``orec G K W0 .. W7``
      - a record of the K-th push of fill group G
+   * - ``recif K V W0 .. W7``
+     - a record that is expected only when observation K was V; otherwise
+       only its alternatives are accepted
    * - ``alt W0 .. W7``
      - another record that is accepted in place of the previous one (the
        summary of a command aborted at a point the test does not pin down)
+   * - ``altif K V W0 .. W7``
+     - as ``alt``, but accepted only when observation K was V (the summary
+       of a queue head that may have left the queue before a flush)
    * - ``dec W D V T H``
      - a power decision: wake, dormancy, dormancy valid, window tag, from hit
    * - ``rel T``, ``orel G K T``
@@ -707,6 +737,10 @@ The following are not checked at the top level:
 * that a running decode ends within 16 cycles of an abort, and that a decision
   reaches the decision queue before the summary of its command;
 * abort of a command that shares its tag with another in the block;
+* that a command leaving the queue in the cycle of a flush is not flushed,
+  because the ports show the pop only through ``QUEUE_STATUS``, so
+  ``flush_pop`` accepts either outcome when the head leaves within two cycles
+  of the flush;
 * the decoder clock gate and ``CLK_CTRL`` other than by read-back;
 * ``RING_RD_PTR`` written more than the ring size behind ``RING_WR_PTR``.
 
