@@ -447,17 +447,20 @@ makes it depend on timing (``CNT_TRIALS`` after an abort, ``CNT_OCCASIONS``
 and the release count after a queue fill). Resets are not drawn; the directed
 case ``traffic`` covers reset under traffic.
 
-``make test-top-random`` runs the CI list, seeds 1 to 12, JOBS at a time
-unless make already runs jobs in parallel. A seed that fails is moved to the
-known-failing list (``RANDOM_KNOWN_FAILING`` in ``dv/top/random.mk``), which
-runs every time, prints ``known failing seed N:`` before its result and does
-not fail the target. The list is empty. One seed runs with ``make
+``make test-top-random`` runs the CI list, seeds 1 to 12, 9030, 20041 and
+20047, JOBS at a time unless make already runs jobs in parallel. The last
+three came from a longer run outside CI, where an assertion of the decoder's
+LLR bank that did not wait for reset fired at the first clock edge of the
+power-up reset. A seed that fails is moved to the known-failing list
+(``RANDOM_KNOWN_FAILING`` in ``dv/top/random.mk``), which runs every time,
+prints ``known failing seed N:`` before its result and does not fail the
+target. The list is empty. One seed runs with ``make
 test-top-random-<seed>``. To run more seeds outside CI, use ``make regress
 SEEDS=N``, which runs seeds 1001 to 1000 + N (``REGRESS_FIRST`` moves the
 start), lets every seed finish, and fails if any of them failed. ``make regress
 SEEDS=16`` passed on all sixteen seeds.
 
-With ``make JOBS=2 test-top-random`` the twelve CI seeds took 2 minutes 22
+With ``make JOBS=2 test-top-random`` seeds 1 to 12 took 2 minutes 22
 seconds, vectors included, and 3 minutes 38 seconds of processor time. Each
 seed simulated 113,000 to 221,000 cycles, and their expected summaries held
 294 ``HIT``, 38 ``CRC_FAIL``, 3,439 ``EARLY_STOP``, 1,004 ``DUPLICATE``, 1,313

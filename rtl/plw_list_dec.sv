@@ -316,6 +316,7 @@ module plw_list_dec
 
     plw_list_dec_bank u_bank (
       .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
       .write_i      (bank_write),
       .write_stage_i(out_stage),
       .write_row_i  (row),

@@ -8,6 +8,7 @@ module plw_list_dec_bank
   localparam int unsigned HALF_ROW_WIDTH = ROW_SELECT_WIDTH - 1
 ) (
   input  logic                          clk_i,
+  input  logic                          rst_ni,
   input  logic                          write_i,
   input  stage_t                        write_stage_i,
   input  row_t                          write_row_i,
@@ -93,7 +94,8 @@ module plw_list_dec_bank
 
   // Assertions
   plw_bank_write_stage :
-  assert property (@(posedge clk_i) write_i |-> write_stage_i < stage_t'(STAGES))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_i |-> write_stage_i < stage_t'(STAGES))
   else $error("bank write to the channel stage");
 
 endmodule

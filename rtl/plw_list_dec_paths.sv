@@ -93,6 +93,7 @@ module plw_list_dec_paths
   for (genvar p = 0; p < LIST_MAX; p++) begin : g_slot
     plw_list_dec_psum u_psum (
       .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
       .write_i      (return_i),
       .write_stage_i(up_stage_i),
       .write_row_i  (psum_row_i),

@@ -5,6 +5,7 @@ module plw_list_dec_psum
   import plw_dec_pkg::*;
 (
   input  logic                    clk_i,
+  input  logic                    rst_ni,
   input  logic                    write_i,
   input  stage_t                  write_stage_i,
   input  row_t                    write_row_i,
@@ -43,7 +44,8 @@ module plw_list_dec_psum
 
   // Assertions
   plw_psum_write_stage :
-  assert property (@(posedge clk_i) write_i |-> write_stage_i < stage_t'(STAGES))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_i |-> write_stage_i < stage_t'(STAGES))
   else $error("partial-sum write past the top stage");
 
 endmodule

@@ -1,6 +1,6 @@
 # Random top-level test on fixed seeds
 
-RANDOM_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12
+RANDOM_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 9030 20041 20047
 RANDOM_KNOWN_FAILING :=
 SEEDS ?= 8
 REGRESS_FIRST ?= 1001
