@@ -349,4 +349,11 @@ module plw_crc_check
     active_q |-> paths_q != '0 && paths_q <= path_count_t'(LIST_MAX))
   else $error("active path count out of range");
 
+  // Check from the second edge in reset, because a reset that is already low at power-up has
+  // no falling edge in simulation and only the first edge clears the flops
+  plw_crc_idle_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |=> !pi_rd_en_o && !event_ready_o && !early_stop_o
+      && !result_valid_o)
+  else $error("CRC check output active in reset");
+
 endmodule

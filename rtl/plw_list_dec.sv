@@ -649,4 +649,11 @@ module plw_list_dec
     |-> outcome_o.metric == '0 && outcome_o.bits == '0)
   else $error("metric or bits on a non-hit outcome");
 
+  // Check from the second edge in reset, because a reset that is already low at power-up has
+  // no falling edge in simulation and only the first edge clears the flops
+  plw_dec_idle_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |=> !outcome_valid_o && !sort_valid_o
+      && !crc_event_valid_o && ctx_release_o == '0 && !ctx_llr_rd_en_o)
+  else $error("decoder output active in reset");
+
 endmodule

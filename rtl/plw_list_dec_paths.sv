@@ -357,4 +357,10 @@ module plw_list_dec_paths
   ))
   else $error("two path updates in one cycle");
 
+  // Check from the second edge in reset, because a reset that is already low at power-up has
+  // no falling edge in simulation and only the first edge clears the flops
+  plw_paths_idle_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |=> cand_valid_o == '0)
+  else $error("candidate valid in reset");
+
 endmodule

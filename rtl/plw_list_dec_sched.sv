@@ -177,4 +177,10 @@ module plw_list_dec_sched
     walk_q == WALK_VISIT |-> stage_q <= n_log2_i)
   else $error("walk left the tree");
 
+  // Check from the second edge in reset, because a reset that is already low at power-up has
+  // no falling edge in simulation and only the first edge clears the flops
+  plw_sched_idle_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |=> !instr_valid_o)
+  else $error("instruction valid in reset");
+
 endmodule

@@ -130,4 +130,10 @@ module plw_pm_sort
     valid_i |-> keep_i != '0 && keep_i <= path_count_t'(LIST_MAX))
   else $error("sorter keep count out of range");
 
+  // Check from the second edge in reset, because a reset that is already low at power-up has
+  // no falling edge in simulation and only the first edge clears the flops
+  plw_sort_idle_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |=> !valid_o && survivor_valid_o == '0)
+  else $error("sorter output valid in reset");
+
 endmodule
