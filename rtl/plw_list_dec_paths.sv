@@ -93,6 +93,7 @@ module plw_list_dec_paths
   for (genvar p = 0; p < LIST_MAX; p++) begin : g_slot
     plw_list_dec_psum u_psum (
       .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
       .write_i      (return_i),
       .write_stage_i(up_stage_i),
       .write_row_i  (psum_row_i),
@@ -355,5 +356,11 @@ module plw_list_dec_paths
       {init_i, load_i, commit_i, node_end_i}
   ))
   else $error("two path updates in one cycle");
+
+  // Check from the second edge in reset, because a reset that is already low at power-up has
+  // no falling edge in simulation and only the first edge clears the flops
+  plw_paths_idle_in_reset :
+  assert property (@(posedge clk_i) !rst_ni |=> cand_valid_o == '0)
+  else $error("candidate valid in reset");
 
 endmodule
