@@ -307,7 +307,7 @@ hit and not listed as a known gap. ``make test COVER=0`` builds without
 instrumentation, and ``make coverage`` then fails.
 
 Exclusions are listed in ``dv/cover/exclusions.txt``, one range of lines each
-with its reason. They are of four kinds:
+with its reason. They are of three kinds:
 
 * constant functions that set a localparam (``plw_descramble``,
   ``plw_dci_extract_deint``), which run at elaboration and never in
@@ -315,10 +315,7 @@ with its reason. They are of four kinds:
 * the case items of two functions of ``plw_llr_fetch_map`` that each end in a
   return, which Verilator 5.052 leaves at zero even when they run;
 * the ``default`` items of case statements over a state or a kind that only
-  takes its named values;
-* the rows 140 to 163 of the CRC remainder table in ``plw_crc_rom``, which no
-  index reaches, because a payload bit at position i reads row A − 1 − i, at
-  most 139, and a parity bit reads a row below 24.
+  takes its named values.
 
 .. list-table::
    :header-rows: 1

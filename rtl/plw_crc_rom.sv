@@ -152,30 +152,6 @@ module plw_crc_rom
       8'd137:  remainder_o = 24'h7971cf;
       8'd138:  remainder_o = 24'hd435aa;
       8'd139:  remainder_o = 24'h6a1ad5;
-      8'd140:  remainder_o = 24'hdd8027;
-      8'd141:  remainder_o = 24'h864d5e;
-      8'd142:  remainder_o = 24'h4326af;
-      8'd143:  remainder_o = 24'hc91e1a;
-      8'd144:  remainder_o = 24'h648f0d;
-      8'd145:  remainder_o = 24'hdacacb;
-      8'd146:  remainder_o = 24'h85e828;
-      8'd147:  remainder_o = 24'h42f414;
-      8'd148:  remainder_o = 24'h217a0a;
-      8'd149:  remainder_o = 24'h10bd05;
-      8'd150:  remainder_o = 24'he0d3cf;
-      8'd151:  remainder_o = 24'h98e4aa;
-      8'd152:  remainder_o = 24'h4c7255;
-      8'd153:  remainder_o = 24'hceb467;
-      8'd154:  remainder_o = 24'h8fd77e;
-      8'd155:  remainder_o = 24'h47ebbf;
-      8'd156:  remainder_o = 24'hcb7892;
-      8'd157:  remainder_o = 24'h65bc49;
-      8'd158:  remainder_o = 24'hda5369;
-      8'd159:  remainder_o = 24'h85a4f9;
-      8'd160:  remainder_o = 24'haa5f31;
-      8'd161:  remainder_o = 24'hbda2d5;
-      8'd162:  remainder_o = 24'hb65c27;
-      8'd163:  remainder_o = 24'hb3a35e;
       default: remainder_o = '0;
     endcase
   end

@@ -2,9 +2,11 @@
 """Write rtl/plw_crc_rom.sv, the CRC24C remainder and start-syndrome table.
 
 r(t) = x^(24+t) mod g(x) for the CRC24C generator of TS 38.212 section 5.1,
-as a 24-bit vector whose bit j is the coefficient of x^(23-j). The start
-syndrome for payload size A is the sum of r(t) for t = A to A + 23, which
-accounts for the 24 leading ones of the DCI CRC.
+as a 24-bit vector whose bit j is the coefficient of x^(23-j). Payload bit i
+of a payload of A bits reads r(A - 1 - i), so the table holds t = 0 to
+PAYLOAD_MAX - 1 only. The start syndrome for payload size A is the sum of
+r(t) for t = A to A + 23, which accounts for the 24 leading ones of the DCI
+CRC; these sums are computed here and need no remainder row of their own.
 """
 
 import sys
@@ -13,7 +15,6 @@ CRC_LENGTH = 24
 GENERATOR = [24, 23, 21, 20, 17, 15, 13, 12, 8, 4, 2, 1, 0]
 PAYLOAD_MIN = 12
 PAYLOAD_MAX = 140
-K_MAX = PAYLOAD_MAX + CRC_LENGTH
 
 
 def remainder(t):
@@ -56,7 +57,7 @@ def main():
     emit("")
     emit("  always_comb begin")
     emit("    case (index_i)")
-    for t in range(K_MAX):
+    for t in range(PAYLOAD_MAX):
         emit(f"      {label(t)}remainder_o = 24'h{remainder(t):06x};")
     emit("      default: remainder_o = '0;")
     emit("    endcase")
@@ -73,7 +74,7 @@ def main():
     emit("endmodule")
     with open(out, "w", encoding="ascii") as handle:
         handle.write("\n".join(lines) + "\n")
-    print(f"wrote {out}: {K_MAX} remainders, "
+    print(f"wrote {out}: {PAYLOAD_MAX} remainders, "
           f"{PAYLOAD_MAX - PAYLOAD_MIN + 1} start syndromes")
 
 
