@@ -599,13 +599,9 @@ The testbench checks these rules:
   sooner than ``LLR_READ_LATENCY`` cycles after the first read of every beat
   that the command's candidates cover.
 * The beat and trial outputs hold while valid and not ready. No read, beat,
-  trial or release is presented in reset.
+  trial or release is presented, and no trial is accepted, in reset.
 * A cycle watchdog fails the test after 4,000 cycles with work pending and no
   handshake.
-
-The trial ready output of the fetch can be high in reset. The skip
-controller shares that reset, so the testbench counts these cycles but does
-not fail on them.
 
 .. list-table:: LLR fetch sweep
    :header-rows: 1

@@ -166,9 +166,11 @@ module plw_llr_fetch
     beat_valid_o |-> beat_o.count inside {[1 : LLRS_PER_BEAT]}
         && (beat_o.last || beat_o.count == 5'(LLRS_PER_BEAT)));
 
+  // Idle in reset, past the power-up edge
   plw_fetch_idle_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |=> !llr_req_o.en && !beat_valid_o
-      && !trial_valid_o && !release_valid_o);
+  assert property (@(posedge clk_i)
+    ##1 !rst_ni |-> !trial_ready_o && !llr_req_o.en && !trial_valid_o && !beat_valid_o
+      && !release_valid_o);
 
   initial begin
     assert (LLR_READ_LATENCY >= 1)

@@ -111,7 +111,8 @@ module plw_llr_fetch_map
     endcase
   end
 
-  assign trial_ready_o = (state_q == MAP_IDLE);
+  // Gate ready with the reset, so it is low in reset and can rise in the first cycle after
+  assign trial_ready_o = rst_ni && (state_q == MAP_IDLE);
   assign trial_take = trial_valid_i && trial_ready_o;
 
   // Reduce the shift index one quotient bit per cycle
@@ -281,5 +282,9 @@ module plw_llr_fetch_map
   plw_fetch_map_not_empty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     map_valid_o && !map_trial_o.release_only |-> map_prbs_o != '0);
+
+  // Idle in reset, past the power-up edge
+  plw_fetch_map_idle_in_reset :
+  assert property (@(posedge clk_i) ##1 !rst_ni |-> !trial_ready_o && !map_valid_o);
 
 endmodule

@@ -166,4 +166,8 @@ module plw_llr_fetch_pack
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (LLR_WIDTH * PACK_LLRS)'(pack_q) >> (LLR_WIDTH * 32'(fill_q)) == '0);
 
+  // Idle in reset, past the power-up edge
+  plw_fetch_pack_idle_in_reset :
+  assert property (@(posedge clk_i) ##1 !rst_ni |-> !beat_valid_o);
+
 endmodule

@@ -173,7 +173,8 @@ module plw_llr_fetch_walk
     walk_run.trial_last = row_done && (row_q == final_row_q);
   end
 
-  assign map_ready_o = !walk_active_q;
+  // Gate ready with the reset, so it is low in reset and can rise in the first cycle after
+  assign map_ready_o = rst_ni && !walk_active_q;
   assign walk_step = walk_active_q && !run_full;
   assign run_push = walk_step;
 
@@ -357,5 +358,10 @@ module plw_llr_fetch_walk
   plw_fetch_walk_release_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     release_now |-> !req_en_q && !return_valid_o);
+
+  // Idle in reset, past the power-up edge
+  plw_fetch_walk_idle_in_reset :
+  assert property (@(posedge clk_i)
+    ##1 !rst_ni |-> !map_ready_o && !llr_req_o.en && !return_valid_o && !release_valid_o);
 
 endmodule

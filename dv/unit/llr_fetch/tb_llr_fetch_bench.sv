@@ -209,7 +209,6 @@ module tb_llr_fetch_bench #(
   int discarded = 0;
   int discarded_releases = 0;
   int deliberate_resets = 0;
-  int ready_in_reset = 0;
 
   // Report one mismatch
   function automatic void fail_line(string text);
@@ -637,14 +636,11 @@ module tb_llr_fetch_bench #(
   endtask
 
   // No output is active while the unit is in reset
-  // The skip controller shares the reset, so trial_ready_o in reset is only counted.
   function automatic void check_in_reset();
-    if (llr_req.en || beat_valid || trial_valid_out || release_valid) begin
-      other_error($sformatf("in reset: read %b, beat valid %b, trial valid %b, release %b",
-                            llr_req.en, beat_valid, trial_valid_out, release_valid));
-    end
-    if (trial_ready_in) begin
-      ready_in_reset++;
+    if (trial_ready_in || llr_req.en || beat_valid || trial_valid_out || release_valid) begin
+      other_error($sformatf(
+                  "in reset: trial ready %b, read %b, beat valid %b, trial valid %b, release %b",
+                  trial_ready_in, llr_req.en, beat_valid, trial_valid_out, release_valid));
     end
   endfunction
 
@@ -888,7 +884,6 @@ module tb_llr_fetch_bench #(
     end
     $display("tb_llr_fetch: %0d resets in mid-traffic dropped %0d candidates and %0d releases",
              deliberate_resets, discarded, discarded_releases);
-    $display("tb_llr_fetch: trial_ready_o was high in %0d cycles of reset", ready_in_reset);
     if (candidates_checked + discarded != candidates_expected ||
         releases_checked + discarded_releases != groups.size()) begin
       $display("tb_llr_fetch: %0d of %0d candidates and %0d of %0d releases were checked",
