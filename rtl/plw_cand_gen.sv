@@ -107,7 +107,8 @@ module plw_cand_gen
   cand_idx_t sent_count_q;
 
   // Pop queue entries
-  assign queue_ready_o = state_q == ST_IDLE;
+  // Gate ready with the reset, so it is low in reset and can rise in the first cycle after
+  assign queue_ready_o = rst_ni && state_q == ST_IDLE;
   assign pop = queue_valid_i && queue_ready_o;
   assign pop_command = pop && !queue_entry_i.marker;
 
@@ -486,5 +487,10 @@ module plw_cand_gen
   plw_cand_gen_cces_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     build_start |-> geom_q.num_cces <= cce_t'(MAX_CCES));
+
+  // Idle in reset, past the power-up edge
+  plw_cand_gen_idle_in_reset :
+  assert property (@(posedge clk_i)
+    ##1 !rst_ni |-> !queue_ready_o && !cand_valid_o && !occ_valid_o);
 
 endmodule

@@ -114,4 +114,8 @@ module plw_cand_gen_cce
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_o && span_q[2] != '0 |-> (first_cce_o >> level_q[2]) < span_q[2]);
 
+  // Idle in reset, past the power-up edge
+  plw_cce_idle_in_reset :
+  assert property (@(posedge clk_i) ##1 !rst_ni |-> !valid_o);
+
 endmodule

@@ -251,4 +251,8 @@ module plw_cand_gen_enum
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     emit |-> count != '0 && class_mask_q[set_q][class_q]);
 
+  // Idle in reset, past the power-up edge
+  plw_enum_idle_in_reset :
+  assert property (@(posedge clk_i) ##1 !rst_ni |-> !valid_o);
+
 endmodule

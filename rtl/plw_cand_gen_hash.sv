@@ -142,4 +142,8 @@ module plw_cand_gen_hash
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mod_valid |-> mod_level < al_log2_t'(NUM_LEVELS));
 
+  // Idle in reset, past the power-up edge
+  plw_hash_idle_in_reset :
+  assert property (@(posedge clk_i) ##1 !rst_ni |-> !done_o);
+
 endmodule

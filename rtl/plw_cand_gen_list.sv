@@ -293,4 +293,8 @@ module plw_cand_gen_list
   plw_list_read_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> written_q[read_idx_i]);
 
+  // Idle in reset, past the power-up edge
+  plw_list_idle_in_reset :
+  assert property (@(posedge clk_i) ##1 !rst_ni |-> !done_o);
+
 endmodule

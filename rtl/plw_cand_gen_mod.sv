@@ -113,4 +113,8 @@ module plw_cand_gen_mod
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_i |-> value_i <= value_t'(2 ** (VALUE_WIDTH - 1)));
 
+  // Idle in reset, past the power-up edge
+  plw_mod_idle_in_reset :
+  assert property (@(posedge clk_i) ##1 !rst_ni |-> !valid_o);
+
 endmodule
