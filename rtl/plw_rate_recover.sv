@@ -52,7 +52,8 @@ module plw_rate_recover
   logic params_bank;
   plw_rr_code_t params_code;
 
-  assign trial_ready_o = bank_state_q[intake_ptr_q] == BANK_FREE;
+  // Gate ready with the reset, so it is low in reset and can rise in the first cycle after
+  assign trial_ready_o = rst_ni && bank_state_q[intake_ptr_q] == BANK_FREE;
   assign trial_accept  = trial_valid_i && trial_ready_o;
 
   plw_rate_recover_params u_params (
@@ -356,5 +357,9 @@ module plw_rate_recover
   plw_rate_recover_engines_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    finish_start |-> !frozen_busy && !pi_busy && !copy_busy);
+  // Idle in reset, past the power-up edge
+  plw_rate_recover_idle_in_reset :
+  assert property (@(posedge clk_i)
+                   ##1 !rst_ni |-> !trial_ready_o && !beat_ready_o && ctx_valid_o == '0);
 
 endmodule

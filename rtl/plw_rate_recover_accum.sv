@@ -170,7 +170,8 @@ module plw_rate_recover_accum
   assign ram_write_addr_o = pending_addr_q;
   assign done_o = pending_q && pending_last_q;
   assign done_bank_o = bank_q;
-  assign ready_o = !running_q;
+  // Gate ready with the reset, so it is low in reset and can rise in the first cycle after
+  assign ready_o = rst_ni && !running_q;
 
   // Assertions
   logic beat_has_minimum;
@@ -207,5 +208,10 @@ module plw_rate_recover_accum
   plw_rate_recover_accum_no_hazard :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ram_read_enable_o && pending_q |-> ram_read_addr_o != pending_addr_q);
+  // Idle in reset, past the power-up edge
+  plw_rate_recover_accum_idle_in_reset :
+  assert property (@(posedge clk_i)
+                   ##1 !rst_ni |-> !ready_o && !done_o && !beat_ready_o && !ram_read_enable_o
+                   && !ram_write_enable_o);
 
 endmodule

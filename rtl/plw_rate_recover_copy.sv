@@ -174,5 +174,9 @@ module plw_rate_recover_copy
                    start_i |-> n_log2_i >= 4'(N_MIN_LOG2) && n_log2_i <= 4'(N_MAX_LOG2));
   plw_rate_recover_copy_last_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> write_pending_q);
+  // Idle in reset, past the power-up edge
+  plw_rate_recover_copy_idle_in_reset :
+  assert property (@(posedge clk_i)
+                   ##1 !rst_ni |-> !busy_o && !done_o && !ram_read_enable_o && !ctx_write_enable_o);
 
 endmodule

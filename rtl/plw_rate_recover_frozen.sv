@@ -312,5 +312,8 @@ module plw_rate_recover_frozen
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != FROZEN_IDLE |-> $onehot0(
       block_partial_q
   ));
+  // Idle in reset, past the power-up edge
+  plw_rate_recover_frozen_idle_in_reset :
+  assert property (@(posedge clk_i) ##1 !rst_ni |-> !busy_o && !done_o);
 
 endmodule

@@ -159,5 +159,8 @@ module plw_rate_recover_params
   plw_rate_recover_params_copies :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    valid_o |-> 10'(code_o.rows) <= (10'd8 << (code_o.n_log2 - 4'd4)));
+  // Idle in reset, past the power-up edge
+  plw_rate_recover_params_idle_in_reset :
+  assert property (@(posedge clk_i) ##1 !rst_ni |-> !valid_o);
 
 endmodule

@@ -176,5 +176,8 @@ module plw_rate_recover_pi
   plw_rate_recover_pi_read_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    read_enable_i |-> read_addr_i < PI_ADDR_WIDTH'(PI_MAX_LENGTH));
+  // Idle in reset, past the power-up edge
+  plw_rate_recover_pi_idle_in_reset :
+  assert property (@(posedge clk_i) ##1 !rst_ni |-> !busy_o && !done_o);
 
 endmodule
