@@ -152,7 +152,8 @@ module plw_skip_ctrl
   logic occ_fire;
   logic load_open;
 
-  assign load_open = (bank_state_q[load_ptr_q] inside {BANK_FREE, BANK_LOADING});
+  // Gate ready with the reset, so it is low in reset and can rise in the first cycle after
+  assign load_open = rst_ni && (bank_state_q[load_ptr_q] inside {BANK_FREE, BANK_LOADING});
   assign cand_ready_o = load_open;
   assign occ_ready_o = load_open && !cand_valid_i;
   assign cand_fire = cand_valid_i && cand_ready_o;
@@ -694,5 +695,11 @@ module plw_skip_ctrl
   ) && (dec_abort_tag_o == $past(
       abort_tag_i
   )));
+
+  // Idle in reset, past the power-up edge
+  plw_skip_idle_in_reset :
+  assert property (@(posedge clk_i)
+    ##1 !rst_ni |-> !cand_ready_o && !occ_ready_o && !trial_valid_o && !outcome_ready_o
+      && !item_valid_o && !dec_abort_valid_o && !trial_done_o && !trial_hit_o);
 
 endmodule

@@ -205,4 +205,8 @@ module plw_skip_ctrl_history
   plw_history_next_todo :
   assert property (@(posedge clk_i) disable iff (!rst_ni) next_valid_o |-> wake_todo_i[next_idx_o]);
 
+  // Idle in reset, past the power-up edge
+  plw_history_idle_in_reset :
+  assert property (@(posedge clk_i) ##1 !rst_ni |-> !window_valid_o && !next_valid_o);
+
 endmodule

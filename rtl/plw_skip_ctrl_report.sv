@@ -144,4 +144,8 @@ module plw_skip_ctrl_report
       item_o
   ));
 
+  // Idle in reset, past the power-up edge
+  plw_report_idle_in_reset :
+  assert property (@(posedge clk_i) ##1 !rst_ni |-> !item_valid_o);
+
 endmodule
