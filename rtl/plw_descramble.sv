@@ -72,7 +72,8 @@ module plw_descramble
   plw_llr_beat_t beat_flipped;
 
   // Handshakes
-  assign trial_ready_o = !active_q && (!trial_valid_o || trial_ready_i);
+  // Gate ready with the reset, so it is low in reset and can rise in the first cycle after
+  assign trial_ready_o = rst_ni && !active_q && (!trial_valid_o || trial_ready_i);
   assign trial_take = trial_valid_i && trial_ready_o;
 
   // Hold beats until the trial has left, so it always goes out first
@@ -176,7 +177,9 @@ module plw_descramble
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     beat_valid_i && (beat_i.count != 5'(LLRS_PER_BEAT)) |-> beat_i.last);
 
+  // Idle in reset, past the power-up edge
   plw_descramble_idle_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |=> !trial_valid_o && !beat_valid_o);
+  assert property (@(posedge clk_i)
+    ##1 !rst_ni |-> !trial_ready_o && !beat_ready_o && !trial_valid_o && !beat_valid_o);
 
 endmodule
