@@ -128,9 +128,10 @@ module plw_dci_extract
   // Accept an item when its destination has room
   assign rec_free = !rec_valid_q || rec_ready_i;
 
+  // Gate ready with the reset, so it is low in reset and can rise in the first cycle after
   always_comb begin
     item_ready_o = 1'b0;
-    if (state_q == EXTRACT_IDLE) begin
+    if (rst_ni && state_q == EXTRACT_IDLE) begin
       case (item_i.kind)
         ITEM_SUMMARY: item_ready_o = rec_free;
         ITEM_DEFAULT: item_ready_o = !decision_full;
@@ -373,5 +374,10 @@ module plw_dci_extract
   plw_extract_free_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(decision_count) + 32'(pending_decision) <= WAKE_FIFO_DEPTH);
+
+  // Idle in reset, past the power-up edge
+  plw_extract_idle_in_reset :
+  assert property (@(posedge clk_i)
+    ##1 !rst_ni |-> !item_ready_o && !rec_valid_o && !pwr_req_o.valid);
 
 endmodule

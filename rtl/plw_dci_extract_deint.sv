@@ -114,4 +114,8 @@ module plw_dci_extract_deint
   plw_deint_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |=> !done_o);
 
+  // Idle in reset, past the power-up edge
+  plw_deint_idle_in_reset :
+  assert property (@(posedge clk_i) ##1 !rst_ni |-> !done_o);
+
 endmodule

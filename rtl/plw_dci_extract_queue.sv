@@ -60,4 +60,8 @@ module plw_dci_extract_queue #(
   plw_queue_count_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= DEPTH);
 
+  // Idle in reset, past the power-up edge
+  plw_queue_idle_in_reset :
+  assert property (@(posedge clk_i) ##1 !rst_ni |-> !valid_o);
+
 endmodule
