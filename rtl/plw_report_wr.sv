@@ -126,8 +126,9 @@ module plw_report_wr
   end
 
   // Accept a record into a free entry
-  assign rec_ready_o = !ring_full_q && !entries_full && !halted_q && !replay_needed_q &&
-      (issue_state_q == ISSUE_IDLE) && !ring_reset_i;
+  // Gate ready with the reset, so it is low in reset and can rise in the first cycle after
+  assign rec_ready_o = rst_ni && !ring_full_q && !entries_full && !halted_q &&
+      !replay_needed_q && (issue_state_q == ISSUE_IDLE) && !ring_reset_i;
   assign accept = rec_valid_i && rec_ready_o;
   assign alloc_slot = alloc_ptr_q[SLOT_BITS-1:0];
   assign burst_slot = burst_ptr_q[SLOT_BITS-1:0];
@@ -409,5 +410,12 @@ module plw_report_wr
   plw_retire_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       retire |-> entry_state_q[retire_slot] == ENTRY_OKAY);
+
+  // Idle in reset, past the power-up edge. The decoder clock enable is left out, because it
+  // stays high in reset to clock the decoder flops while their reset is asserted.
+  plw_report_wr_idle_in_reset :
+  assert property (@(posedge clk_i)
+      ##1 !rst_ni |-> !rec_ready_o && !axi_req_o.aw_valid && !axi_req_o.w_valid
+      && !axi_req_o.b_ready && !ring_full_event_o && !occ_done_o);
 
 endmodule
