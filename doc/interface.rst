@@ -99,10 +99,12 @@ Reset
 Every register, queue, table, history entry and pointer returns to its reset
 value when ``rst_ni`` is asserted, and the whole block is one reset domain. The
 internal reset is released two rising clock edges after ``rst_ni`` rises.
-While the internal reset is asserted, ``PREADY`` is low, so no APB transfer is
-accepted, and ``llr_req_o.en``, ``axi_req_o.aw_valid``, ``axi_req_o.w_valid``,
-``pwr_req_o.valid`` and ``irq_o`` are low. An APB access may start in the first
-cycle after the internal reset ends and is served normally.
+While the internal reset is asserted, ``PREADY`` and ``PSLVERR`` are low, so no
+APB transfer is accepted, and ``llr_req_o.en``, ``axi_req_o.aw_valid``,
+``axi_req_o.w_valid``, ``axi_req_o.b_ready``, ``pwr_req_o.valid`` and ``irq_o``
+are low, so no transfer is issued or accepted on the other ports. An APB access
+may start in the first cycle after the internal reset ends and is served
+normally.
 
 A reset in the middle of a decode discards every command, candidate, record and
 decision in the block. AXI bursts that were in flight are abandoned, so the

@@ -60,11 +60,24 @@ handled and there are no races with the design.
 
 The concurrent assertions, all with the prefix ``plw_``, check that no port is
 active while the block is in reset (from the first rising edge in reset until
-two rising edges after ``rst_ni`` rises), that control outputs are never
-unknown, that AW, W and the power decision hold their payload while valid and
-not accepted, that every burst is one 64-byte aligned 8-beat INCR burst with
-ID 0 and every strobe set, and that the APB response is known. The AXI slave
-also checks ``WLAST`` and that no more than four bursts are outstanding.
+two rising edges after ``rst_ni`` rises), with ``PREADY``, ``PSLVERR``,
+``llr_req_o.en``, the AW and W valids, ``BREADY``, the power decision valid
+and ``irq_o`` all low. Over the same cycles, the testbench probes by name the
+handshakes between the units inside ``plw_top`` and requires every one of them
+to be low: the valid and ready of the queue, candidate, occasion, fetch trial,
+descrambler trial and beat, rate recovery trial and beat, outcome, item and
+record handshakes, both context valids and releases, the context and CRC
+interleaver read enables, the sorter input and output valids, the CRC start,
+event valid, event ready and result valid, the abort request and the decoder
+abort, and the LLR release, trial done, trial hit, wake decision, ring full,
+occasion done, ring reset and error clear strobes. Each test prints how many
+reset cycles it checked.
+
+The assertions also check that control outputs are never unknown, that AW, W
+and the power decision hold their payload while valid and not accepted, that
+every burst is one 64-byte aligned 8-beat INCR burst with ID 0 and every
+strobe set, and that the APB response is known. The AXI slave also checks
+``WLAST`` and that no more than four bursts are outstanding.
 
 Releases are polled, so when several come between two polls only their count
 and the newest tag are visible. The scoreboard advances over the expected
@@ -504,6 +517,8 @@ record words, tags and LLR beat data are hexadecimal, and every other number
    * - ``reset N``
      - assert ``rst_ni`` in the middle of a cycle for N cycles; the next
        operation starts in the first cycle after the internal reset ends
+   * - ``firstaccess``
+     - the first cycle after the last reset held an APB setup phase
    * - ``ring E``, ``ringpause N``, ``poller E``
      - software reads the ring or not, stops reading for N cycles, or stops
        polling altogether
@@ -692,10 +707,12 @@ Limitations
 
 The following are not checked at the top level:
 
-* the ports between power-up and the first rising clock edge in reset, because
-  a synchronized reset that starts low from random initial state has no
-  falling edge in simulation; a gate-level run that starts from X would cover
-  power-up, and none exists yet;
+* the ports and internal handshakes between power-up and the first rising
+  clock edge in reset, because a synchronized reset that starts low from
+  random initial state has no falling edge in simulation; a gate-level run
+  that starts from X would cover power-up, and none exists yet. The
+  assertion at the end of each unit that its readies and valids are low in
+  reset skips that first edge for the same reason;
 
 * that a running decode ends within 16 cycles of an abort, and that a decision
   reaches the decision queue before the summary of its command;

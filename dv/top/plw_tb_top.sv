@@ -63,6 +63,8 @@ module plw_tb_top;
              board.records_seen, board.decisions_seen, board.releases_seen);
     $display("port activity: %0d LLR reads, %0d AXI bursts, %0d pushes accepted", demod.reads,
              axi.bursts, apb.pushes);
+    $display("%0d reset cycles checked quiet at the ports and the internal handshakes",
+             reset_cycles_checked);
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     $finish;
   endfunction
@@ -223,6 +225,10 @@ module plw_tb_top;
           sw.polling = 0;
           apply_reset(arg[0]);
           board.next_segment();
+        end
+        "firstaccess": begin
+          check(first_cycle_access, $sformatf(
+                "line %0d: no APB setup phase in the first cycle after reset", line_number));
         end
         "fill": begin
           void'($sscanf(
@@ -390,17 +396,141 @@ module plw_tb_top;
 
   assign first_edge_done = cycle != 0;
 
+  // Internal handshakes between the units of plw_top, probed by name
+  localparam int unsigned INTERNAL_COUNT = 45;
+  localparam string INTERNAL_NAME[INTERNAL_COUNT] = '{
+      "queue_valid",
+      "queue_ready",
+      "abort_valid",
+      "ring_reset",
+      "axi_error_clear",
+      "cand_valid",
+      "cand_ready",
+      "occ_valid",
+      "occ_ready",
+      "fetch_trial_valid",
+      "fetch_trial_ready",
+      "scr_trial_valid",
+      "scr_trial_ready",
+      "scr_beat_valid",
+      "scr_beat_ready",
+      "rr_trial_valid",
+      "rr_trial_ready",
+      "rr_beat_valid",
+      "rr_beat_ready",
+      "ctx_valid[0]",
+      "ctx_valid[1]",
+      "ctx_release[0]",
+      "ctx_release[1]",
+      "ctx_llr_rd_en",
+      "ctx_pi_rd_en",
+      "outcome_valid",
+      "outcome_ready",
+      "dec_abort_valid",
+      "sort_valid",
+      "sort_out_valid",
+      "crc_start",
+      "crc_pi_rd_en",
+      "crc_event_valid",
+      "crc_event_ready",
+      "crc_result_valid",
+      "item_valid",
+      "item_ready",
+      "rec_valid",
+      "rec_ready",
+      "llr_release_valid",
+      "trial_done",
+      "trial_hit",
+      "wake_decision",
+      "ring_full_event",
+      "occ_done"
+  };
+  logic [INTERNAL_COUNT-1:0] internal_active;
+
+  assign internal_active = {
+    u_dut.occ_done,
+    u_dut.ring_full_event,
+    u_dut.wake_decision,
+    u_dut.trial_hit,
+    u_dut.trial_done,
+    u_dut.llr_release_valid,
+    u_dut.rec_ready,
+    u_dut.rec_valid,
+    u_dut.item_ready,
+    u_dut.item_valid,
+    u_dut.crc_result_valid,
+    u_dut.crc_event_ready,
+    u_dut.crc_event_valid,
+    u_dut.crc_pi_rd_en,
+    u_dut.crc_start,
+    u_dut.sort_out_valid,
+    u_dut.sort_valid,
+    u_dut.dec_abort_valid,
+    u_dut.outcome_ready,
+    u_dut.outcome_valid,
+    u_dut.ctx_pi_rd_en,
+    u_dut.ctx_llr_rd_en,
+    u_dut.ctx_release[1],
+    u_dut.ctx_release[0],
+    u_dut.ctx_valid[1],
+    u_dut.ctx_valid[0],
+    u_dut.rr_beat_ready,
+    u_dut.rr_beat_valid,
+    u_dut.rr_trial_ready,
+    u_dut.rr_trial_valid,
+    u_dut.scr_beat_ready,
+    u_dut.scr_beat_valid,
+    u_dut.scr_trial_ready,
+    u_dut.scr_trial_valid,
+    u_dut.fetch_trial_ready,
+    u_dut.fetch_trial_valid,
+    u_dut.occ_ready,
+    u_dut.occ_valid,
+    u_dut.cand_ready,
+    u_dut.cand_valid,
+    u_dut.axi_error_clear,
+    u_dut.ring_reset,
+    u_dut.abort_valid,
+    u_dut.queue_ready,
+    u_dut.queue_valid
+  };
+
+  function automatic string active_names(logic [INTERNAL_COUNT-1:0] active);
+    string names = "";
+    for (int unsigned i = 0; i < INTERNAL_COUNT; i++) begin
+      if (active[i] !== 1'b0) names = {names, " ", INTERNAL_NAME[i]};
+    end
+    return names;
+  endfunction
+
+  // Count the reset cycles checked, and note whether the first cycle after each reset
+  // carried an APB setup phase
+  int unsigned reset_cycles_checked;
+  bit was_in_reset = 1'b1;
+  bit first_cycle_access;
+
+  always @(posedge clk) begin
+    if ($sampled(first_edge_done && in_reset)) reset_cycles_checked++;
+    if (was_in_reset && !$sampled(in_reset)) begin
+      first_cycle_access = $sampled(bus_if.apb_req.psel && !bus_if.apb_req.penable);
+    end
+    was_in_reset = $sampled(in_reset);
+  end
+
   // Assertions
   plw_reset_quiet :
   assert property (@(posedge clk) first_edge_done && in_reset |-> !bus_if.apb_rsp.pready &&
-                   !bus_if.llr_req.en &&
+                   !bus_if.apb_rsp.pslverr && !bus_if.llr_req.en &&
                    !bus_if.axi_req.aw_valid && !bus_if.axi_req.w_valid &&
-                   !bus_if.pwr_req.valid && !bus_if.irq)
+                   !bus_if.axi_req.b_ready && !bus_if.pwr_req.valid && !bus_if.irq)
   else
     check(0, $sformatf(
-          "a port is active in reset: PREADY %b, LLR %b, AW %b, W %b, power %b, irq %b",
+          "port active in reset: PREADY %b PSLVERR %b LLR %b AW %b W %b B %b power %b irq %b",
           $sampled(
               bus_if.apb_rsp.pready
+          ),
+          $sampled(
+              bus_if.apb_rsp.pslverr
           ),
           $sampled(
               bus_if.llr_req.en
@@ -412,12 +542,22 @@ module plw_tb_top;
               bus_if.axi_req.w_valid
           ),
           $sampled(
+              bus_if.axi_req.b_ready
+          ),
+          $sampled(
               bus_if.pwr_req.valid
           ),
           $sampled(
               bus_if.irq
           )
           ));
+
+  plw_reset_quiet_inside :
+  assert property (@(posedge clk) first_edge_done && in_reset |-> internal_active == '0)
+  else
+    check(0, $sformatf("an internal handshake is active in reset:%s", active_names($sampled(
+          internal_active
+          ))));
 
   plw_outputs_known :
   assert property (@(posedge clk) !in_reset |-> !$isunknown(

@@ -245,6 +245,10 @@ class Scenario:
         self.segments.append(Segment())
         self.op(f"reset {cycles}")
 
+    def first_access(self):
+        """The first cycle after the last reset must have held an APB setup phase."""
+        self.op("firstaccess")
+
     # Configuration
     def configure(self, cfg, commit=True, previous=None):
         """Write every shadow register that differs from previous, then commit."""

@@ -120,6 +120,7 @@ def build():
 
     # First access lands in the first cycle after reset
     sc.read(ID, BLOCK_ID, err=0)
+    sc.first_access()
     sc.say("reset values")
     for addr in [ID] + READ_ONLY[1:] + WRITE_ONLY + [INT_STATUS] + sorted(WRITABLE):
         sc.read(addr, BLOCK_ID if addr == ID else 0, err=0)
@@ -217,6 +218,7 @@ def build():
     sc.reset(cycles=3)
     sc.ring(False)
     sc.write(CMD_PUSH, 1, err=0)
+    sc.first_access()
     sc.drain()
     sc.poll(INT_STATUS, INT_OCC_DONE | INT_LLR_RELEASE, cycles=20000)
     sc.read(STATUS, 0, mask=0xFF01, err=0)

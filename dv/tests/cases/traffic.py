@@ -50,6 +50,7 @@ def build():
     sc.reset(cycles=2, prefix=True)
     sc.say("push in the first cycle after reset")
     sc.write(CMD_PUSH, 1, err=0)
+    sc.first_access()
     sc.ring(True)
     sc.poller(True)
     sc.sync()
