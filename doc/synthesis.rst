@@ -99,8 +99,10 @@ The paths launched by the reset synchronizer are set false in this step only.
 Until placement builds its tree, the synchronized reset reaches about 10,000
 flops and the decoder clock enable through one unbuffered inverter, whose
 slew of about 99 ns makes every such path meaningless. The placed design must
-time them, including the path from the synchronizer to the clock gate's
-enable.
+time them, including the paths from the synchronizer to the clock gate's
+enable and to the readies that the candidate generator, skip controller, LLR
+fetch, descrambler, rate recovery, DCI extractor and report writer gate with
+the reset.
 
 RAM macros
 ----------
