@@ -351,7 +351,7 @@ with its reason. They are of three kinds:
      - ``coverage``
 
 The figures are from ``make test`` with ``SEED`` 1 followed by
-``make coverage``, with 52 points excluded, on a clean clone with the random
+``make coverage``, with 28 points excluded, on a clean clone with the random
 test's CI seeds included. The weakest files are ``plw_rate_recover_params``
 (21 of 22 branches), ``plw_cand_gen_enum`` (23 of 24 branches),
 ``plw_list_dec_paths`` (58 of 59 lines, 29 of 30 branches) and
