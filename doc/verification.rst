@@ -60,11 +60,24 @@ handled and there are no races with the design.
 
 The concurrent assertions, all with the prefix ``plw_``, check that no port is
 active while the block is in reset (from the first rising edge in reset until
-two rising edges after ``rst_ni`` rises), that control outputs are never
-unknown, that AW, W and the power decision hold their payload while valid and
-not accepted, that every burst is one 64-byte aligned 8-beat INCR burst with
-ID 0 and every strobe set, and that the APB response is known. The AXI slave
-also checks ``WLAST`` and that no more than four bursts are outstanding.
+two rising edges after ``rst_ni`` rises), with ``PREADY``, ``PSLVERR``,
+``llr_req_o.en``, the AW and W valids, ``BREADY``, the power decision valid
+and ``irq_o`` all low. Over the same cycles, the testbench probes by name the
+handshakes between the units inside ``plw_top`` and requires every one of them
+to be low: the valid and ready of the queue, candidate, occasion, fetch trial,
+descrambler trial and beat, rate recovery trial and beat, outcome, item and
+record handshakes, both context valids and releases, the context and CRC
+interleaver read enables, the sorter input and output valids, the CRC start,
+event valid, event ready and result valid, the abort request and the decoder
+abort, and the LLR release, trial done, trial hit, wake decision, ring full,
+occasion done, ring reset and error clear strobes. Each test prints how many
+reset cycles it checked.
+
+The assertions also check that control outputs are never unknown, that AW, W
+and the power decision hold their payload while valid and not accepted, that
+every burst is one 64-byte aligned 8-beat INCR burst with ID 0 and every
+strobe set, and that the APB response is known. The AXI slave also checks
+``WLAST`` and that no more than four bursts are outstanding.
 
 Releases are polled, so when several come between two polls only their count
 and the newest tag are visible. The scoreboard advances over the expected
@@ -317,7 +330,7 @@ hit and not listed as a known gap. ``make test COVER=0`` builds without
 instrumentation, and ``make coverage`` then fails.
 
 Exclusions are listed in ``dv/cover/exclusions.txt``, one range of lines each
-with its reason. They are of four kinds:
+with its reason. They are of three kinds:
 
 * constant functions that set a localparam (``plw_descramble``,
   ``plw_dci_extract_deint``), which run at elaboration and never in
@@ -325,10 +338,7 @@ with its reason. They are of four kinds:
 * the case items of two functions of ``plw_llr_fetch_map`` that each end in a
   return, which Verilator 5.052 leaves at zero even when they run;
 * the ``default`` items of case statements over a state or a kind that only
-  takes its named values;
-* the rows 140 to 163 of the CRC remainder table in ``plw_crc_rom``, which no
-  index reaches, because a payload bit at position i reads row A − 1 − i, at
-  most 139, and a parity bit reads a row below 24.
+  takes its named values.
 
 .. list-table::
    :header-rows: 1
@@ -351,7 +361,7 @@ with its reason. They are of four kinds:
      - ``coverage``
 
 The figures are from ``make test`` with ``SEED`` 1 followed by
-``make coverage``, with 52 points excluded, on a clean clone with the random
+``make coverage``, with 28 points excluded, on a clean clone with the random
 test's CI seeds included. The weakest files are ``plw_rate_recover_params``
 (21 of 22 branches), ``plw_cand_gen_enum`` (23 of 24 branches),
 ``plw_list_dec_paths`` (58 of 59 lines, 29 of 30 branches) and
@@ -534,6 +544,8 @@ record words, tags and LLR beat data are hexadecimal, and every other number
    * - ``reset N``
      - assert ``rst_ni`` in the middle of a cycle for N cycles; the next
        operation starts in the first cycle after the internal reset ends
+   * - ``firstaccess``
+     - the first cycle after the last reset held an APB setup phase
    * - ``ring E``, ``ringpause N``, ``poller E``
      - software reads the ring or not, stops reading for N cycles, or stops
        polling altogether
@@ -635,13 +647,9 @@ The testbench checks these rules:
   sooner than ``LLR_READ_LATENCY`` cycles after the first read of every beat
   that the command's candidates cover.
 * The beat and trial outputs hold while valid and not ready. No read, beat,
-  trial or release is presented in reset.
+  trial or release is presented, and no trial is accepted, in reset.
 * A cycle watchdog fails the test after 4,000 cycles with work pending and no
   handshake.
-
-The trial ready output of the fetch can be high in reset. The skip
-controller shares that reset, so the testbench counts these cycles but does
-not fail on them.
 
 .. list-table:: LLR fetch sweep
    :header-rows: 1
@@ -732,10 +740,12 @@ Limitations
 
 The following are not checked at the top level:
 
-* the ports between power-up and the first rising clock edge in reset, because
-  a synchronized reset that starts low from random initial state has no
-  falling edge in simulation; a gate-level run that starts from X would cover
-  power-up, and none exists yet;
+* the ports and internal handshakes between power-up and the first rising
+  clock edge in reset, because a synchronized reset that starts low from
+  random initial state has no falling edge in simulation; a gate-level run
+  that starts from X would cover power-up, and none exists yet. The
+  assertion at the end of each unit that its readies and valids are low in
+  reset skips that first edge for the same reason;
 
 * that a running decode ends within 16 cycles of an abort, and that a decision
   reaches the decision queue before the summary of its command;

@@ -118,7 +118,7 @@ revision of the RTL).
 | False detection with 8 of the 24 CRC bits checked, L = 2 and 8 | about L × 2^-8 per candidate | consistent with the law | `make test-stats` |
 | Wake-up mode on AWGN, steady pattern, 20,000 windows per SNR | at most 1.3 decodes per occasion, miss rate as full search | 1.0135 (−4.6 dB, 1.02% missed) and 1.0867 (−5.5 dB, 7.0% missed) decodes per occasion; the same windows missed as full search | `make stats` |
 | Random top-level test, 15 fixed seeds over the whole configuration space | every record, decision and release as the model | all pass | `make test-top-random` |
-| RTL line and branch coverage (52 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,579 of 1,581), 99.6% of branches (908 of 912) | `make coverage` |
+| RTL line and branch coverage (28 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,579 of 1,581), 99.6% of branches (908 of 912) | `make coverage` |
 | Cover-point bins | every bin, or a listed known gap | 143 of 143, no known gap | `make coverage` |
 | Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 652,420 cells, 80,534 flops, 12 register-file macros, 85,830 µm²; worst setup slack 96.8 ps (APB input to output), register to register 518.6 ps (decoder f or g step) | `make synth` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 457 ps (decoder f or g step) | `make synth` |
@@ -142,4 +142,3 @@ size. The statistical figures, their methods and confidence bounds are in
 | `make synth` not rerun as a whole | the whole-design figures come from the flow's synthesis and a rerun of its timing step after the timing script was changed; the 40-minute synthesis was not repeated |
 | No gate-level simulation and no `make pnr` | the synthesized-netlist test in Icarus and the routed flow are not built yet |
 | Four mutants survive | M28, M29, M30 and M33 of `dv/mutants/mutants.tsv` survive their tests and are not shown equivalent; the reasons are in `dv/mutants/known_survivors.txt`. M01 and M26 are waived with their reasons in the table |
-| Internal ready during reset | `plw_llr_fetch` raises its trial ready while reset is asserted; no transfer can occur because the skip controller shares the reset, and the block's ports follow the reset rules of the interface specification |
