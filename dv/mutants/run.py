@@ -5,11 +5,16 @@ import concurrent.futures
 import csv
 import os
 import shutil
+import signal
 import subprocess
 import sys
 
 COPY = ["rtl", "dv", "syn", "sw", "Makefile"]
 HERE = os.path.dirname(os.path.abspath(__file__))
+
+# Proofs that stand in for a test: row kind, script and the flag of its optional argument
+PROOFS = {"equiv": "equiv.py", "nextstate": "nextstate.py"}
+PROOF_OPTIONS = {"equiv": "--depth", "nextstate": "--relation"}
 
 # Mutant builds keep each module in its own C++ files and share a compiler cache, so a copy
 # recompiles little more than the module that carries its fault
@@ -83,16 +88,22 @@ def run_one(row, args):
     if lint.returncode != 0:
         return row["id"], "does not build", lint.stdout[-400:] + lint.stderr[-400:]
     # Prove an equivalent mutant against the original instead of running a test
-    if row["test"].startswith("equiv:"):
-        top = row["test"].split(":", 1)[1]
+    kind, _, spec = row["test"].partition(":")
+    if kind in PROOFS:
+        top, _, option = spec.partition(":")
+        command = [sys.executable, os.path.join(HERE, PROOFS[kind]), "--gold", args.repo, "--gate", root,
+                   "--top", top, "--workdir", os.path.join(root, "build", kind)]
+        if option:
+            command += [PROOF_OPTIONS[kind], option]
+        # Run the proof in its own process group, so that a time-out also stops its solvers
+        proof = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                 start_new_session=True)
         try:
-            proof = subprocess.run([sys.executable, os.path.join(HERE, "equiv.py"), "--gold", args.repo,
-                                    "--gate", root, "--top", top, "--workdir",
-                                    os.path.join(root, "build", "equiv")],
-                                   capture_output=True, text=True, timeout=args.timeout)
+            output, _ = proof.communicate(timeout=args.timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(proof.pid, signal.SIGKILL)
+            proof.communicate()
             return row["id"], "timeout", ""
-        output = proof.stdout + proof.stderr
         return row["id"], "equivalent" if proof.returncode == 0 else "not shown equivalent", output[-300:]
 
     try:
@@ -131,11 +142,14 @@ def main():
         with open(args.known) as handle:
             known = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
     selected = [row for row in rows if row["unit"] in enabled]
-    # Start the rows whose check rebuilds the top-level or decoder testbench first
-    selected.sort(key=lambda row: not row["test"].startswith(("test-top-", "test-list_dec")))
+    # Start the proofs and the rows whose check rebuilds the top-level or decoder testbench first
+    selected.sort(key=lambda row: not (row["test"].startswith(("test-top-", "test-list_dec"))
+                                       or row["test"].partition(":")[0] in PROOFS))
     print(f"mutants: {len(rows)} in the table, {len(selected)} of enabled units {sorted(enabled)}")
 
-    if not warm_cache(args):
+    # Proof rows build no testbench
+    needs_build = any(row["test"].partition(":")[0] not in PROOFS for row in selected)
+    if needs_build and not warm_cache(args):
         print("mutants: the unmodified testbenches do not build")
         print("0 passed, 1 failed")
         return 1
