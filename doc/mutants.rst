@@ -32,6 +32,13 @@ check in the copy. The check is one of these:
    * - ``equiv:<module>``
      - equivalent when Yosys's equivalence passes prove the mutated module
        equal to the original, cycle for cycle
+   * - ``nextstate:<module>``
+     - equivalent when every register and output of the mutated module has
+       the original's next-state logic
+   * - ``nextstate:<module>:<relation>``
+     - equivalent when the same holds except for the registers that the
+       relation module names, and the relation is inductive; with
+       ``:abc`` appended, ABC decides it on two-valued logic
 
 A build error and a wall-clock time-out are never counted as a kill. The run
 ends with ``N passed, N failed``, where a mutant passes when it is killed or
@@ -51,6 +58,48 @@ so a mutant is shown equivalent only where the original's value is itself
 undefined or the undefined value cannot reach a matched signal. Run on its own for
 M16, the check proved all 3,079 matched signals of ``plw_crc_check`` in 11
 minutes on the shared machine (5 minutes of processor time).
+
+Next-state check
+----------------
+
+The next-state check (``dv/mutants/nextstate.py``) shows equality from
+reset for mutants whose registers differ from the original's by name or
+value, which the equivalence check cannot match. It reads both copies of the
+module, flattens them, maps memories to registers and cuts every register
+into an input that carries its present value and an output that carries its
+next value. A flop that is left uncut stops the check. Both copies then see
+the same inputs and the same present register values, and one SAT call
+proves that every output and every register's next value is the same
+function of them in both copies. Copies that start from the same register
+contents, including after a reset, therefore stay equal in every cycle, with
+no bound on the number of cycles.
+
+Where a mutant changes a value that is never read, some registers do differ.
+A relation module in ``dv/mutants/formal`` names them by their flattened
+path, with ``gold__`` and ``gate__`` ports for the two copies and ``both__``
+ports for registers that stay equal. Each copy then has its own input for a
+named register. The check assumes the relation of the present values and
+proves it of the next values, together with equal next values for every
+other register and equal outputs, so the relation is an induction invariant.
+The reset values must meet it, because a reset is one of the next values
+proved. A relation that no state meets would make the proof empty, so the
+check also finds one state that meets it and fails if there is none.
+
+Yosys's SAT solver models undefined values. Without a relation, an
+undefined value of the original matches any value of the mutant, and with
+one, an undefined value matches only an undefined value. ABC, used for the skip controller and LLR
+fetch pair because Yosys's solver had not finished after 29 minutes, works
+on two-valued logic, so every undefined value (such as the read of an array
+past its end) is made zero in both copies before the proof. That proof
+therefore holds for designs that read zero there, not for every value that
+an undefined read can take.
+
+The check fails on a counterexample, an undecided proof, a build error or a
+missing file. Run on a mutant of the start branch of the schedule walker
+(``lo_q <= '1`` on a start), on a walker whose frozen-node flags are combined
+with ``|``, on a path module whose claim loop stops one path early and on a
+skip controller that inverts the candidate of a real trial, the check found
+a counterexample each time.
 
 Results
 -------
@@ -72,11 +121,20 @@ proved equivalent, M01 and M26 waived, and M28, M29, M30 and M33 listed as
 known survivors. M12 was then run alone against ``test-top-abort`` and is
 killed.
 
+M28, M29, M30 and M33 then moved to the next-state check. Run by
+``dv/mutants/run.py``, the script behind ``make mutants``, on a table of
+those four rows and M16 with two jobs on the shared machine, all five were
+proved equivalent in 6 minutes 46 seconds (13 minutes 23 seconds of
+processor time). The rows took 4.7 minutes (M28), 1.2 minutes (M29),
+0.6 minutes (M30), 0.5 minutes (M33) and 6.2 minutes (M16). The whole of
+``make mutants`` has not been run since.
+
 Surviving lines
 ---------------
 
 These mutants survived the tests that the table first named. Each is now
-killed by a test, proved equivalent, waived or listed as a known survivor.
+killed by a test, proved equivalent or waived, and no mutant is listed as a
+known survivor.
 
 .. list-table::
    :header-rows: 1
@@ -112,17 +170,65 @@ killed by a test, proved equivalent, waived or listed as a known survivor.
    * - M28
      - skip controller
      - release-only trial defaults to ones
-     - known survivor
+     - proved equivalent over the skip controller and the LLR fetch, see
+       below
    * - M12
      - register block
      - abort and error-clear pulses held in reset
      - killed by ``test-top-abort``
-   * - M29, M30, M33
+   * - M29
      - list decoder
-     - see ``dv/mutants/known_survivors.txt``
-     - known survivors
+     - pointer claim loop runs to path 8
+     - proved equivalent (``nextstate:plw_list_dec_paths``), because the
+       extra pass only writes past the end of the pointer array, which
+       elaboration drops
+   * - M30
+     - list decoder
+     - low bound of the schedule walker resets to ones
+     - proved equivalent, see below
+   * - M33
+     - list decoder
+     - frozen-node flags past the end of each stage default to ones
+     - proved equivalent with the decoder's held code length, see below
 
 M22 is killed in Verilator only because Verilator reads the out-of-range
 candidate count from the next field of the search space word, the low four
 bits of the RNTI mask. A four-state simulator would read an undefined value,
 and the ``if`` would not fire.
+
+M30 is proved by ``nextstate:plw_list_dec_sched:plw_list_dec_sched_relax``.
+The relation lets the walker's low bound differ while the walk is idle. A
+start loads the bound before the walk leaves idle, and only a walk away from
+idle reads it, so the relation is inductive and no input is constrained.
+
+M33 changes only flags that the walker never reads while the walk stays
+within the code. The check
+``nextstate:plw_list_dec_sched_held:plw_list_dec_sched_walk`` runs on the
+harness ``plw_list_dec_sched_held``, which feeds the walker at a start the
+code length given, limited to N_MAX_LOG2, and from then on the code length
+of that start. That is the decoder's own guarantee. The decoder gives the
+walker the code length of the context that it selected, holds that context
+from the start of the trial until it releases it after the outcome, and rate
+recovery never writes a context that is held and limits the code length to
+N_MAX_LOG2. The walker reads the code length only at a start and while it
+visits a node, so the held value outside a walk changes nothing. The
+relation ``plw_list_dec_sched_walk`` has no register that differs. It is the
+invariant that the next node to visit starts at a multiple of its size and
+ends within the code, and it is proved with the rest. Without the limit the
+walker alone can tell the mutant apart, which was found by reading the
+walker and not by a run: a code length that changes during a walk moves the
+walk past the end of the code, where the mutant's flags are read.
+
+M28 is proved by ``nextstate:plw_skip_fetch:plw_skip_fetch_relax:abc`` on
+the harness ``plw_skip_fetch``, which joins the skip controller and the LLR
+fetch by their trial handshake as the top level does and leaves every other
+port free. The relation ``plw_skip_fetch_relax`` lets a release-only trial
+differ in the fields that it takes from a candidate (candidate index, first
+CCE, aggregation level, scrambling initializer, payload size and RNTI mask),
+both in the skip controller's trial and side registers and in the trial
+register of the fetch's bundle map. The map's bundle position and count may
+differ while the map holds or waits after a release-only trial, because the
+next trial loads them again before it marks a bundle. The fetch queues only
+trials that are not release-only and passes a release-only trial's tag,
+duration, base and stride to its walk, which are the same in both copies.
+

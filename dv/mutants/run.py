@@ -8,6 +8,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 COPY = ["rtl", "dv", "syn", "sw", "Makefile"]
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -70,6 +71,12 @@ def warm_cache(args):
     if build.returncode != 0:
         print(build.stdout[-400:] + build.stderr[-400:])
     return build.returncode == 0
+
+
+def timed_run(row, args):
+    start = time.monotonic()
+    ident, verdict, tail = run_one(row, args)
+    return ident, verdict, tail, time.monotonic() - start
 
 
 def run_one(row, args):
@@ -156,11 +163,11 @@ def main():
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, args) for row in selected]
+        futures = [pool.submit(timed_run, row, args) for row in selected]
         for future in concurrent.futures.as_completed(futures):
-            ident, verdict, tail = future.result()
+            ident, verdict, tail, seconds = future.result()
             results[ident] = verdict
-            print(f"{ident}: {verdict}", flush=True)
+            print(f"{ident}: {verdict} ({seconds / 60:.1f} min)", flush=True)
             if verdict in ("survived", "does not build", "line gone", "timeout"):
                 print(tail, flush=True)
 

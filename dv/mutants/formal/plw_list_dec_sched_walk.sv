@@ -3,11 +3,11 @@
 module plw_list_dec_sched_walk
   import plw_pkg::*;
 (
-  input  logic [           1:0] both__u_sched__walk_q,
-  input  logic [           3:0] both__u_sched__stage_q,
+  input  logic [         1:0] both__u_sched__walk_q,
+  input  logic [         3:0] both__u_sched__stage_q,
   input  logic [N_MAX_LOG2:0] both__u_sched__lo_q,
-  input  logic [           3:0] both__held_n_log2_q,
-  output logic                  holds
+  input  logic [         3:0] both__held_n_log2_q,
+  output logic                holds
 );
 
   // Walk states that visit a node next

@@ -6,18 +6,18 @@ module plw_skip_fetch_relax
   localparam int unsigned BUNDLE_WIDTH = $clog2(6 * MAX_GROUPS),
   localparam int unsigned COUNT_WIDTH  = 6
 ) (
-  input  plw_trial_t                    gold__u_skip_ctrl__trial_q,
-  input  plw_trial_t                    gate__u_skip_ctrl__trial_q,
+  input  plw_trial_t                         gold__u_skip_ctrl__trial_q,
+  input  plw_trial_t                         gate__u_skip_ctrl__trial_q,
   input  logic       [$bits(plw_cand_t)+1:0] gold__u_skip_ctrl__trial_side_q,
   input  logic       [$bits(plw_cand_t)+1:0] gate__u_skip_ctrl__trial_side_q,
-  input  plw_trial_t                    gold__u_llr_fetch__u_map__trial_q,
-  input  plw_trial_t                    gate__u_llr_fetch__u_map__trial_q,
-  input  logic       [BUNDLE_WIDTH-1:0] gold__u_llr_fetch__u_map__position_q,
-  input  logic       [BUNDLE_WIDTH-1:0] gate__u_llr_fetch__u_map__position_q,
-  input  logic       [ COUNT_WIDTH-1:0] gold__u_llr_fetch__u_map__remaining_q,
-  input  logic       [ COUNT_WIDTH-1:0] gate__u_llr_fetch__u_map__remaining_q,
-  input  logic       [             2:0] both__u_llr_fetch__u_map__state_q,
-  output logic                          holds
+  input  plw_trial_t                         gold__u_llr_fetch__u_map__trial_q,
+  input  plw_trial_t                         gate__u_llr_fetch__u_map__trial_q,
+  input  logic       [     BUNDLE_WIDTH-1:0] gold__u_llr_fetch__u_map__position_q,
+  input  logic       [     BUNDLE_WIDTH-1:0] gate__u_llr_fetch__u_map__position_q,
+  input  logic       [      COUNT_WIDTH-1:0] gold__u_llr_fetch__u_map__remaining_q,
+  input  logic       [      COUNT_WIDTH-1:0] gate__u_llr_fetch__u_map__remaining_q,
+  input  logic       [                  2:0] both__u_llr_fetch__u_map__state_q,
+  output logic                               holds
 );
 
   // Map states that never read the bundle counters
@@ -46,8 +46,7 @@ module plw_skip_fetch_relax
 
   // Release-only trials may differ in their candidate fields only
   function automatic logic same_trial(plw_trial_t gold, plw_trial_t gate);
-    return (gold === gate)
-        || (gold.release_only && (shared_fields(gold) === shared_fields(gate)));
+    return (gold === gate) || (gold.release_only && (shared_fields(gold) === shared_fields(gate)));
   endfunction
 
   side_t gold_side;
@@ -63,7 +62,9 @@ module plw_skip_fetch_relax
   assign skip_trial_same = same_trial(gold__u_skip_ctrl__trial_q, gate__u_skip_ctrl__trial_q);
   assign side_same = (gold_side.bank === gate_side.bank) && (gold_side.wake === gate_side.wake)
                      && ((gold_side.cand === gate_side.cand) || gold__u_skip_ctrl__trial_q.release_only);
-  assign map_trial_same = same_trial(gold__u_llr_fetch__u_map__trial_q, gate__u_llr_fetch__u_map__trial_q);
+  assign map_trial_same = same_trial(
+      gold__u_llr_fetch__u_map__trial_q, gate__u_llr_fetch__u_map__trial_q
+  );
 
   // Bundle counters of a release-only trial are reloaded before the next mark
   assign counters_idle = gold__u_llr_fetch__u_map__trial_q.release_only

@@ -87,7 +87,7 @@ installs gcc, ccache and python3-venv with apt where they are missing.
 | `make lint test elab` | Verilator `-Wall` and slang lint, unit and top-level tests (directed, random on fixed seeds), Yosys elaboration checks |
 | `make coverage` | merges the line, branch and cover-point coverage that `make test` records and checks it |
 | `make formal` | SymbiYosys proofs of the occasion queue, sorter, dispositions and decoder stop bound |
-| `make mutants` | 30 one-line RTL faults, each on a copy of the tree against its test or an equivalence check |
+| `make mutants` | 30 one-line RTL faults, each on a copy of the tree against its test or an equivalence proof |
 | `make regress SEEDS=N` | N more seeds of the random top-level test (outside CI) |
 | `make stats` | BLER, false-detection and wake-up statistics with the compiled model decoders (outside CI) |
 | `make synth` | whole-design synthesis through the stock flow and unit synthesis, timed at the slow corner (outside CI) |
@@ -142,5 +142,6 @@ size. The statistical figures, their methods and confidence bounds are in
 | Reset paths not timed yet | before placement the synchronized reset is one unbuffered net, so the timing step of `make synth` sets the synchronizer's paths false; recovery, removal and the path from the synchronizer to the decoder clock gate's enable must be timed in the placed design |
 | `make synth` not rerun as a whole | the whole-design figures come from the flow's synthesis and a rerun of its timing step after the timing script was changed; the 40-minute synthesis was not repeated |
 | No gate-level simulation and no `make pnr` | the synthesized-netlist test in Icarus and the routed flow are not built yet |
-| Four mutants survive | M28, M29, M30 and M33 of `dv/mutants/mutants.tsv` survive their tests and are not shown equivalent; the reasons are in `dv/mutants/known_survivors.txt`. M01 and M26 are waived with their reasons in the table |
+| Two mutant proofs rest on stated limits | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction); without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants) |
+| CI time not remeasured after the mutant proofs | M28, M29, M30 and M33 now run proofs instead of tests; with M16 they took 6.8 minutes on two jobs (`dv/mutants/run.py` on those rows), but neither `make mutants` as a whole nor `.ci/run` has been timed since |
 | Internal ready during reset | `plw_llr_fetch` raises its trial ready while reset is asserted; no transfer can occur because the skip controller shares the reset, and the block's ports follow the reset rules of the interface specification |
