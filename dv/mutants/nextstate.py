@@ -1,15 +1,5 @@
 #!/usr/bin/env python3
-"""Prove that a mutated module has the original's registers, outputs and next-state logic.
-
-Every register of both copies is cut into a free input that carries its present
-value and an output that carries its next value. Both copies share the inputs, so
-the check shows, in one step, that the next value of every register and every
-output is the same function of the inputs and the register contents. Registers
-named by a relation module may differ between the copies: each copy then has its
-own input for them, the relation is assumed of the present values and proved of
-the next values. Starting from equal contents, the copies' outputs are then equal
-in every cycle, with no bound on the number of cycles.
-"""
+"""Prove a mutated module's next-state logic equal to the original's."""
 import argparse
 import os
 import re
@@ -18,6 +8,7 @@ import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 
+# Cut every register into an input with its present value and an output with its next value
 PREPARE = """\
 read_slang --ignore-assertions --unroll-limit=65536 {files} --top {top}
 hierarchy -top {top}
