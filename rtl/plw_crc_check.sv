@@ -349,6 +349,12 @@ module plw_crc_check
     active_q |-> paths_q != '0 && paths_q <= path_count_t'(LIST_MAX))
   else $error("active path count out of range");
 
+  plw_crc_rom_index_in_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_valid && head.kind == EV_BITS && bit_ready && !bit_crc
+    |-> bit_entry < bit_idx_t'(PAYLOAD_MAX))
+  else $error("CRC remainder index past the table");
+
   // Check from the second edge in reset, because a reset that is already low at power-up has
   // no falling edge in simulation and only the first edge clears the flops
   plw_crc_idle_in_reset :
