@@ -362,6 +362,39 @@ machine. With eight RNTIs the point estimate is 1.02 of the law, within its
 interval of 0.69 to 1.44. The noise-only runs took 11,835 CPU seconds of
 ``make stats``.
 
+A second run of that point was fixed before it started: seed 2, 2.4 × 10^8
+decodes at A = 12 with one RNTI, not pooled with the run above. It is run
+with this command:
+
+.. code-block:: console
+
+   make stats JOBS=3 STATS_ARGS="--parts noise --noise-run 12,1,8,1,240000000 --seed 2"
+
+.. list-table:: False detections at L = 8, one RNTI, fixed run, ``make stats``, seed 2
+   :header-rows: 1
+
+   * - Payload
+     - Decodes
+     - False detections
+     - Rate, 95% interval
+     - One-sided 95% upper bound
+     - Law
+     - Result
+   * - A = 12
+     - 240,000,000
+     - 114
+     - 4.75 × 10^−7 (3.92 × 10^−7 to 5.71 × 10^−7)
+     - 5.55 × 10^−7
+     - 4.77 × 10^−7
+     - consistent, not shown
+
+The run took 6,511 s on three processes (19,506 CPU seconds). Its rate is
+1.00 of the law, so the first run's 0.79 was low by chance, and more decodes
+will not move the upper bound below the law. The target stays a listed miss
+with this figure. Note that L × 2^−24 is the rate of L independent random
+24-bit checks, so a list decoder whose final paths behave as random words
+sits at the law rather than under it.
+
 The CI check tests the same law with only CRC bits 0 to 7 checked, through
 the ``crc_bits`` argument of ``plw_model.decoder.decode`` (a measurement
 option whose default is the full check) and the same option of the compiled

@@ -113,7 +113,7 @@ revision of the RTL).
 | Rate recovery of an AL16, N = 512 trial, first beat to context valid | within the 600-cycle front budget | 144 cycles | `make test-rate_recover` |
 | Decodes per wake-up occasion, steady pattern | at most 1.3 | 1.125 (27 in 24 occasions) | `make test-top-wake_steady` |
 | Fixed point against a floating-point list decoder at 1% BLER, A = 12 and 140, L = 1, 2, 4, 8 | within 0.25 dB | +0.03 to +0.06 dB, every 95% interval within +0.021 to +0.075 dB | `make stats` |
-| False detection with the full CRC, L = 8, one RNTI | at most 8 × 2^-24 (4.77e-7) per candidate | A = 12: 15 in 40 million (3.75e-7, 95% upper bound 5.77e-7); A = 140: 3 in 7.7 million; not shown | `make stats` |
+| False detection with the full CRC, L = 8, one RNTI | at most 8 × 2^-24 (4.77e-7) per candidate | A = 12, fixed run of 2.4 × 10^8 decodes (seed 2): 114 (4.75e-7, 95% upper bound 5.55e-7); earlier run (seed 1): 15 in 40 million at A = 12, 3 in 7.7 million at A = 140; not shown | `make stats` |
 | False detection, L = 1, 2, 4 and L = 8 with 2 and 8 RNTIs | at most L × RNTIs × 2^-24 | 0.21 to 1.02 of the law, none significantly above it | `make stats` |
 | False detection with 8 of the 24 CRC bits checked, L = 2 and 8 | about L × 2^-8 per candidate | consistent with the law | `make test-stats` |
 | Wake-up mode on AWGN, steady pattern, 20,000 windows per SNR | at most 1.3 decodes per occasion, miss rate as full search | 1.0135 (−4.6 dB, 1.02% missed) and 1.0867 (−5.5 dB, 7.0% missed) decodes per occasion; the same windows missed as full search | `make stats` |
@@ -131,7 +131,7 @@ size. The statistical figures, their methods and confidence bounds are in
 
 | Item | Reason |
 |---|---|
-| Full-CRC false-detection bound at L = 8 not shown | the measured rate is about 0.8 of the bound, so a 95% upper bound below it needs about 1.1 × 10^8 decodes at A = 12; 4.8 × 10^7 were run |
+| Full-CRC false-detection bound at L = 8 not shown | a run of 2.4 × 10^8 decodes at A = 12, fixed before it started, measured 4.75e-7, which is the law itself (8 × 2^-24 = 4.77e-7), so its 95% upper bound of 5.55e-7 stays above it and more decodes will not bring it below |
 | BLER gap at aggregation level 16 not measured | the BLER runs use A = 12 at AL1 and A = 140 at AL2; the repetition case is checked only bit for bit |
 | N = 32 and 64 never occur through the ports | with K of at least 36 and E = 108 × AL, the mother code is 128 or more; those paths are checked only in the rate-recovery unit's N-selection sweep and the decoder's direct N = 64 trial |
 | Decode length proved only as a stop bound | a whole decode needs several hundred cycles on the full datapath; the proof covers the end of a decode within 16 cycles of an abort or early stop, bounded at 24 cycles, and the 1,250-cycle bound is measured by `make test-list_dec` |
