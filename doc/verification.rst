@@ -472,11 +472,15 @@ makes it depend on timing (``CNT_TRIALS`` after an abort, ``CNT_OCCASIONS``
 and the release count after a queue fill). Resets are not drawn; the directed
 case ``traffic`` covers reset under traffic.
 
-``make test-top-random`` runs the CI list, seeds 1 to 12, 9030, 20041 and
-20047, JOBS at a time unless make already runs jobs in parallel. The last
-three came from a longer run outside CI, where an assertion of the decoder's
-LLR bank that did not wait for reset fired at the first clock edge of the
-power-up reset. A seed that fails is moved to the known-failing list
+``make test-top-random`` runs the CI list, seeds 1 to 12, 9030, 20041,
+20047 and 30001, JOBS at a time unless make already runs jobs in parallel.
+The last four came from longer runs outside CI. Seeds 9030, 20041 and 20047
+showed an assertion of the decoder's LLR bank that did not wait for reset and
+fired at the first clock edge of the power-up reset. Seed 30001 showed a race
+in the testbench's ring reader, which checked for a ring change before it read
+``RING_WR_PTR``, so a ring write from the program that completed between the
+two looked like a pointer far past the read pointer. The reader now takes the
+ring change after the pointer read. A seed that fails is moved to the known-failing list
 (``RANDOM_KNOWN_FAILING`` in ``dv/top/random.mk``), which runs every time,
 prints ``known failing seed N:`` before its result and does not fail the
 target. The list is empty. One seed runs with ``make

@@ -978,13 +978,14 @@ package plw_tb_pkg;
       end
       if (!reading || cycle < resume_cycle) return;
 
-      // Read new records
+      // Read new records. Take the ring change after the pointer read, because a ring write
+      // from the program can complete between the two and has already zeroed the pointers.
+      apb.read(REG_RING_WR_PTR, data, slverr);
+      assure(!slverr, "RING_WR_PTR read PSLVERR");
       if (apb.ring_changed) begin
         read_ptr = '0;
         apb.ring_changed = 0;
       end
-      apb.read(REG_RING_WR_PTR, data, slverr);
-      assure(!slverr, "RING_WR_PTR read PSLVERR");
       write_ptr = data[15:0];
       slots = 1 << apb.ring_size[3:0];
       if (32'(16'(write_ptr - read_ptr)) > slots) begin
