@@ -487,7 +487,9 @@ target. The list is empty. One seed runs with ``make
 test-top-random-<seed>``. To run more seeds outside CI, use ``make regress
 SEEDS=N``, which runs seeds 1001 to 1000 + N (``REGRESS_FIRST`` moves the
 start), lets every seed finish, and fails if any of them failed. ``make regress
-SEEDS=16`` passed on all sixteen seeds.
+SEEDS=16`` passed on all sixteen seeds, and ``make regress SEEDS=200
+REGRESS_FIRST=30001`` passed on all 200 seeds with four jobs, after the ring
+reader was fixed.
 
 With ``make JOBS=2 test-top-random`` seeds 1 to 12 took 2 minutes 22
 seconds, vectors included, and 3 minutes 38 seconds of processor time. Each

@@ -118,6 +118,7 @@ revision of the RTL).
 | False detection with 8 of the 24 CRC bits checked, L = 2 and 8 | about L × 2^-8 per candidate | consistent with the law | `make test-stats` |
 | Wake-up mode on AWGN, steady pattern, 20,000 windows per SNR | at most 1.3 decodes per occasion, miss rate as full search | 1.0135 (−4.6 dB, 1.02% missed) and 1.0867 (−5.5 dB, 7.0% missed) decodes per occasion; the same windows missed as full search | `make stats` |
 | Random top-level test, 16 fixed seeds over the whole configuration space | every record, decision and release as the model | all pass | `make test-top-random` |
+| Random top-level test, 200 more seeds (30001 to 30200) outside CI | every record, decision and release as the model | all pass | `make regress SEEDS=200 REGRESS_FIRST=30001` |
 | RTL line and branch coverage (28 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,579 of 1,581), 99.6% of branches (908 of 912) | `make coverage` |
 | Cover-point bins | every bin, or a listed known gap | 143 of 143, no known gap | `make coverage` |
 | Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 652,420 cells, 80,534 flops, 12 register-file macros, 85,830 µm²; worst setup slack 96.8 ps (APB input to output), register to register 518.6 ps (decoder f or g step) | `make synth` |
@@ -138,8 +139,8 @@ size. The statistical figures, their methods and confidence bounds are in
 | Sorter proved at L = 2 and 4 only | the L = 8 sorter was undecided after 28 minutes and is checked in simulation; the occasion queue is proved at depths 3 and 4, and depth 8 (9 minutes) is outside `make formal` |
 | Mutant equivalence uses Yosys's equivalence passes, not eqy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour; `dv/mutants/equiv.py` runs the same passes directly |
 | Platform register-file stubs disagree with their LEF | the Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins; the models in `rtl/macros` follow the LEF and Liberty, and a same-cycle read and write of one row is modelled as returning the old word, which a real macro must be checked for |
-| Reset paths not timed yet | before placement the synchronized reset is one unbuffered net, so the timing step of `make synth` sets the synchronizer's paths false; recovery, removal and the path from the synchronizer to the decoder clock gate's enable must be timed in the placed design |
-| `make synth` not rerun as a whole | the whole-design figures come from the flow's synthesis and a rerun of its timing step after the timing script was changed; the 40-minute synthesis was not repeated |
+| Reset paths not timed in the whole design | before placement the synchronized reset is one unbuffered net, so the timing step of `make synth` sets the synchronizer's paths false. The unit layouts time recovery, removal and the readies that are gated with the reset from the reset port, but the synchronizer and the decoder clock gate sit in `plw_top`, which is not laid out whole, so the path from the synchronizer to the clock gate's enable is not timed |
+| `make synth` not rerun as a whole | the whole-design figures come from the flow's synthesis and a rerun of its timing step after the timing script was changed, and they predate the register block's setup-phase decode and the readies gated with the reset; the 40-minute synthesis was not repeated |
 | No gate-level simulation and no `make pnr` | the synthesized-netlist test in Icarus and the routed flow are not built yet |
 | Two mutant proofs rest on stated limits | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction); without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants) |
 | CI time not remeasured after the mutant proofs | M28, M29, M30 and M33 now run proofs instead of tests; with M16 they took 6.8 minutes on two jobs (`dv/mutants/run.py` on those rows), but neither `make mutants` as a whole nor `.ci/run` has been timed since |
