@@ -349,11 +349,11 @@ with its reason. They are of three kinds:
      - Make target
    * - lines of ``rtl/`` hit
      - at least 90 %
-     - 99.9 % (1,579 of 1,581)
+     - 99.9 % (1,577 of 1,579)
      - ``coverage``
    * - branches of ``rtl/`` hit
      - at least 90 %
-     - 99.6 % (908 of 912)
+     - 99.6 % (910 of 914)
      - ``coverage``
    * - cover point bins hit
      - every bin that is not a known gap

@@ -119,7 +119,7 @@ revision of the RTL).
 | Wake-up mode on AWGN, steady pattern, 20,000 windows per SNR | at most 1.3 decodes per occasion, miss rate as full search | 1.0135 (−4.6 dB, 1.02% missed) and 1.0867 (−5.5 dB, 7.0% missed) decodes per occasion; the same windows missed as full search | `make stats` |
 | Random top-level test, 16 fixed seeds over the whole configuration space | every record, decision and release as the model | all pass | `make test-top-random` |
 | Random top-level test, 200 more seeds (30001 to 30200) outside CI | every record, decision and release as the model | all pass | `make regress SEEDS=200 REGRESS_FIRST=30001` |
-| RTL line and branch coverage (28 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,579 of 1,581), 99.6% of branches (908 of 912) | `make coverage` |
+| RTL line and branch coverage (28 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,577 of 1,579), 99.6% of branches (910 of 914) | `make coverage` |
 | Cover-point bins | every bin, or a listed known gap | 143 of 143, no known gap | `make coverage` |
 | Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 652,420 cells, 80,534 flops, 12 register-file macros, 85,830 µm²; worst setup slack 96.8 ps (APB input to output), register to register 518.6 ps (decoder f or g step) | `make synth` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 457 ps (decoder f or g step) | `make synth` |
