@@ -55,6 +55,7 @@ elab:
 -include dv/top/random.mk
 -include dv/formal/test.mk
 -include syn/synth.mk
+-include syn/pnr.mk
 -include dv/cover/test.mk
 
 test-units: $(UNIT_TESTS)

@@ -2,8 +2,9 @@
 
 PLW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+# The whole design by default, or one unit top when the command line sets DESIGN_NAME
 export PLATFORM = asap7
-export DESIGN_NAME = plw_top
+export DESIGN_NAME ?= plw_top
 export DESIGN_NICKNAME = plw
 export VERILOG_FILES = $(addprefix $(PLW_ROOT)/,$(shell sed -e 's/\#.*//' $(PLW_ROOT)/rtl/plw.f))
 export SDC_FILE = $(PLW_ROOT)/syn/constraint.sdc
@@ -39,4 +40,4 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
-export NUM_CORES := $(shell nproc)
+export NUM_CORES ?= $(shell nproc)

@@ -22,17 +22,11 @@ foreach cell [get_cells -hierarchical *] {
 
 # Apply the block constraints to the unit ports
 puts "== $unit: constraints"
-set sdc_in [open $::env(SYNTH_SDC) r]
-set sdc_text [read $sdc_in]
-close $sdc_in
-set sdc_out [open $out/unit.sdc w]
-foreach line [split $sdc_text "\n"] {
-  if {![regexp {^\s*current_design} $line]} {
-    puts $sdc_out $line
-  }
-}
-close $sdc_out
-source $out/unit.sdc
+read_sdc $::env(SYNTH_SDC)
+
+# Leave the reset input to the placed design. Before placement it reaches every
+# flop of the unit through one unbuffered net, whose slew makes its paths meaningless.
+set_false_path -from [get_ports rst_ni]
 
 # Report setup timing
 puts "== $unit: report"

@@ -1,0 +1,50 @@
+# Unit layouts with the stock OpenROAD flow on ASAP7
+
+PNR_DIR := $(BUILD)/pnr
+PNR_TIMEOUT ?= 21600
+PNR_UNITS := plw_pm_sort plw_crc_check plw_dci_extract plw_report_wr plw_descramble plw_llr_fetch \
+  plw_cand_gen plw_skip_ctrl plw_rate_recover plw_regs plw_list_dec
+UNIT ?=
+
+# Lay out the decoder with fewer list paths, because the full size cannot be routed in memory
+PNR_LIST_MAX ?= 2
+PNR_PARAMS_plw_list_dec = VERILOG_TOP_PARAMS="LIST_MAX $(PNR_LIST_MAX)"
+
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(abspath $(PNR_DIR)/$*) DESIGN_NAME=$* $(PNR_PARAMS_$*) $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES))
+PNR_RESULTS = $(PNR_DIR)/$*/results/asap7/plw/base
+PNR_SELECTED = $(if $(UNIT),$(UNIT),$(PNR_UNITS))
+
+.PHONY: pnr pnr-units pnr-summary
+.SECONDARY: $(addprefix $(PNR_DIR)/,$(addsuffix /flow.done,$(PNR_UNITS)))
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test -z "$(filter-out $(PNR_UNITS),$(PNR_SELECTED))" || { echo "pnr: unknown unit $(filter-out $(PNR_UNITS),$(PNR_SELECTED))"; exit 1; }
+	-$(MAKE) --no-print-directory -k pnr-units
+	python3 syn/pnr_summary.py --dir $(PNR_DIR) $(PNR_SELECTED)
+
+pnr-units: $(addprefix $(PNR_DIR)/,$(addsuffix /done,$(PNR_SELECTED)))
+
+pnr-summary:
+	python3 syn/pnr_summary.py --dir $(PNR_DIR) $(PNR_SELECTED)
+
+# Run the flow to the final report, then time the routed design at each corner
+$(PNR_DIR)/%/flow.done: $(RTL_FILES) rtl/plw.f syn/config.mk syn/macros.mk syn/constraint.sdc
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@echo "== pnr $*, stock flow, stopped after $(PNR_TIMEOUT) s"
+	@mkdir -p $(PNR_DIR)/$*
+	@start=$$(date +%s); \
+	  timeout $(PNR_TIMEOUT) $(PNR_FLOW) finish > $(PNR_DIR)/$*/flow.log 2>&1; \
+	  status=$$?; echo "$$(( $$(date +%s) - start ))" > $(PNR_DIR)/$*/flow_seconds.txt; \
+	  if [ $$status -ne 0 ]; then \
+	    echo "pnr: $* stopped with status $$status after $$(cat $(PNR_DIR)/$*/flow_seconds.txt) s"; \
+	    tail -5 $(PNR_DIR)/$*/flow.log; exit 1; \
+	  fi
+	@touch $@
+
+$(PNR_DIR)/%/done: $(PNR_DIR)/%/flow.done syn/pnr_sta.tcl
+	@echo "== pnr $*, timing at each corner"
+	timeout 3600 $(PNR_FLOW) RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=7_corners run \
+	  > $(PNR_DIR)/$*/corners.log 2>&1 || { tail -20 $(PNR_DIR)/$*/corners.log; exit 1; }
+	@touch $@
