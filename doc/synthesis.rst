@@ -9,10 +9,10 @@ which gives figures for every unit that finishes even when the whole design
 does not. Arrays over 4,096 bits are ASAP7 RAM macros, and the decoder clock
 gate is the library's integrated clock-gate cell.
 
-This is not the release flow. The release flow is ``make pnr``, which takes
-the same ``syn/config.mk`` on to a routed layout at both corners, and it is
-not built yet. The figures
-below are pre-placement estimates and must not be read as sign-off timing.
+These figures are pre-placement estimates and must not be read as sign-off
+timing. ``make pnr`` takes the same ``syn/config.mk`` and
+``syn/constraint.sdc`` on to routed layouts of the units, timed at both
+corners (see Layout below).
 
 Running it
 ----------
@@ -98,9 +98,10 @@ and the macros add no insertion delay, and net delay is only pin capacitance.
 The paths launched by the reset synchronizer are set false in this step only.
 Until placement builds its tree, the synchronized reset reaches about 10,000
 flops and the decoder clock enable through one unbuffered inverter, whose
-slew of about 99 ns makes every such path meaningless. The placed design must
-time them, including the path from the synchronizer to the clock gate's
-enable.
+slew of about 99 ns makes every such path meaningless. The unit layouts time
+the reset at every flop. The path from the synchronizer to the clock gate's
+enable exists only in ``plw_top``, which is not laid out whole, so it is not
+timed after placement.
 
 RAM macros
 ----------
@@ -212,10 +213,14 @@ Constraints
 ``syn/constraint.sdc`` has one clock of 2,713 ps with 50 ps uncertainty on
 ``clk_i``. Every other input has a maximum delay of 40 % of the cycle and a
 minimum delay of 20 ps, and every output a maximum delay of 40 % of the cycle
-and a minimum delay of 20 ps. ``rst_ni`` is a false path because it is
-asynchronous at the pin and released through the synchronizer. Before
-placement the reset net is unbuffered, so recovery and removal are not
-checked.
+and a minimum delay of 20 ps. In ``plw_top``, ``rst_ni`` is a false path
+because it is asynchronous at the pin and released through the synchronizer.
+In a unit, ``rst_ni`` is driven by the synchronizer's flop, so it keeps the
+input delays of every other input and recovery and removal are timed at every
+flop. The SDC has no ``current_design`` line and selects the case from the
+name of the design that the tool has linked. Before placement the reset net
+is unbuffered, so the synthesis timing scripts set the reset false and
+recovery and removal are checked only in the layouts.
 
 Unit synthesis
 --------------
@@ -252,8 +257,8 @@ its own ports rather than the whole path. STA times the flattened netlist,
 so paths that cross submodules are still timed whole.
 
 The libraries are the same slow-corner files, with the platform's cells not
-to use. ``syn/sta_unit.tcl`` times the netlist with the SDC without its
-``current_design`` line, so a unit port gets the block's 40 % budget. That
+to use. ``syn/sta_unit.tcl`` times the netlist with the SDC, so a unit port gets the
+block's 40 % budget. That
 budget is exact for ports that reach ``plw_top`` and pessimistic for ports
 between units, so a violation at a port between units must be checked against
 the unit on the other side before the RTL is changed.
@@ -261,7 +266,8 @@ the unit on the other side before the RTL is changed.
 What is not covered
 -------------------
 
-* No placement or routing, no wire load model and no parasitics.
+* No placement or routing, no wire load model and no parasitics (the layouts
+  below add them for the units).
 * Ideal clocks, with no insertion delay at the clock gate or the macros.
 * Setup at the slow corner only. The hold report of the whole design is
   printed for reference and does not fail the target. There is no fast-corner
@@ -460,3 +466,115 @@ stored by row and its banks split into halves, it is 290,897 generic gates,
 and with one ABC run per distinct submodule Yosys finishes in 16 minutes.
 Its internal path is the f or g step, described in the decoder algorithm
 document under Timing.
+
+Layout
+------
+
+``make pnr`` runs the stock OpenROAD flow on ASAP7 from synthesis to the final
+report, one unit at a time, with the same ``syn/config.mk`` and
+``syn/constraint.sdc`` as ``make synth``. The unit is passed to the flow as
+``DESIGN_NAME``, which is ``plw_top`` when nothing sets it, so ``make synth``
+still reads the whole design from the same file. The whole design is 652,420
+cells, and a 60,000-cell route on ASAP7 takes about 18 GB of the 24 GB of the
+build machine and about two hours. The block is therefore laid out unit by
+unit, and the decoder only at a reduced size.
+
+Running it
+~~~~~~~~~~
+
+You need ``FLOW_HOME`` pointing at the OpenROAD flow. Then run one of these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What it does
+   * - ``make pnr UNIT=plw_rate_recover``
+     - lays out one unit, then prints its summary
+   * - ``make pnr``
+     - lays out every unit in turn, smallest first, then prints the summary
+   * - ``make pnr-summary``
+     - writes the summary of the layouts that have finished, without running
+       the flow
+
+Each unit has its own work folder ``build/pnr/<unit>``, so two units can be
+laid out at once from two commands. Keep to two at a time, because memory is
+the limit. The flow uses as many threads as the machine has cores unless you
+set ``NUM_CORES`` on the command line (for example ``NUM_CORES=3``). A run is
+stopped after ``PNR_TIMEOUT`` seconds (default 21,600). ``make pnr`` fails if a
+unit does not finish, if a report or figure is missing or cannot be parsed,
+or if any unit has a negative setup or hold slack at either corner, a router
+DRC violation or an unrouted net.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``build/pnr/summary.txt``
+     - one line of figures per unit, written by ``syn/pnr_summary.py``
+   * - ``<unit>/flow.log``, ``<unit>/flow_seconds.txt``
+     - output and run time of the flow
+   * - ``<unit>/logs/asap7/plw/base``
+     - the flow's logs and metrics of every step
+   * - ``<unit>/reports/asap7/plw/base/6_finish.rpt``
+     - the flow's final report, with the corners merged
+   * - ``<unit>/reports/asap7/plw/base/5_route_drc.rpt``
+     - the detailed router's DRC violations
+   * - ``<unit>/reports/asap7/plw/base/7_*``
+     - timing of the routed unit at each corner: figures
+       (``7_corners.txt``), worst setup and hold paths, the 20 worst setup
+       endpoints, clock skew, and slew, capacitance and fanout violations
+   * - ``<unit>/results/asap7/plw/base/6_final.*``
+     - final database, netlist, DEF, GDS, SDC and parasitics
+
+Flow settings
+~~~~~~~~~~~~~
+
+Every unit is synthesized by the flow with the settings of the whole design,
+hierarchy included. The core is sized for 40 % utilization and placed at a
+density of 0.55. The RAM macros of ``plw_skip_ctrl`` and ``plw_rate_recover``
+are placed by the flow's macro placer with a halo of 2 µm, and their LEF and
+Liberty come from ``syn/macros.mk``. The ``fakeram7`` and ``fakeregfile``
+shapes have no GDS, so the flow is told to accept them empty. Synthesis maps
+to the slow-corner (WC) libraries. The later steps read the Liberty files of
+both corners, macros included, so timing repair also sees the fast corner
+(BC).
+
+The flow's final report merges the corners. ``syn/pnr_sta.tcl`` therefore
+loads the final database with the extracted parasitics of ``6_final.spef``
+and reports the worst setup and hold slack, total negative slack and clock
+skew of each corner, and counts the signal nets that have no wire.
+
+Every unit input has a minimum delay of 20 ps from the clock root, while the
+clock tree delays the unit's flops by much more. The flow's hold repair
+therefore buffers almost every input that reaches a flop. A unit with more
+input bits than flops, such as ``plw_descramble``, needs more buffers than
+the flow's default limit of 20 % of the instances, so ``syn/pnr_repair.tcl``
+raises the limit to 100 % and repeats the repair from the larger design when
+the limit is reached. The summary gives the number of hold buffers of each
+unit. Between two units the budget is pessimistic, because the launching flop
+of the other unit sits on the same clock tree, so most of these buffers would
+not be needed in ``plw_top``.
+
+Decoder at a reduced size
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decoder is laid out with fewer list paths through the parameter
+``LIST_MAX`` of ``plw_list_dec``, which ``make pnr`` passes to the flow as
+``VERILOG_TOP_PARAMS`` (``PNR_LIST_MAX``, default 2). Two paths is the smallest
+size, because the decoder must keep a list. The RTL is the same as in the
+full design.
+
+What the layouts do not cover
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The whole design is not laid out. The reset synchronizer ``u_sync`` and the
+  decoder clock gate ``u_dec_clock_gate`` sit in ``plw_top`` outside every
+  unit, so the path from the synchronizer to the clock gate's enable and the
+  skew between the gated decoder sinks and the free-running sinks are not
+  measured by any layout.
+* The full-size decoder is not laid out. Its timing is the ``make synth``
+  figure above (Units), before placement.
+* A path between two units is timed as two halves against the port budgets
+  of the SDC.

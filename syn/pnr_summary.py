@@ -16,6 +16,7 @@ COLUMNS = (
     ("Area (µm²)", "area"),
     ("Util.", "utilization"),
     ("Macros", "macros"),
+    ("Hold buffers", "hold_buffers"),
     ("WC setup", "WC_setup_slack"),
     ("WC hold", "WC_hold_slack"),
     ("WC TNS", "WC_tns"),
@@ -107,6 +108,15 @@ def peak_memory(log_dir):
     return max(peaks) / 1024 / 1024
 
 
+def hold_buffers(log_dir):
+    """Add up the hold buffers that timing repair inserted after clock tree synthesis and global route."""
+    total = 0
+    for stage in ("4_1_cts.log", "5_1_grt.log"):
+        text = read_text(log_dir / stage)
+        total += sum(int(count) for count in re.findall(r"Inserted (\d+) hold buffers", text))
+    return total
+
+
 def unit_row(root, unit):
     work = root / unit
     logs = work / "logs" / FLOW_SUBDIR
@@ -134,6 +144,7 @@ def unit_row(root, unit):
         "macros": int(read_metric(finish, "finish__design__instance__count__macros", finish_path)),
         "drc": drc_metric,
         "memory": peak_memory(logs),
+        "hold_buffers": hold_buffers(logs),
         "seconds": seconds,
     }
     row.update(figures)
@@ -145,7 +156,7 @@ def unit_row(root, unit):
 def format_cell(row, key):
     if key == "unit":
         return row["unit"]
-    if key in ("cells", "macros", "drc", "unrouted"):
+    if key in ("cells", "macros", "hold_buffers", "drc", "unrouted"):
         return f"{row[key]:,}"
     if key == "area":
         return f"{row[key]:,.0f}"
