@@ -22,7 +22,7 @@ foreach corner $::env(CORNERS) {
   set hold_tns [sta::total_negative_slack -corner $corner -min]
   puts $figures [format "%s setup_slack %.1f setup_tns %.1f hold_slack %.1f hold_tns %.1f" \
     $corner $setup_slack $setup_tns $hold_slack $hold_tns]
-  puts "$corner setup slack $setup_slack ps, hold slack $hold_slack ps"
+  puts [format "%s setup slack %.1f ps, hold slack %.1f ps" $corner $setup_slack $hold_slack]
 
   # Report the worst paths and the clock skew of the corner
   report_checks -corner $corner -path_delay max -fields $fields -digits 1 \
