@@ -566,6 +566,17 @@ The decoder is laid out with fewer list paths through the parameter
 size, because the decoder must keep a list. The RTL is the same as in the
 full design.
 
+At two paths the flow's synthesis of ``plw_list_dec``, the first step of
+``make pnr UNIT=plw_list_dec``, gives 94,582 cells and 12,208 µm². Each path
+brings its LLR bank (about 21,200 cells), its f and g unit (4,175) and its
+leaf (8,375), and the path state, the scheduler and the rest of the decoder
+are about 27,100 more. That is 1.6 times the 60,000 cells that take 18 GB to
+route. The detailed router of ``plw_pm_sort`` grew by about 0.3 MB per cell,
+which also gives about 28 GB for the decoder, more than the machine has. The
+decoder therefore cannot be laid out on this machine even at its smallest
+size, and it has not been laid out. ``make pnr`` still runs it last, so it
+fails there on a machine with too little memory.
+
 What the layouts do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
