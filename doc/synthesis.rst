@@ -557,6 +557,13 @@ unit. Between two units the budget is pessimistic, because the launching flop
 of the other unit sits on the same clock tree, so most of these buffers would
 not be needed in ``plw_top``.
 
+Hold is repaired to 20 ps of slack (``HOLD_SLACK_MARGIN``) rather than to
+zero. The flow repairs on wires estimated from the global route, and the
+parasitics extracted from the detailed route take a few picoseconds off the
+shortest paths. The clock uncertainty of 50 ps applies to hold as well as to
+setup, so even a flop that feeds itself through one gate needs that margin at
+the fast corner.
+
 Decoder at a reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -37,6 +37,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
+# Repair hold to 20 ps of slack on the estimated wires, because the extracted
+# parasitics of the routed design take a few picoseconds off the shortest paths.
+export HOLD_SLACK_MARGIN = 20
 export PRE_CTS_TCL = $(PLW_ROOT)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PLW_ROOT)/syn/pnr_repair.tcl
 export GDS_ALLOW_EMPTY = fake.*
