@@ -596,3 +596,87 @@ What the layouts do not cover
   figure above (Units), before placement.
 * A path between two units is timed as two halves against the port budgets
   of the SDC.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The table below is the output of ``syn/pnr_summary.py`` for the units whose
+``make pnr UNIT=<unit>`` run has finished, with the corner timing of
+``syn/pnr_sta.tcl``. Both layouts were run before hold repair got its 20 ps
+margin. Cells are the standard cells of the final layout, hold buffers and tap
+cells included, and area and utilization are those of the standard cells. Slack
+and total negative slack (setup and hold added) are in picoseconds. Skew is
+the worst setup skew over both corners as OpenSTA reports it, which includes
+the 50 ps clock uncertainty. Memory is the largest peak of any flow step
+(always the detailed router), and run time is that of the flow on the shared
+build machine with three threads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (µm²)
+     - Util.
+     - Hold buffers
+     - WC setup
+     - WC hold
+     - WC TNS
+     - BC setup
+     - BC hold
+     - BC TNS
+     - DRC
+     - Unrouted
+     - Skew
+     - Memory (GB)
+     - Run time
+   * - ``plw_descramble``
+     - 6,629
+     - 662
+     - 77 %
+     - 3,334
+     - 147.1
+     - 43.8
+     - 0.0
+     - 333.6
+     - −3.0
+     - −11.5
+     - 0
+     - 0
+     - 71.8
+     - 3.5
+     - 1:35
+   * - ``plw_pm_sort``
+     - 12,297
+     - 1,418
+     - 43 %
+     - 1,236
+     - 729.2
+     - 51.0
+     - 0.0
+     - 1,209.4
+     - −0.3
+     - −0.7
+     - 0
+     - 0
+     - 62.9
+     - 7.2
+     - 2:12
+
+Neither unit has a macro. Both are routed with no DRC violation and no
+unrouted net, and both meet setup at both corners and hold at the slow
+corner. Both miss hold at the fast corner by a few picoseconds, so
+``make pnr`` fails on them. The worst hold path of each is a flop that feeds
+itself through one gate (``x1_q[9]`` of ``plw_descramble`` and
+``survivor_o[9]`` of ``plw_pm_sort``), which the global-route estimate had
+put just above zero. Because the 50 ps uncertainty also applies to hold,
+such a path needs its clock-to-output and gate delay to exceed the hold time
+by 50 ps, and with the extracted parasitics it fell just short. The 20 ps
+hold margin is meant to close this, and ``plw_descramble`` is being laid out
+again with it. The reset input (``rst_ni``) meets recovery and removal at both
+corners in both units.
+
+``plw_descramble`` has 790 port bits and only 455 flops, and almost every
+input bit goes straight to a flop. Hold repair against the 20 ps input budget
+put about six buffers on each, which nearly doubled its area and raised its
+utilization from 42 % to 77 %.
