@@ -578,9 +578,9 @@ At two paths the flow's synthesis of ``plw_list_dec``, the first step of
 brings its LLR bank (about 21,200 cells), its f and g unit (4,175) and its
 leaf (8,375), and the path state, the scheduler and the rest of the decoder
 are about 27,100 more. That is 1.6 times the 60,000 cells that take 18 GB to
-route. The detailed router of ``plw_pm_sort`` grew by about 0.3 MB per cell,
-which also gives about 28 GB for the decoder, more than the machine has. The
-decoder therefore cannot be laid out on this machine even at its smallest
+route, so about 28 GB at the same rate per cell, more than the machine has.
+The detailed router of ``plw_pm_sort`` used even more per cell (7.2 GB for
+12,297 cells, see the results below). The decoder therefore cannot be laid out on this machine even at its smallest
 size, and it has not been laid out. ``make pnr`` still runs it last, so it
 fails there on a machine with too little memory.
 
