@@ -602,14 +602,13 @@ Layout results
 
 The table below is the output of ``syn/pnr_summary.py`` for the units whose
 ``make pnr UNIT=<unit>`` run has finished, with the corner timing of
-``syn/pnr_sta.tcl``. Both layouts were run before hold repair got its 20 ps
-margin. Cells are the standard cells of the final layout, hold buffers and tap
-cells included, and area and utilization are those of the standard cells. Slack
-and total negative slack (setup and hold added) are in picoseconds. Skew is
-the worst setup skew over both corners as OpenSTA reports it, which includes
-the 50 ps clock uncertainty. Memory is the largest peak of any flow step
-(always the detailed router), and run time is that of the flow on the shared
-build machine with three threads.
+``syn/pnr_sta.tcl``. Cells are the standard cells of the final layout, hold
+buffers and tap cells included, and area and utilization are those of the
+standard cells. Slack and total negative slack (setup and hold added) are in
+picoseconds. Skew is the worst setup skew over both corners as OpenSTA
+reports it, which includes the 50 ps clock uncertainty. Memory is the largest
+peak of any flow step (always the detailed router), and run time is that of
+the flow on the shared build machine with three threads.
 
 .. list-table::
    :header-rows: 1
@@ -631,21 +630,21 @@ build machine with three threads.
      - Memory (GB)
      - Run time
    * - ``plw_descramble``
-     - 6,629
-     - 662
-     - 77 %
-     - 3,334
-     - 147.1
-     - 43.8
+     - 7,747
+     - 744
+     - 87 %
+     - 4,452
+     - 89.3
+     - 87.9
      - 0.0
-     - 333.6
-     - −3.0
-     - −11.5
+     - 303.6
+     - 18.6
+     - 0.0
      - 0
      - 0
-     - 71.8
-     - 3.5
-     - 1:35
+     - 73.1
+     - 5.2
+     - 0:34
    * - ``plw_pm_sort``
      - 12,297
      - 1,418
@@ -664,19 +663,27 @@ build machine with three threads.
      - 2:12
 
 Neither unit has a macro. Both are routed with no DRC violation and no
-unrouted net, and both meet setup at both corners and hold at the slow
-corner. Both miss hold at the fast corner by a few picoseconds, so
-``make pnr`` fails on them. The worst hold path of each is a flop that feeds
-itself through one gate (``x1_q[9]`` of ``plw_descramble`` and
-``survivor_o[9]`` of ``plw_pm_sort``), which the global-route estimate had
-put just above zero. Because the 50 ps uncertainty also applies to hold,
-such a path needs its clock-to-output and gate delay to exceed the hold time
-by 50 ps, and with the extracted parasitics it fell just short. The 20 ps
-hold margin is meant to close this, and ``plw_descramble`` is being laid out
-again with it. The reset input (``rst_ni``) meets recovery and removal at both
+unrouted net. The reset input (``rst_ni``) meets recovery and removal at both
 corners in both units.
 
-``plw_descramble`` has 790 port bits and only 455 flops, and almost every
-input bit goes straight to a flop. Hold repair against the 20 ps input budget
-put about six buffers on each, which nearly doubled its area and raised its
-utilization from 42 % to 77 %.
+``plw_descramble`` meets setup and hold at both corners. Its worst setup path
+is the ready signal that passes through it, from ``trial_ready_i`` to
+``trial_ready_o``, which the port budgets leave 20 % of the cycle. Its row
+is the second layout, which reused the placement of the first and ran from
+clock tree synthesis on with the 20 ps hold margin, so its run time covers
+only those steps (the first layout took 1:35). The first layout, without the
+margin, missed hold at the fast corner by 3.0 ps (total −11.5 ps) on a flop
+that feeds itself through one gate (``x1_q[9]``). The unit has 790 port bits
+and only 455 flops, and almost every input bit goes straight to a flop. Hold
+repair against the 20 ps input budget put about eight buffers on each, which
+more than doubled its area and raised its utilization from 42 % to 87 %.
+
+``plw_pm_sort`` was laid out once, before hold repair got its margin. It
+meets setup at both corners and hold at the slow corner, and misses hold at
+the fast corner by 0.3 ps (total −0.7 ps), so ``make pnr`` fails on it. The
+worst hold path is again a flop that feeds itself through one gate
+(``survivor_o[9]``), which the global-route estimate had put at 2.0 ps.
+Because the 50 ps uncertainty also applies to hold, such a path needs its
+clock-to-output and gate delay to exceed the hold time by 50 ps, and with the
+extracted parasitics it fell just short. A second layout with the margin has
+not been run.
