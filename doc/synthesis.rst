@@ -682,7 +682,8 @@ more than doubled its area and raised its utilization from 42 % to 87 %.
 meets setup at both corners and hold at the slow corner, and misses hold at
 the fast corner by 0.3 ps (total −0.7 ps), so ``make pnr`` fails on it. The
 worst hold path is again a flop that feeds itself through one gate
-(``survivor_o[9]``), which the global-route estimate had put at 2.0 ps.
+(``survivor_o[9]``), and the global-route estimate had put the worst hold
+slack at 2.0 ps.
 Because the 50 ps uncertainty also applies to hold, such a path needs its
 clock-to-output and gate delay to exceed the hold time by 50 ps, and with the
 extracted parasitics it fell just short. A second layout with the margin has
