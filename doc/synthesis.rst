@@ -645,6 +645,22 @@ the flow on the shared build machine with three threads.
      - 73.1
      - 5.2
      - 0:34
+   * - ``plw_crc_check``
+     - 25,474
+     - 3,060
+     - 46 %
+     - 4,854
+     - 282.5
+     - 48.0
+     - 0.0
+     - 962.7
+     - −7.4
+     - −7.7
+     - 0
+     - 0
+     - 82.8
+     - 8.2
+     - 2:48
    * - ``plw_pm_sort``
      - 12,297
      - 1,418
@@ -662,9 +678,9 @@ the flow on the shared build machine with three threads.
      - 7.2
      - 2:12
 
-Neither unit has a macro. Both are routed with no DRC violation and no
-unrouted net. The reset input (``rst_ni``) meets recovery and removal at both
-corners in both units.
+No unit here has a macro. Every one is routed with no DRC violation and no
+unrouted net, and its reset input (``rst_ni``) meets recovery and removal at
+both corners.
 
 ``plw_descramble`` meets setup and hold at both corners. Its worst setup path
 is the ready signal that passes through it, from ``trial_ready_i`` to
@@ -678,13 +694,15 @@ and only 455 flops, and almost every input bit goes straight to a flop. Hold
 repair against the 20 ps input budget put about eight buffers on each, which
 more than doubled its area and raised its utilization from 42 % to 87 %.
 
-``plw_pm_sort`` was laid out once, before hold repair got its margin. It
-meets setup at both corners and hold at the slow corner, and misses hold at
-the fast corner by 0.3 ps (total −0.7 ps), so ``make pnr`` fails on it. The
-worst hold path is again a flop that feeds itself through one gate
-(``survivor_o[9]``), and the global-route estimate had put the worst hold
-slack at 2.0 ps.
+``plw_crc_check`` and ``plw_pm_sort`` were laid out once, before hold
+repair got its margin. Each meets setup at both corners and hold at the slow
+corner, and misses hold at the fast corner, so ``make pnr`` fails on them.
+The worst hold path of each is again a flop that feeds itself through one
+gate, ``result_o[6]`` of ``plw_crc_check`` (−7.4 ps, total −7.7 ps) and
+``survivor_o[9]`` of ``plw_pm_sort`` (−0.3 ps, total −0.7 ps). The
+global-route estimate had put the worst hold slack of both just above zero.
 Because the 50 ps uncertainty also applies to hold, such a path needs its
 clock-to-output and gate delay to exceed the hold time by 50 ps, and with the
-extracted parasitics it fell just short. A second layout with the margin has
-not been run.
+extracted parasitics it fell just short. A second layout of either with the
+margin has not been run. The worst setup path of ``plw_crc_check`` runs from
+the input ``pi_rd_data_i[0]`` into ``entry_index_q``.
