@@ -2,8 +2,9 @@
 
 PLW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+# The whole design by default, or one unit top when the command line sets DESIGN_NAME
 export PLATFORM = asap7
-export DESIGN_NAME = plw_top
+export DESIGN_NAME ?= plw_top
 export DESIGN_NICKNAME = plw
 export VERILOG_FILES = $(addprefix $(PLW_ROOT)/,$(shell sed -e 's/\#.*//' $(PLW_ROOT)/rtl/plw.f))
 export SDC_FILE = $(PLW_ROOT)/syn/constraint.sdc
@@ -36,7 +37,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
+# Repair hold to 20 ps of slack on the estimated wires, because the extracted
+# parasitics of the routed design take a few picoseconds off the shortest paths.
+export HOLD_SLACK_MARGIN = 20
+export PRE_CTS_TCL = $(PLW_ROOT)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PLW_ROOT)/syn/pnr_repair.tcl
 export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
-export NUM_CORES := $(shell nproc)
+export NUM_CORES ?= $(shell nproc)
