@@ -98,10 +98,11 @@ and the macros add no insertion delay, and net delay is only pin capacitance.
 The paths launched by the reset synchronizer are set false in this step only.
 Until placement builds its tree, the synchronized reset reaches about 10,000
 flops and the decoder clock enable through one unbuffered inverter, whose
-slew of about 99 ns makes every such path meaningless. The unit layouts time
-the reset port of a unit at every flop, and the readies that the candidate
-generator, skip controller, LLR fetch, descrambler, rate recovery, DCI
-extractor and report writer gate with the reset. The path from the
+slew of about 99 ns makes every such path meaningless. A unit layout times
+the unit's reset port at every flop and through every ready that the unit
+gates with the reset (the candidate generator, skip controller, LLR fetch,
+descrambler, rate recovery, DCI extractor and report writer have one). Only
+the units listed under Layout have been laid out. The path from the
 synchronizer to the clock gate's enable exists only in ``plw_top``, which is
 not laid out whole, so it is not timed after placement.
 
