@@ -613,7 +613,10 @@ Layout results
 
 The table below is the output of ``syn/pnr_summary.py`` for the units whose
 ``make pnr UNIT=<unit>`` run has finished, with the corner timing of
-``syn/pnr_sta.tcl``. Cells are the standard cells of the final layout, hold
+``syn/pnr_sta.tcl``. These runs took the RTL as it was before the readies of
+the descrambler and the other units were gated with the reset and before the
+CRC remainder table was trimmed to 140 rows, so they must be run again on the
+current RTL. Cells are the standard cells of the final layout, hold
 buffers and tap cells included, and area and utilization are those of the
 standard cells. Slack and total negative slack (setup and hold added) are in
 picoseconds. Skew is the worst setup skew over both corners as OpenSTA

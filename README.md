@@ -91,6 +91,7 @@ installs gcc, ccache and python3-venv with apt where they are missing.
 | `make regress SEEDS=N` | N more seeds of the random top-level test (outside CI) |
 | `make stats` | BLER, false-detection and wake-up statistics with the compiled model decoders (outside CI) |
 | `make synth` | whole-design synthesis through the stock flow and unit synthesis, timed at the slow corner (outside CI) |
+| `make pnr [UNIT=name]` | layout of each unit with the stock OpenROAD flow, timed at both corners, and its summary (outside CI) |
 | `.ci/run` | installs what is missing and runs lint, test, elab, coverage, formal and the mutants |
 
 The test command is `make lint test elab`. `.ci/run` runs it with half the
@@ -123,6 +124,7 @@ revision of the RTL).
 | Cover-point bins | every bin, or a listed known gap | 143 of 143, no known gap | `make coverage` |
 | Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 652,420 cells, 80,534 flops, 12 register-file macros, 85,830 µm²; worst setup slack 96.8 ps (APB input to output), register to register 518.6 ps (decoder f or g step) | `make synth` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 457 ps (decoder f or g step) | `make synth` |
+| Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | `plw_descramble` meets every check (7,747 cells, WC setup 89.3 ps, BC hold 18.6 ps); `plw_pm_sort` and `plw_crc_check` are routed with no DRC violation and meet setup, but miss BC hold by 0.3 and 7.4 ps; the other units are not laid out yet; the three ran on the RTL before the readies were gated with the reset | `make pnr` |
 
 The decoder figures are bit-exact against the reference model at every list
 size. The statistical figures, their methods and confidence bounds are in
@@ -139,8 +141,12 @@ size. The statistical figures, their methods and confidence bounds are in
 | Sorter proved at L = 2 and 4 only | the L = 8 sorter was undecided after 28 minutes and is checked in simulation; the occasion queue is proved at depths 3 and 4, and depth 8 (9 minutes) is outside `make formal` |
 | Mutant equivalence uses Yosys's equivalence passes, not eqy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour; `dv/mutants/equiv.py` runs the same passes directly |
 | Platform register-file stubs disagree with their LEF | the Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins; the models in `rtl/macros` follow the LEF and Liberty, and a same-cycle read and write of one row is modelled as returning the old word, which a real macro must be checked for |
-| Reset paths not timed in the whole design | before placement the synchronized reset is one unbuffered net, so the timing step of `make synth` sets the synchronizer's paths false. The unit layouts time recovery, removal and the readies that are gated with the reset from the reset port, but the synchronizer and the decoder clock gate sit in `plw_top`, which is not laid out whole, so the path from the synchronizer to the clock gate's enable is not timed |
+| Reset paths not timed in the whole design | before placement the synchronized reset is one unbuffered net, so the timing step of `make synth` sets the synchronizer's paths false. A unit layout times recovery and removal from the unit's reset port, and the readies gated with the reset, but the three layouts so far ran on the RTL before those readies were gated (and before the CRC remainder table was trimmed), and the synchronizer and the decoder clock gate sit in `plw_top`, which is not laid out whole, so the path from the synchronizer to the clock gate's enable is not timed |
 | `make synth` not rerun as a whole | the whole-design figures come from the flow's synthesis and a rerun of its timing step after the timing script was changed, and they predate the register block's setup-phase decode and the readies gated with the reset; the 40-minute synthesis was not repeated |
-| No gate-level simulation and no `make pnr` | the synthesized-netlist test in Icarus and the routed flow are not built yet |
+| No gate-level simulation | the synthesized-netlist test in Icarus is not built yet |
+| Layouts not finished | `make pnr` lays out each unit; only `plw_descramble`, `plw_pm_sort` and `plw_crc_check` have finished, and `plw_regs`, `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_rate_recover`, `plw_dci_extract` and `plw_report_wr` have not been laid out yet |
+| Fast-corner hold missed in two layouts | `plw_pm_sort` (−0.3 ps) and `plw_crc_check` (−7.4 ps), each on a flop that feeds itself through one gate; both ran before hold was repaired to a 20 ps margin, which made `plw_descramble` meet, and neither has been run again |
+| Decoder not laid out | at two list paths, the smallest size, the flow's synthesis gives 94,582 cells, which at the measured router memory needs about 28 GB, more than the build machine's 24 GB; the decoder's timing is the `make synth` figure before placement |
+| Decoder clock tree not measured | the decoder clock gate and the reset synchronizer sit in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks and the path from the synchronizer to the gate's enable are not measured |
 | Two mutant proofs rest on stated limits | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction); without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants) |
 | CI time not remeasured after the mutant proofs | M28, M29, M30 and M33 now run proofs instead of tests; with M16 they took 6.8 minutes on two jobs (`dv/mutants/run.py` on those rows), but neither `make mutants` as a whole nor `.ci/run` has been timed since |
