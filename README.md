@@ -50,7 +50,7 @@ The interface, registers and record formats are in `doc/interface.rst`, the
 decoder algorithm and its schedule in `doc/decoder.rst`, the reference model
 in `doc/model.rst`, the test plan in `doc/verification.rst`, the proofs in
 `doc/formal.rst`, the mutants in `doc/mutants.rst`, the statistical
-measurements in `doc/statistics.rst`, the synthesis results in
+measurements in `doc/statistics.rst`, the synthesis and layout results in
 `doc/synthesis.rst` and the design review in
 `doc/design_review.rst`. The register header for software is `sw/plw_regs.h`.
 
