@@ -126,8 +126,11 @@ M28, M29, M30 and M33 then moved to the next-state check. Run by
 those four rows and M16 with two jobs on the shared machine, all five were
 proved equivalent in 6 minutes 46 seconds (13 minutes 23 seconds of
 processor time). The rows took 4.7 minutes (M28), 1.2 minutes (M29),
-0.6 minutes (M30), 0.5 minutes (M33) and 6.2 minutes (M16). The whole of
-``make mutants`` has not been run since.
+0.6 minutes (M30), 0.5 minutes (M33) and 6.2 minutes (M16). In the
+clean-clone ``.ci/run`` limited to six cores, ``make mutants`` with three jobs
+then took 16.5 minutes and ended with 23 mutants killed, M16, M28, M29, M30
+and M33 proved equivalent and M01 and M26 waived. With one job on two cores
+it took 43.4 minutes with the same result.
 
 Surviving lines
 ---------------

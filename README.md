@@ -97,11 +97,12 @@ installs gcc, ccache and python3-venv with apt where they are missing.
 The test command is `make lint test elab`. `.ci/run` runs it with half the
 machine's cores as make jobs, then `make coverage`, `make formal` and
 `make mutants`. On a clean clone with an empty HOME, limited to six of this
-machine's eight cores, `.ci/run` passed in 29 minutes: lint, test and elab
-7.5 minutes, coverage 2 seconds, formal 4.5 minutes and the mutants 17
-minutes. Limited to two cores, the same stages took 15.7, 0, 9 and 37
-minutes, about 63 minutes in all (measured stage by stage on the same
-revision of the RTL).
+machine's eight cores, `.ci/run` passed in 31 minutes: lint, test and elab
+9.1 minutes, coverage 2 seconds, formal 5 minutes and the mutants 16.5
+minutes. Limited to two cores, the same stages took 17.4 minutes, a few
+seconds, 8.8 minutes and 43.4 minutes, about 70 minutes in all, with other
+jobs running on the machine for part of that time (measured stage by stage
+on the same revision of the RTL).
 
 ## Measured results
 
@@ -149,4 +150,3 @@ size. The statistical figures, their methods and confidence bounds are in
 | Decoder not laid out | at two list paths, the smallest size, the flow's synthesis gives 94,582 cells, which at the measured router memory needs about 28 GB, more than the build machine's 24 GB; the decoder's timing is the `make synth` figure before placement |
 | Decoder clock tree not measured | the decoder clock gate and the reset synchronizer sit in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks and the path from the synchronizer to the gate's enable are not measured |
 | Two mutant proofs rest on stated limits | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction); without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants) |
-| CI time not remeasured after the mutant proofs | M28, M29, M30 and M33 now run proofs instead of tests; with M16 they took 6.8 minutes on two jobs (`dv/mutants/run.py` on those rows), but neither `make mutants` as a whole nor `.ci/run` has been timed since |
