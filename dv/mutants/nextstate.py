@@ -38,7 +38,7 @@ opt -fast
 sat -verify -enable_undef -set-def-inputs -prove trigger 0 miter
 """
 
-PRODUCT = """\
+PRODUCT_READ = """\
 read_rtlil {gold}
 read_rtlil {gate}
 read_slang {packages} {relation} --top {relation_top}
@@ -46,6 +46,9 @@ read_verilog {product}
 hierarchy -top product
 flatten
 opt -fast
+"""
+
+PRODUCT = PRODUCT_READ + """\
 sat -verify -enable_undef -set-def-inputs -set present_holds 1 -prove next_holds 1 product
 sat -enable_undef -set-def-inputs -set present_holds 1 product
 """
@@ -70,14 +73,7 @@ endmodule
 
 # ABC proves the larger pairs much faster than Yosys's SAT solver, but on two-valued
 # logic, so every undefined value is first made zero in both copies alike
-PRODUCT_AIGER = """\
-read_rtlil {gold}
-read_rtlil {gate}
-read_slang {packages} {relation} --top {relation_top}
-read_verilog {product}
-hierarchy -top product
-flatten
-opt -fast
+PRODUCT_AIGER = PRODUCT_READ + """\
 setundef -zero
 techmap
 opt -fast
