@@ -56,6 +56,7 @@ elab:
 -include dv/formal/test.mk
 -include syn/synth.mk
 -include syn/pnr.mk
+-include dv/gl/test.mk
 -include dv/cover/test.mk
 
 test-units: $(UNIT_TESTS)

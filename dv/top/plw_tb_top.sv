@@ -31,10 +31,15 @@ module plw_tb_top;
 
   assign bus_if.rst_ni = rst_n;
 
+  // Instantiate the RTL, or the synthesized netlist, which has no parameters
+`ifdef PLW_GATE_LEVEL
+  plw_top u_dut (
+`else
   plw_top #(
       .LLR_READ_LATENCY(LLR_READ_LATENCY),
       .AXI_MAX_OUTSTANDING(AXI_MAX_OUTSTANDING)
   ) u_dut (
+`endif
       .clk_i(clk),
       .rst_ni(rst_n),
       .test_enable_i(1'b0),
@@ -63,8 +68,12 @@ module plw_tb_top;
              board.records_seen, board.decisions_seen, board.releases_seen);
     $display("port activity: %0d LLR reads, %0d AXI bursts, %0d pushes accepted", demod.reads,
              axi.bursts, apb.pushes);
+`ifdef PLW_GATE_LEVEL
+    $display("%0d reset cycles checked quiet at the ports", reset_cycles_checked);
+`else
     $display("%0d reset cycles checked quiet at the ports and the internal handshakes",
              reset_cycles_checked);
+`endif
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     $finish;
   endfunction
@@ -442,7 +451,8 @@ module plw_tb_top;
 
   assign first_edge_done = cycle != 0;
 
-  // Internal handshakes between the units of plw_top, probed by name
+  // Probe the internal handshakes of the RTL only, because the netlist keeps none of their names
+`ifndef PLW_GATE_LEVEL
   localparam int unsigned INTERNAL_COUNT = 45;
   localparam string INTERNAL_NAME[INTERNAL_COUNT] = '{
       "queue_valid",
@@ -549,6 +559,8 @@ module plw_tb_top;
     return names;
   endfunction
 
+`endif
+
   // Count the reset cycles checked, and note whether the first cycle after each reset
   // carried an APB setup phase
   int unsigned reset_cycles_checked;
@@ -598,12 +610,14 @@ module plw_tb_top;
           )
           ));
 
+`ifndef PLW_GATE_LEVEL
   plw_reset_quiet_inside :
   assert property (@(posedge clk) first_edge_done && in_reset |-> internal_active == '0)
   else
     check(0, $sformatf("an internal handshake is active in reset:%s", active_names($sampled(
           internal_active
           ))));
+`endif
 
   plw_outputs_known :
   assert property (@(posedge clk) !in_reset |-> !$isunknown(

@@ -1,0 +1,78 @@
+# Gate-level simulation of the synthesized netlist
+
+GL_BUILD := $(BUILD)/gl
+GL_NETLIST ?= $(SYNTH_TOP_RESULTS)/1_2_yosys.v
+GL_CASE ?= e2e_list1
+GL_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GL_PKG_FILES := rtl/plw_pkg.sv
+GL_JOBS ?= 2
+
+# The flags of the RTL build without coverage, which means nothing on a netlist
+GL_VSIM_FLAGS = --binary --timing --assert -j $(GL_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique -O2 --no-assert-case +define+PLW_GATE_LEVEL
+GL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
+GL_TIME := /usr/bin/time -f "%e s, %M kB peak"
+GL_TB_FILES := dv/top/plw_tb_if.sv dv/top/plw_tb_pkg.sv dv/top/plw_tb_top.sv
+GL_BIN := $(GL_BUILD)/obj/Vplw_tb_top
+GL_RESET_FILES := dv/gl/plw_gl_reset_tb.sv
+
+.PHONY: gl gl-reset gl-top gl-netlist
+
+gl: gl-reset gl-top
+	@echo "== gate-level tests done"
+
+# Stop with a clear message rather than start a synthesis of most of an hour
+gl-netlist:
+	@test -n "$(FLOW_HOME)" || { echo "gl: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(GL_CELL_MODELS)" || { echo "gl: no ASAP7 cell models under FLOW_HOME"; exit 1; }
+	@test -f $(GL_NETLIST) || { echo "gl: no netlist $(GL_NETLIST), run make synth-top first"; \
+	  exit 1; }
+
+$(GL_NETLIST):
+	@echo "gl: no netlist $@, run make synth-top first"; exit 1
+
+# List the ready and valid nets that the netlist still names
+$(GL_BUILD)/plw_gl_probes.svh: $(GL_NETLIST) dv/gl/gl_probes.py | gl-netlist
+	@mkdir -p $(@D)
+	python3 dv/gl/gl_probes.py --netlist $(GL_NETLIST) --out $@
+
+# Icarus from X, with the macro models' concurrent assertions left out
+$(GL_BUILD)/reset.vvp: $(GL_BUILD)/plw_gl_probes.svh $(GL_RESET_FILES) $(MACRO_MODEL_FILES) | gl-netlist
+	@echo "== build gate-level reset check"
+	@$(GL_TIME) -o $(GL_BUILD)/reset_build_time.txt iverilog -g2012 -gsupported-assertions \
+	  -I $(GL_BUILD) -s plw_gl_reset_tb -o $@ $(GL_PKG_FILES) $(GL_RESET_FILES) \
+	  $(MACRO_MODEL_FILES) $(GL_CELL_MODELS) $(GL_NETLIST) > $(GL_BUILD)/reset_build.log 2>&1 || \
+	  { grep -v "sorry: ifnone" $(GL_BUILD)/reset_build.log | tail -20; echo "0 passed, 1 failed"; exit 1; }
+	@echo "build: $$(cat $(GL_BUILD)/reset_build_time.txt)"
+
+gl-reset: $(GL_BUILD)/reset.vvp
+	@echo "== gate-level reset check from X"
+	@$(GL_TIME) -o $(GL_BUILD)/reset_run_time.txt vvp -n $(GL_BUILD)/reset.vvp 2>&1 | \
+	  tee $(GL_BUILD)/reset.log | grep -v "^VCD"; \
+	  status=$${PIPESTATUS[0]}; \
+	  echo "run: $$(cat $(GL_BUILD)/reset_run_time.txt)"; \
+	  grep -Eq '^[0-9]+ passed, 0 failed$$' $(GL_BUILD)/reset.log && [ $$status -eq 0 ]
+
+# The top-level testbench on the netlist, with its probes of the RTL hierarchy switched off
+$(GL_BIN): $(GL_TB_FILES) $(MACRO_MODEL_FILES) dv/gl/test.mk $(GL_NETLIST) | gl-netlist
+	@echo "== build top-level testbench on the netlist"
+	@mkdir -p $(GL_BUILD)
+	@$(GL_TIME) -o $(GL_BUILD)/top_build_time.txt $(VERILATOR) $(GL_VSIM_FLAGS) --timescale 1ps/1ps \
+	  --top-module plw_tb_top -Mdir $(GL_BUILD)/obj -o Vplw_tb_top $(GL_PKG_FILES) \
+	  $(MACRO_MODEL_FILES) $(GL_CELL_MODELS) $(GL_NETLIST) $(GL_TB_FILES) \
+	  > $(GL_BUILD)/top_build.log 2>&1 || \
+	  { tail -40 $(GL_BUILD)/top_build.log; echo "0 passed, 1 failed"; exit 1; }
+	@echo "build: $$(cat $(GL_BUILD)/top_build_time.txt)"
+
+gl-top: $(GL_BIN) $(TOP_BUILD)/$(GL_CASE)/program.txt
+	@echo "== top-level test $(GL_CASE) on the netlist"
+	@mkdir -p $(GL_BUILD)/$(GL_CASE)
+	@$(GL_TIME) -o $(GL_BUILD)/$(GL_CASE)/run_time.txt $(GL_BIN) +vectors=$(TOP_BUILD)/$(GL_CASE) \
+	  $(GL_RUN_FLAGS) 2>&1 | tee $(GL_BUILD)/$(GL_CASE)/sim.log | sed -e '/^- /d'; \
+	  status=$${PIPESTATUS[0]}; \
+	  echo "run: $$(cat $(GL_BUILD)/$(GL_CASE)/run_time.txt)"; \
+	  if ! grep -Eq $(TOP_SUMMARY) $(GL_BUILD)/$(GL_CASE)/sim.log; then \
+	    echo "gl-top $(GL_CASE) stopped without a summary (exit $$status)"; \
+	    echo "0 passed, 1 failed"; exit 1; \
+	  fi; \
+	  grep -Eq '^[0-9]+ passed, 0 failed$$' $(GL_BUILD)/$(GL_CASE)/sim.log && [ $$status -eq 0 ]
