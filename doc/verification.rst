@@ -741,6 +741,136 @@ decoder's own test never does, and other trials have several passing paths,
 corrupted paths and RNTI sets that share their high byte. It runs on two
 seeds.
 
+Gate-level simulation
+---------------------
+
+``make gl`` simulates the netlist of the whole design that ``make synth-top``
+writes (``build/synth/top/results/asap7/plw/base/1_2_yosys.v``, the flow's
+final netlist) with the platform's ASAP7 RVT cell models from
+``$FLOW_HOME/platforms/asap7/verilog/stdcell`` and the macro models of
+``rtl/plw_macros.f``. Run ``make synth-top`` first. ``make gl`` never starts
+the synthesis and stops with a message when the netlist is missing.
+``GL_NETLIST`` points it at another netlist of ``plw_top``. It runs two
+targets, and both must pass:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Simulator
+     - What it checks
+   * - ``gl-reset``
+     - Icarus Verilog
+     - the reset from X with nothing initialised, by
+       ``dv/gl/plw_gl_reset_tb.sv``
+   * - ``gl-top``
+     - Verilator
+     - one top-level case (``GL_CASE``, default ``e2e_list1``) with the
+       testbench and vectors of the RTL run
+
+Reset from X
+~~~~~~~~~~~~
+
+Every net of the netlist starts unknown and ``rst_ni`` is unknown for the
+first quarter cycle. The testbench then drives ``rst_ni`` low, holds it low
+over two rising edges and releases it on a falling edge. The specification
+gives no minimum low time, because the reset is asserted asynchronously, so
+the check uses the shortest one that a clocked driver gives. The inputs are
+held at the values of an idle system throughout: every APB input and the LLR
+data at zero, AWREADY, WREADY and the power controller's ``ready`` high, no B
+response and ``test_enable_i`` low.
+
+The outputs are sampled right after ``rst_ni`` falls and in the middle of
+every cycle after that. From the fall of ``rst_ni`` until the second rising
+edge after it rises (the internal reset), ``PREADY``, ``PSLVERR``,
+``llr_req_o.en``, the AW and W valids, ``BREADY``, ``pwr_req_o.valid`` and
+``irq_o`` must be 0, and the enable of the decoder clock gate (the ``ENA``
+pin of its ICG cell) must be 0 or 1. After the internal reset all nine must be
+0 or 1 for 200 cycles. From the cycle in which ``rst_ni`` rises, every
+internal ready and valid net must be 0 or 1 as well.
+
+The internal nets are listed at build time by ``dv/gl/gl_probes.py`` from the
+netlist, into ``build/gl/plw_gl_probes.svh``: every named net and port of the
+hierarchy below ``plw_top`` whose name contains ``ready`` or ``valid``, and
+the output of every flop whose register name contains either word. The
+top-level ports are checked by name as above. The script fails when the list
+is empty or when the netlist does not hold exactly one clock gate cell.
+Icarus leaves out the macro models' concurrent assertions
+(``-gsupported-assertions``), which it cannot run.
+
+Top-level case
+~~~~~~~~~~~~~~
+
+``gl-top`` builds the top-level testbench with ``PLW_GATE_LEVEL`` defined,
+which instantiates ``plw_top`` without parameters and leaves out the probes of
+the internal handshakes and the cover points, because the netlist keeps none
+of the names they refer to. Everything else is the testbench of the RTL run:
+the vectors, the models, the scoreboard, the watchdog and the assertions on
+the ports, including the quiet ports in reset. Verilator accepts the cell
+models' primitives and ignores their ``specify`` blocks, so the netlist runs
+with zero delay, two-state and from random initial state as the RTL does.
+Unknown values are the concern of the reset check in Icarus. The C++ of the
+model is compiled with ``-O1`` and ``GL_JOBS`` jobs (default 2). ``make gl``
+stops at the first target that fails, and ``make -k gl`` runs both.
+
+Figures
+~~~~~~~
+
+The figures below are from ``make gl-reset`` on the netlist of ``make
+synth-top`` on the current RTL (656,475 cells and macros), on the shared
+8-core machine with other builds running.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Make target
+   * - internal ready and valid nets listed
+     - 562
+     - ``gl-reset``
+   * - Icarus build of the netlist
+     - 1 min 53 s to 1 min 55 s, 6.5 GiB peak
+     - ``gl-reset``
+   * - run of 204 cycles from X
+     - 2 min 11 s to 2 min 57 s, 2.4 GiB peak
+     - ``gl-reset``
+   * - control outputs (eight ports and the decoder clock enable)
+     - 0 in reset and known after it in every cycle
+     - ``gl-reset``
+   * - internal nets unknown after the release
+     - 292 of 562 in every cycle up to the end of the run
+     - ``gl-reset``
+
+``make gl-reset`` fails. The nets that stay unknown for the 200 idle cycles
+after the reset are the following:
+
+* ``lane_valid_q`` of every decoder path's leaf stage (16 flops per path),
+  which are flops without a reset;
+* ``compare_cand_valid_q`` of the path-metric sorter (16 flops), which are
+  flops without a reset;
+* ``item_ready``, from ``item_ready_o`` of the DCI extractor to the skip
+  controller.
+
+The nets are counted twice where a port and the flop that drives it carry the
+same name. Every control output is known, so none of these unknowns reaches
+the ports while the block is idle. Whether the unknown ``item_ready`` is state
+that is not reset or the pessimism of the cell models has not been found.
+
+``make gl-top`` has not been run to the end on the whole netlist. Verilator
+builds each cell into the model, so the build grows with the cell count. A
+hand run of the same Verilator command on the decoder netlist that ``make
+pnr`` synthesizes at two list paths (94,582 cells) took 6 minutes and 2.3 GB
+to verilate and wrote 161 MB of C++, which had not compiled after 5 minutes
+at two jobs. The whole netlist is seven times larger. A hand run on the
+12,815-cell report writer netlist of ``make pnr`` compiled in 1 min 26 s with
+``-O1`` (6 min 12 s with the default ``-Os``) and ran 100,000 cycles in 14 s.
+The top-level case ``e2e_list1`` lasts 70,316 cycles in
+``make test-top-e2e_list1``. The testbench
+switch and the build were checked on a small stand-in netlist, on which the
+case fails by its watchdog as it must. Icarus cannot compile the top-level
+testbench, whose classes use mailboxes and semaphores.
+
 Limitations
 -----------
 
@@ -748,10 +878,11 @@ The following are not checked at the top level:
 
 * the ports and internal handshakes between power-up and the first rising
   clock edge in reset, because a synchronized reset that starts low from
-  random initial state has no falling edge in simulation; a gate-level run
-  that starts from X would cover power-up, and none exists yet. The
-  assertion at the end of each unit that its readies and valids are low in
-  reset skips that first edge for the same reason;
+  random initial state has no falling edge in simulation. The assertion at
+  the end of each unit that its readies and valids are low in reset skips
+  that first edge for the same reason. The gate-level reset check (see
+  Gate-level simulation) covers power-up from X at the ports and at the
+  named ready and valid nets of the netlist;
 
 * that a running decode ends within 16 cycles of an abort, and that a decision
   reaches the decision queue before the summary of its command;

@@ -114,7 +114,7 @@ def main():
 
     walk(modules[args.top], [args.instance], [])
     print(f"gl_probes: {cells} cells and macros, {len(probes)} ready and valid nets, "
-          f"{len(clock_gates)} clock gates")
+          f"{len(clock_gates)} clock gates", flush=True)
     if not probes:
         sys.exit("gl_probes: no ready or valid net found in the netlist")
     if len(clock_gates) != 1:

@@ -69,6 +69,8 @@ module plw_gl_reset_tb;
     control_name[8] = "decoder clock enable";
   end
 
+  bit control_failed[CONTROL_COUNT];
+  bit internal_failed[INTERNAL_COUNT];
   int unsigned checks_passed;
   int unsigned checks_failed;
   int unsigned cycle;
@@ -92,14 +94,17 @@ module plw_gl_reset_tb;
     for (int unsigned index = 0; index < CONTROL_COUNT; index++) begin
       if (internal_reset && index < PORT_COUNT) begin
         check(control[index] === 1'b0, {control_name[index], " is not 0 in reset"});
+        if (control[index] !== 1'b0) control_failed[index] = 1'b1;
       end else begin
         check(control[index] === 1'b0 || control[index] === 1'b1,
               {control_name[index], " is unknown"});
+        if (control[index] !== 1'b0 && control[index] !== 1'b1) control_failed[index] = 1'b1;
       end
     end
     if (released) begin
       for (int unsigned index = 0; index < INTERNAL_COUNT; index++) begin
         check(!internal_unknown[index], {internal_name(index), " is unknown"});
+        if (internal_unknown[index]) internal_failed[index] = 1'b1;
       end
       internal_checked++;
     end
@@ -165,6 +170,14 @@ module plw_gl_reset_tb;
     @(negedge clk);
     #1;
     $display("gl reset: internal nets checked in %0d cycles", internal_checked);
+
+    // Name every signal that failed at least once
+    for (int unsigned index = 0; index < CONTROL_COUNT; index++) begin
+      if (control_failed[index]) $display("gl reset: failed output %s", control_name[index]);
+    end
+    for (int unsigned index = 0; index < INTERNAL_COUNT; index++) begin
+      if (internal_failed[index]) $display("gl reset: failed net %s", internal_name(index));
+    end
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     $finish;
   end

@@ -11,6 +11,10 @@ GL_JOBS ?= 2
 GL_VSIM_FLAGS = --binary --timing --assert -j $(GL_JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 --no-assert-case +define+PLW_GATE_LEVEL
 GL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Compile the generated model with -O1, because -Os takes four times as long on a netlist
+# for a model that runs no faster
+GL_CXX_FLAGS ?= OPT_FAST=-O1 OPT_SLOW=-O0
 GL_TIME := /usr/bin/time -f "%e s, %M kB peak"
 GL_TB_FILES := dv/top/plw_tb_if.sv dv/top/plw_tb_pkg.sv dv/top/plw_tb_top.sv
 GL_BIN := $(GL_BUILD)/obj/Vplw_tb_top
@@ -58,7 +62,8 @@ $(GL_BIN): $(GL_TB_FILES) $(MACRO_MODEL_FILES) dv/gl/test.mk $(GL_NETLIST) | gl-
 	@echo "== build top-level testbench on the netlist"
 	@mkdir -p $(GL_BUILD)
 	@$(GL_TIME) -o $(GL_BUILD)/top_build_time.txt $(VERILATOR) $(GL_VSIM_FLAGS) --timescale 1ps/1ps \
-	  --top-module plw_tb_top -Mdir $(GL_BUILD)/obj -o Vplw_tb_top $(GL_PKG_FILES) \
+	  -MAKEFLAGS "$(GL_CXX_FLAGS)" --top-module plw_tb_top -Mdir $(GL_BUILD)/obj -o Vplw_tb_top \
+	  $(GL_PKG_FILES) \
 	  $(MACRO_MODEL_FILES) $(GL_CELL_MODELS) $(GL_NETLIST) $(GL_TB_FILES) \
 	  > $(GL_BUILD)/top_build.log 2>&1 || \
 	  { tail -40 $(GL_BUILD)/top_build.log; echo "0 passed, 1 failed"; exit 1; }
