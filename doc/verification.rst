@@ -850,26 +850,31 @@ after the reset are the following:
 * ``compare_cand_valid_q`` of the path-metric sorter (16 flops), which are
   flops without a reset;
 * ``item_ready``, from ``item_ready_o`` of the DCI extractor to the skip
-  controller.
+  controller. In the netlist it is computed from two payload bits of the
+  item (``item_i[753]`` and ``item_i[754]``), which are not reset, so it is
+  unknown while no item is offered. ``item_valid`` is 0 then, so no transfer
+  takes place.
 
 The nets are counted twice where a port and the flop that drives it carry the
 same name. Every control output is known, so none of these unknowns reaches
-the ports while the block is idle. Whether the unknown ``item_ready`` is state
-that is not reset or the pessimism of the cell models has not been found.
+the ports while the block is idle. Whether the unknown flops can reach a
+port or a handshake once the block runs has not been checked at gate level,
+because the top-level case has not run on the netlist.
 
 ``make gl-top`` has not been run to the end on the whole netlist. Verilator
 builds each cell into the model, so the build grows with the cell count. A
-hand run of the same Verilator command on the decoder netlist that ``make
-pnr`` synthesizes at two list paths (94,582 cells) took 6 minutes and 2.3 GB
-to verilate and wrote 161 MB of C++, which had not compiled after 5 minutes
-at two jobs. The whole netlist is seven times larger. A hand run on the
+hand run of Verilator with the flags of ``gl-top`` on the decoder netlist
+that ``make pnr`` synthesizes at two list paths (94,582 cells) took 6 minutes
+and 2.2 GiB to verilate and wrote 161 MB of C++, which had not compiled after
+5 minutes at two jobs when it was stopped. The whole netlist is seven times
+larger, so its build was not started on the shared machine. A hand run on the
 12,815-cell report writer netlist of ``make pnr`` compiled in 1 min 26 s with
 ``-O1`` (6 min 12 s with the default ``-Os``) and ran 100,000 cycles in 14 s.
 The top-level case ``e2e_list1`` lasts 70,316 cycles in
-``make test-top-e2e_list1``. The testbench
-switch and the build were checked on a small stand-in netlist, on which the
-case fails by its watchdog as it must. Icarus cannot compile the top-level
-testbench, whose classes use mailboxes and semaphores.
+``make test-top-e2e_list1``. The testbench switch and the build were checked
+on a small stand-in netlist, on which the case fails by its watchdog as it
+must. Icarus cannot compile the top-level testbench, whose classes use
+mailboxes and semaphores.
 
 Limitations
 -----------
