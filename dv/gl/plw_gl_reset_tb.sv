@@ -23,21 +23,21 @@ module plw_gl_reset_tb;
   logic irq;
 
   plw_top u_dut (
-    .clk_i        (clk),
-    .rst_ni       (rst_n),
-    .test_enable_i(1'b0),
-    .apb_req_i    (apb_req),
-    .apb_rsp_o    (apb_rsp),
-    .llr_req_o    (llr_req),
-    .llr_rsp_i    (llr_rsp),
-    .axi_req_o    (axi_req),
-    .axi_rsp_i    (axi_rsp),
-    .pwr_req_o    (pwr_req),
-    .pwr_rsp_i    (pwr_rsp),
-    .irq_o        (irq)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .test_enable_i(1'b0),
+      .apb_req_i    (apb_req),
+      .apb_rsp_o    (apb_rsp),
+      .llr_req_o    (llr_req),
+      .llr_rsp_i    (llr_rsp),
+      .axi_req_o    (axi_req),
+      .axi_rsp_i    (axi_rsp),
+      .pwr_req_o    (pwr_req),
+      .pwr_rsp_i    (pwr_rsp),
+      .irq_o        (irq)
   );
 
-`include "plw_gl_probes.svh"
+  `include "plw_gl_probes.svh"
 
   localparam int unsigned CONTROL_COUNT = 9;
   localparam int unsigned PORT_COUNT = 8;
@@ -96,8 +96,8 @@ module plw_gl_reset_tb;
         check(control[index] === 1'b0, {control_name[index], " is not 0 in reset"});
         if (control[index] !== 1'b0) control_failed[index] = 1'b1;
       end else begin
-        check(control[index] === 1'b0 || control[index] === 1'b1,
-              {control_name[index], " is unknown"});
+        check(control[index] === 1'b0 || control[index] === 1'b1, {
+              control_name[index], " is unknown"});
         if (control[index] !== 1'b0 && control[index] !== 1'b1) control_failed[index] = 1'b1;
       end
     end
