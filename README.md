@@ -31,20 +31,30 @@ dormancy decision.
   3), ten search space sets, four DCI size classes (payloads of 12 to 140
   bits), eight RNTIs, subcarrier spacing 15 to 120 kHz.
 - Search-space hashing per TS 38.213 section 10.1 with reciprocal tables and a
-  constant power table, duplicate merging across search spaces, up to 96
-  candidates and 64 decodes per occasion.
+  constant power table, and duplicate merging across search spaces, with up
+  to 96 candidates and 64 decodes per occasion. The top-level tests check that
+  both limits are enforced, but none fills them, so an occasion of exactly 96
+  candidates or 64 decodes runs only in the candidate generator's own test.
 - CCE-to-REG demapping in transmit order, descrambling with a one-cycle jump
   over the Gold sequence warm-up, polar rate recovery (repetition, puncturing,
   shortening) and code construction in hardware.
 - Fast-SSCL list decoder with Rate-0, Rate-1, repetition and SPC nodes, list
   size 1, 2, 4 or 8 at run time, N up to 512, distributed CRC with sticky fail
   flags and early stop.
+- Format 2_6 wake-up mode with a history of earlier wake hits that orders the
+  tries, a try budget per occasion after a window decided by a hit, the rest
+  of a decided window skipped, and the default decision for a window that
+  ends undecided.
 - DCI records and occasion summaries as 64-byte AXI4 bursts into a ring, with
   replay after a write error; wake-up decisions through a four-entry queue to
   the power controller.
-- RAMs over 4,096 bits on ASAP7 fakeram and fakeregfile macros behind two
-  wrappers, with simulation models in `rtl/macros`, and the decoder clock gate
-  on the library's integrated clock-gate cell.
+- RAMs over 4,096 bits behind two wrappers, which synthesis maps onto ASAP7
+  fakeregfile macros (twelve in the current design, and no fakeram) and
+  simulation runs on the models in `rtl/macros`.
+- A decoder clock gate, which is the library's integrated clock-gate cell in
+  synthesis and a latch-and-AND model in simulation. Every test runs the
+  decoder through it, but `CLK_CTRL` is checked only by read-back, and no test
+  checks that the gate closes while the decoder is idle.
 
 The interface, registers and record formats are in `doc/interface.rst`, the
 decoder algorithm and its schedule in `doc/decoder.rst`, the reference model
