@@ -120,22 +120,29 @@ on the same revision of the RTL).
 |---|---|---|---|
 | 32 worst-case decodes (A = 140, AL16, L = 8), from the push to the 32nd OKAY response | at most 46,080 cycles | 34,536 cycles | `make test-top-throughput` |
 | Worst trial in the decoder (A = 140, AL16, N = 512), context hand-over to outcome | at most 1,250 cycles | 760 (L = 1), 825 (L = 2), 947 (L = 4), 1,073 (L = 8) | `make test-list_dec` |
-| Candidate list of a 64-candidate occasion, pop to first candidate | at most 400 cycles | 90 cycles | `make test-cand_gen` |
+| Candidate list of an occasion of 64 decodes, from the pop to the first candidate and to the occasion information after the last one | at most 400 cycles | 90 and 155 cycles with 64 candidates, 122 and 219 cycles with 96 | `make test-cand_gen` |
 | LLR fetch of the worst AL16 candidate, trial to last beat | within the 600-cycle front budget | 126 read beats, 176 cycles | `make test-llr_fetch` |
 | Rate recovery of an AL16, N = 512 trial, first beat to context valid | within the 600-cycle front budget | 144 cycles | `make test-rate_recover` |
 | Decodes per wake-up occasion, steady pattern | at most 1.3 | 1.125 (27 in 24 occasions) | `make test-top-wake_steady` |
 | Fixed point against a floating-point list decoder at 1% BLER, A = 12 and 140, L = 1, 2, 4, 8 | within 0.25 dB | +0.03 to +0.06 dB, every 95% interval within +0.021 to +0.075 dB | `make stats` |
 | False detection with the full CRC, L = 8, one RNTI | at most 8 × 2^-24 (4.77e-7) per candidate | A = 12, fixed run of 2.4 × 10^8 decodes (seed 2): 114 (4.75e-7, 95% upper bound 5.55e-7); earlier run (seed 1): 15 in 40 million at A = 12, 3 in 7.7 million at A = 140; not shown | `make stats` |
 | False detection, L = 1, 2, 4 and L = 8 with 2 and 8 RNTIs | at most L × RNTIs × 2^-24 | 0.21 to 1.02 of the law, none significantly above it | `make stats` |
-| False detection with 8 of the 24 CRC bits checked, L = 2 and 8 | about L × 2^-8 per candidate | consistent with the law | `make test-stats` |
+| False detection with 8 of the 24 CRC bits checked, L = 2 and 8 | about L × 2^-8 per candidate | 0.74 to 0.90 of the law, none above it | `make test-stats` |
 | Wake-up mode on AWGN, steady pattern, 20,000 windows per SNR | at most 1.3 decodes per occasion, miss rate as full search | 1.0135 (−4.6 dB, 1.02% missed) and 1.0867 (−5.5 dB, 7.0% missed) decodes per occasion; the same windows missed as full search | `make stats` |
 | Random top-level test, 16 fixed seeds over the whole configuration space | every record, decision and release as the model | all pass | `make test-top-random` |
 | Random top-level test, 200 more seeds (30001 to 30200) outside CI | every record, decision and release as the model | all pass | `make regress SEEDS=200 REGRESS_FIRST=30001` |
 | RTL line and branch coverage (28 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,577 of 1,579), 99.6% of branches (910 of 914) | `make coverage` |
 | Cover-point bins | every bin, or a listed known gap | 143 of 143, no known gap | `make coverage` |
+| Every candidate configured for an occasion decoded or skipped exactly once, with a recorded reason | proved with SymbiYosys | no counterexample in 16 cycles from reset (bounded), up to three candidates per occasion, every kind of occasion reached within the bound | `make formal` |
+| The occasion queue loses and duplicates nothing | proved with SymbiYosys | proved for all time at depths 3 and 4, not at the product depth of 8 | `make formal` |
+| The sorter keeps the L best paths, proved at small L | proved with SymbiYosys | proved by k-induction for L up to 4, in sorters of two, four and eight paths; L = 8 checked in simulation | `make formal` |
+| Each decode finishes within a bound | proved with SymbiYosys | only the stop bound is proved (outcome within 16 cycles of an abort or early stop, bounded at 24 cycles); the whole decode is measured, not proved, at 1,073 cycles worst | `make formal`, `make test-list_dec` |
+| 30 one-line RTL faults, half in control logic | every one killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent, 2 waived (M01, M26), none surviving | `make mutants` |
+| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | 9.1 and 31 minutes on six cores, 17.4 and about 70 minutes on two | `.ci/run` |
 | Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 652,420 cells, 80,534 flops, 12 register-file macros, 85,830 µm²; worst setup slack 96.8 ps (APB input to output), register to register 518.6 ps (decoder f or g step) | `make synth` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 457 ps (decoder f or g step) | `make synth` |
 | Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | `plw_descramble` meets every check (7,747 cells, WC setup 89.3 ps, BC hold 18.6 ps); `plw_pm_sort` and `plw_crc_check` are routed with no DRC violation and meet setup, but miss BC hold by 0.3 and 7.4 ps; the other units are not laid out yet; the three ran on the RTL before the readies were gated with the reset | `make pnr` |
+| Synthesized netlist in Icarus, started from X | passes one top-level test and leaves reset with every control output known | not measured, the gate-level test is not built | none yet |
 
 The decoder figures are bit-exact against the reference model at every list
 size. The statistical figures, their methods and confidence bounds are in
