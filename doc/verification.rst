@@ -741,6 +741,63 @@ decoder's own test never does, and other trials have several passing paths,
 corrupted paths and RNTI sets that share their high byte. It runs on two
 seeds.
 
+Candidate generator unit test
+-----------------------------
+
+``make test-cand_gen`` runs ``plw_cand_gen`` alone on three seeds against
+vectors that ``dv/unit/cand_gen/gen_vectors.py`` writes from the model: the
+candidate list and occasion information of every command, with commit
+markers, resets in the middle of a command and random ready patterns. A
+second bench checks the remainder of every value from 0 to 65,536 by every
+CCE count from 1 to 135, the first CCE of every candidate position, and 1,440
+hashing cases from the model.
+Each seed holds one occasion of 64 candidates and one of 96 candidates, both
+with 64 decodes, sent without backpressure, and the test fails when either
+takes more than 400 cycles from the pop to its first candidate or to its
+occasion information.
+
+.. list-table:: Candidate generator measurements (``make test-cand_gen``)
+   :header-rows: 1
+
+   * - Occasion
+     - Pop to first candidate
+     - Pop to occasion information
+   * - 64 candidates, 64 decodes
+     - 90 cycles
+     - 155 cycles
+   * - 96 candidates, 64 decodes
+     - 122 cycles
+     - 219 cycles
+
+No top-level case fills either limit. The top-level tests check the errors
+of both and run occasions of fewer candidates.
+
+Rate recovery unit test
+-----------------------
+
+``make test-rate_recover`` runs ``plw_rate_recover`` alone on trials whose
+expected contexts come from the model, and from py3gpp for the repetition
+trials. It first checks the constant tables against their generator. The
+test prints the cycles from the first beat of a trial to its context valid
+for one trial of each aggregation level sent alone, and the worst under
+backpressure, but it does not compare them with a limit.
+
+.. list-table:: Rate recovery measurements (``make test-rate_recover``, trial sent alone)
+   :header-rows: 1
+
+   * - Trial
+     - First beat to context valid
+   * - AL1, K = 108, N = 128
+     - 68 cycles
+   * - AL2, K = 164, N = 256
+     - 65 cycles
+   * - AL4, K = 164, N = 512
+     - 63 cycles
+   * - AL8, K = 164, N = 512
+     - 90 cycles
+   * - AL16, K = 164, N = 512
+     - 144 cycles
+
 Limitations
 -----------
 
