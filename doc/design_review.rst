@@ -61,7 +61,7 @@ is incomplete is also in the README's known-issues list.
      - high
      - the budget applies only while the history holds an entry and the
        previous window was decided by a hit
-     - ``make test-top-wake_modes`` (placement beyond the budget learned in the first window) and ``make test-top-wake_steady``; passes
+     - ``make test-top-wake_modes`` (placement beyond the budget learned in the first window), ``make test-top-wake_steady``, ``make test-top-wake_steady_noisy`` (windows missed over AWGN, bit-exact with the model) and ``make stats`` (the same windows missed as full search at −4.6 and −5.5 dB); passes
    * - R7
      - A window was decided before an earlier occasion's 2_6 outcome
        returned, giving two contradicting decisions
@@ -109,7 +109,7 @@ is incomplete is also in the README's known-issues list.
      - medium
      - CI checks the laws cheaply; a target outside CI states trial counts and
        bounds
-     - ``make test-stats`` (8-bit false-detection law, two-point BLER) in CI; ``make stats`` outside CI states trial counts and bounds; passes in CI, the full bounds are not yet shown
+     - ``make test-stats`` (8-bit false-detection law, block error rate at two points for each of A = 12 and A = 140) in CI; ``make stats`` outside CI states trial counts and bounds; passes in CI, the full bounds are not yet shown
    * - R14
      - A sequential divider in the candidate generator took about 820 cycles
        for a 64-candidate list
