@@ -130,7 +130,7 @@ is incomplete is also in the README's known-issues list.
      - high
      - every accepted command is released in queue order once none of its
        candidates can be fetched and its reads have returned
-     - every top-level test compares each ``LLR_RELEASE`` in order, including commands with no reads (``make test-top-limits``, ``make test-top-flush``, ``make test-top-wake_modes``); passes
+     - every top-level test polls ``LLR_RELEASE`` and checks its count and newest tag against the model's releases in order (releases between two polls are seen only by their count), including commands with no reads (``make test-top-limits``, ``make test-top-flush``, ``make test-top-wake_modes``); passes
    * - R17
      - The 64-candidate limit counted duplicates and refused ten common sets
        that need only seven decodes
