@@ -157,7 +157,7 @@ size. The statistical figures, their methods and confidence bounds are in
 | N = 32 and 64 never occur through the ports | with K of at least 36 and E = 108 × AL, the mother code is 128 or more; those paths are checked only in the rate-recovery unit's N-selection sweep and the decoder's direct N = 64 trial |
 | Decode length proved only as a stop bound | a whole decode needs several hundred cycles on the full datapath; the proof covers the end of a decode within 16 cycles of an abort or early stop, bounded at 24 cycles, and the 1,250-cycle bound is measured by `make test-list_dec` |
 | Sorter proved at L = 2 and 4 only | the L = 8 sorter was undecided after 28 minutes and is checked in simulation; the occasion queue is proved at depths 3 and 4, and depth 8 (9 minutes) is outside `make formal` |
-| Mutant equivalence uses Yosys's equivalence passes, not eqy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour; `dv/mutants/equiv.py` runs the same passes directly |
+| Mutant equivalence not proved with eqy or mcy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour, so `dv/mutants/equiv.py` runs Yosys's equivalence passes directly (M16); M28, M29, M30 and M33 are proved by `dv/mutants/nextstate.py`, which compares the next-state logic of the two copies with Yosys's SAT solver or ABC |
 | Platform register-file stubs disagree with their LEF | the Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins; the models in `rtl/macros` follow the LEF and Liberty, and a same-cycle read and write of one row is modelled as returning the old word, which a real macro must be checked for |
 | Reset paths not timed in the whole design | before placement the synchronized reset is one unbuffered net, so the timing step of `make synth` sets the synchronizer's paths false. A unit layout times recovery and removal from the unit's reset port, and the readies gated with the reset, but the three layouts so far ran on the RTL before those readies were gated (and before the CRC remainder table was trimmed), and the synchronizer and the decoder clock gate sit in `plw_top`, which is not laid out whole, so the path from the synchronizer to the clock gate's enable is not timed |
 | `make synth` not rerun as a whole | the whole-design figures come from the flow's synthesis and a rerun of its timing step after the timing script was changed, and they predate the register block's setup-phase decode and the readies gated with the reset; the 40-minute synthesis was not repeated |
