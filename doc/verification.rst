@@ -769,8 +769,9 @@ occasion information.
      - 122 cycles
      - 219 cycles
 
-No top-level case fills either limit. The top-level tests check the errors
-of both and run occasions of fewer candidates.
+No directed top-level case fills either limit, and in the vectors of the CI
+seeds of ``make test-top-random`` the largest occasions have 90 candidates
+and 63 decodes. The top-level tests check the command errors of both limits.
 
 Rate recovery unit test
 -----------------------

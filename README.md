@@ -33,8 +33,9 @@ dormancy decision.
 - Search-space hashing per TS 38.213 section 10.1 with reciprocal tables and a
   constant power table, and duplicate merging across search spaces, with up
   to 96 candidates and 64 decodes per occasion. The top-level tests check that
-  both limits are enforced, but none fills them, so an occasion of exactly 96
-  candidates or 64 decodes runs only in the candidate generator's own test.
+  both limits are enforced, but no directed case and no CI seed of the random
+  test fills them, so an occasion of exactly 96 candidates or 64 decodes runs
+  only in the candidate generator's own test.
 - CCE-to-REG demapping in transmit order, descrambling with a one-cycle jump
   over the Gold sequence warm-up, polar rate recovery (repetition, puncturing,
   shortening) and code construction in hardware.
