@@ -2,8 +2,8 @@
 
 TOP_BUILD := $(BUILD)/top
 TOP_CASES := registers commit_order e2e_list1 traffic list_sizes wake_modes abort flush flush_pop \
-  limits throughput wake_steady wake_steady_noisy wake_history cover_dispositions cover_queue \
-  cover_payloads
+  limits largest_occasion throughput wake_steady wake_steady_noisy wake_history \
+  cover_dispositions cover_queue cover_payloads
 TOP_TESTS := $(addprefix test-top-,$(TOP_CASES))
 TOP_TB_FILES := dv/top/plw_tb_if.sv dv/top/plw_tb_pkg.sv dv/top/plw_tb_top.sv
 TOP_BIN := $(TOP_BUILD)/obj/Vplw_tb_top
