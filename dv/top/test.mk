@@ -2,7 +2,7 @@
 
 TOP_BUILD := $(BUILD)/top
 TOP_CASES := registers commit_order e2e_list1 traffic list_sizes wake_modes abort flush flush_pop \
-  limits largest_occasion throughput wake_steady wake_steady_noisy wake_history \
+  limits largest_occasion two_paths throughput wake_steady wake_steady_noisy wake_history \
   cover_dispositions cover_queue cover_payloads
 TOP_TESTS := $(addprefix test-top-,$(TOP_CASES))
 TOP_TB_FILES := dv/top/plw_tb_if.sv dv/top/plw_tb_pkg.sv dv/top/plw_tb_top.sv
