@@ -161,6 +161,23 @@ expiry or assertion.
        command error code, the buffer footprint at its limit, ten common sets
        of one CORESET merged to seven decodes, the raw limit
      - R4, R14
+   * - ``largest_occasion``
+     - two common sets of 8, 8, 8 and 8 candidates at levels 1 to 8 on a
+       45-group, 3-symbol CORESET, the first over two size classes, so that
+       the second set repeats its first class: two occasions of exactly 96
+       candidates and 64 decodes decoded at list size 2 with DCIs on the
+       first and the last decode, and the commands with 97 candidates, with
+       65 decodes, and with both, refused with ``RAW_LIMIT``,
+       ``CANDIDATE_LIMIT`` and ``RAW_LIMIT``
+     -
+   * - ``two_paths``
+     - one payload sent under two RNTIs that differ in one bit, in RNTI
+       entries 2 and 5 of the candidate, with small soft bits where the two
+       codewords differ, so that two list paths pass the CRC. At list sizes 2
+       and 8, list index 0 passes for the lower entry on two candidates and
+       for the higher entry on two others, and each candidate must give one
+       DCI record with the entry, RNTI value and metric of list index 0
+     -
    * - ``throughput``
      - 32 decodes with A = 140 at aggregation level 16 and list size 8, every
        one a hit, from the push of the command to the 32nd record accepted by
@@ -769,9 +786,10 @@ occasion information.
      - 122 cycles
      - 219 cycles
 
-No directed top-level case fills either limit, and in the vectors of the CI
-seeds of ``make test-top-random`` the largest occasions have 90 candidates
-and 63 decodes. The top-level tests check the command errors of both limits.
+The top-level case ``largest_occasion`` runs occasions of 96 candidates and 64
+decodes through the whole block. In the vectors of the CI seeds of
+``make test-top-random`` the largest occasions have 90 candidates and 63
+decodes.
 
 Rate recovery unit test
 -----------------------

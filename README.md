@@ -32,16 +32,17 @@ dormancy decision.
   bits), eight RNTIs, subcarrier spacing 15 to 120 kHz.
 - Search-space hashing per TS 38.213 section 10.1 with reciprocal tables and a
   constant power table, and duplicate merging across search spaces, with up
-  to 96 candidates and 64 decodes per occasion. The top-level tests check that
-  both limits are enforced, but no directed case and no CI seed of the random
-  test fills them, so an occasion of exactly 96 candidates or 64 decodes runs
-  only in the candidate generator's own test.
+  to 96 candidates and 64 decodes per occasion. The top-level case
+  `largest_occasion` decodes occasions of exactly 96 candidates and 64
+  decodes and checks the commands one past either limit.
 - CCE-to-REG demapping in transmit order, descrambling with a one-cycle jump
   over the Gold sequence warm-up, polar rate recovery (repetition, puncturing,
   shortening) and code construction in hardware.
 - Fast-SSCL list decoder with Rate-0, Rate-1, repetition and SPC nodes, list
   size 1, 2, 4 or 8 at run time, N up to 512, distributed CRC with sticky fail
-  flags and early stop.
+  flags and early stop. When several paths pass the CRC, the lowest list index
+  wins, which the top-level case `two_paths` checks with two paths that pass
+  for two configured RNTIs.
 - Format 2_6 wake-up mode with a history of earlier wake hits that orders the
   tries, a try budget per occasion after a window decided by a hit, the rest
   of a decided window skipped, and the default decision for a window that
