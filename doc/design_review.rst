@@ -137,7 +137,7 @@ is incomplete is also in the README's known-issues list.
      - medium
      - the 64 limit applies after duplicate merging; up to 96 candidates each
        get a disposition in the one summary record
-     - ``make test-cand_gen`` and ``make test-top-limits`` (ten common sets merged to seven decodes); passes
+     - ``make test-cand_gen``, ``make test-top-limits`` (ten common sets merged to seven decodes) and ``make test-top-largest_occasion`` (96 candidates with 64 decodes, a disposition for each of the 96); passes
    * - R18
      - A waiting wake decision could be overwritten by a later no-wake
        decision, and the payload changed while valid was high
