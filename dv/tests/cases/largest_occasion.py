@@ -73,7 +73,7 @@ def build():
     sc.wait_commit()
     sc.read(CFG_ERROR, 0)
 
-    # Decode the largest occasion, with DCIs on the first and the last decode
+    # Decode the largest occasion, with DCIs on the first, a middle and the last decode
     sc.say(f"{MAX_RAW_CANDIDATES} candidates, {MAX_DECODES} decodes")
     occasion(sc, cfg, 0x60, 0b0011, 7, 0, (MAX_RAW_CANDIDATES, MAX_DECODES),
              [(SI_RNTI, dict(ss=0, al=1, cls=0, m=0)), (C_RNTI, dict(ss=0, al=8, cls=1, m=7)),
