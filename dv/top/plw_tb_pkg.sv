@@ -249,6 +249,16 @@ package plw_tb_pkg;
       end
     endfunction
 
+    // Skip the leading fields of a vector line
+    function string after_fields(string line, int count);
+      int pos = 0;
+      repeat (count) begin
+        while (pos < line.len() && line.getc(pos) inside {" ", "\t"}) pos++;
+        while (pos < line.len() && !(line.getc(pos) inside {" ", "\t"})) pos++;
+      end
+      return line.substr(pos, line.len() - 1);
+    endfunction
+
     // Read the expected files
     function bit load(string dir);
       int fd;
@@ -260,6 +270,8 @@ package plw_tb_pkg;
       logic [63:0] word[8];
       logic [31:0] value[5];
       int key;
+      bit conditional;
+      string words;
 
       seg = -1;
       fd  = $fopen({dir, "/records.txt"}, "r");
@@ -276,12 +288,14 @@ package plw_tb_pkg;
           seg++;
           segment_prefix.push_back(line.substr(4, 9) == "prefix");
           continue;
-        end else if (op == "recif") begin
+        end else if (op == "rec" || op == "recif" || op == "alt" || op == "altif") begin
+          // Read the condition of a conditional line, then the words after it
+          conditional = op == "recif" || op == "altif";
+          if (conditional) void'($sscanf(line, "%s %d %h", op, key, value[0]));
+          words = after_fields(line, conditional ? 3 : 1);
           void'($sscanf(
-              line,
-              "recif %d %h %h %h %h %h %h %h %h %h",
-              key,
-              value[0],
+              words,
+              "%h %h %h %h %h %h %h %h",
               word[0],
               word[1],
               word[2],
@@ -291,19 +305,13 @@ package plw_tb_pkg;
               word[6],
               word[7]
           ));
-        end else if (op == "rec") begin
-          void'($sscanf(
-              line,
-              "rec %h %h %h %h %h %h %h %h",
-              word[0],
-              word[1],
-              word[2],
-              word[3],
-              word[4],
-              word[5],
-              word[6],
-              word[7]
-          ));
+          if (op == "alt" || op == "altif") begin
+            alternatives[exp_record.size()-1].push_back(
+                {word[7], word[6], word[5], word[4], word[3], word[2], word[1], word[0]});
+            alternative_key[exp_record.size()-1].push_back(key);
+            alternative_value[exp_record.size()-1].push_back(value[0]);
+            continue;
+          end
         end else if (op == "orec") begin
           void'($sscanf(
               line,
@@ -319,44 +327,6 @@ package plw_tb_pkg;
               word[6],
               word[7]
           ));
-        end else if (op == "alt") begin
-          void'($sscanf(
-              line,
-              "alt %h %h %h %h %h %h %h %h",
-              word[0],
-              word[1],
-              word[2],
-              word[3],
-              word[4],
-              word[5],
-              word[6],
-              word[7]
-          ));
-          alternatives[exp_record.size()-1].push_back(
-              {word[7], word[6], word[5], word[4], word[3], word[2], word[1], word[0]});
-          alternative_key[exp_record.size()-1].push_back(-1);
-          alternative_value[exp_record.size()-1].push_back('0);
-          continue;
-        end else if (op == "altif") begin
-          void'($sscanf(
-              line,
-              "altif %d %h %h %h %h %h %h %h %h %h",
-              key,
-              value[0],
-              word[0],
-              word[1],
-              word[2],
-              word[3],
-              word[4],
-              word[5],
-              word[6],
-              word[7]
-          ));
-          alternatives[exp_record.size()-1].push_back(
-              {word[7], word[6], word[5], word[4], word[3], word[2], word[1], word[0]});
-          alternative_key[exp_record.size()-1].push_back(key);
-          alternative_value[exp_record.size()-1].push_back(value[0]);
-          continue;
         end else begin
           return 0;
         end
