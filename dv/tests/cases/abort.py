@@ -19,6 +19,23 @@ def config(payload=100, list_size=8):
     return cfg
 
 
+def single_decode_config():
+    cfg = config()
+    # Set 1 holds one AL16 candidate, so each of its commands has a single decode
+    cfg.search_spaces[1] = SearchSpaceCfg(enable=True, coreset=0, common=True, class_mask=0b01,
+                                          rnti_mask=0b1, num_candidates=[0, 0, 0, 0, 1])
+    return cfg
+
+
+def configured_scenario(name, seed, cfg, watchdog=600000):
+    sc = Scenario(name, seed=seed)
+    sc.watchdog(watchdog)
+    sc.start(ring_size=6)
+    sc.configure(cfg)
+    sc.wait_commit()
+    return sc
+
+
 def occasion(sc, cfg, tag, base, hits=True):
     cmd = Command(tag=tag, slot=tag % 10, coreset=0, search_space_mask=0b1, llr_base=base)
     wanted = [(C_RNTI, dict(al=8, cls=0)), (C_RNTI, dict(al=2, cls=1))] if hits else []
@@ -28,12 +45,8 @@ def occasion(sc, cfg, tag, base, hits=True):
 
 
 def build():
-    sc = Scenario("abort", seed=88)
-    sc.watchdog(600000)
-    sc.start(ring_size=6)
     cfg = config()
-    sc.configure(cfg)
-    sc.wait_commit()
+    sc = configured_scenario("abort", 88, cfg)
 
     sc.say("abort a command whose list is built before its first decode")
     occasion(sc, cfg, 0xA1, 0, hits=False)

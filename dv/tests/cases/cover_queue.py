@@ -1,20 +1,13 @@
 # Flush at every queue state, abort of a command with only decodes in flight, window closed by a new tag
 
-from abort import config as abort_config, occasion
+from abort import configured_scenario, occasion, single_decode_config
 from cover_dispositions import PS_RNTI, ROUNDS, Occasions, config as wake_config
-from plw_vectors import CLK_CTRL, QUEUE_STATUS, RING_SIZE, Command, Scenario, SearchSpaceCfg
+from plw_vectors import CLK_CTRL, QUEUE_STATUS, RING_SIZE, Command
 
 
 def build():
-    sc = Scenario("cover_queue", seed=131)
-    sc.watchdog(600000)
-    sc.start(ring_size=6)
-    cfg = abort_config()
-    # Set 1 holds one AL16 candidate, so its command has a single decode
-    cfg.search_spaces[1] = SearchSpaceCfg(enable=True, coreset=0, common=True, class_mask=0b01,
-                                          rnti_mask=0b1, num_candidates=[0, 0, 0, 0, 1])
-    sc.configure(cfg)
-    sc.wait_commit()
+    cfg = single_decode_config()
+    sc = configured_scenario("cover_queue", 131, cfg)
     sc.say("decoder clock held for eight cycles after it was last needed")
     sc.write(CLK_CTRL, 8 << 8, err=0)
 

@@ -1,16 +1,12 @@
 # Flush with a commit marker in the queue
 
-from abort import config, occasion
-from plw_vectors import QUEUE_STATUS, RING_SIZE, STATUS, Command, Scenario
+from abort import config, configured_scenario, occasion
+from plw_vectors import QUEUE_STATUS, RING_SIZE, STATUS, Command
 
 
 def build():
-    sc = Scenario("flush", seed=89)
-    sc.watchdog(600000)
-    sc.start(ring_size=6)
     cfg = config()
-    sc.configure(cfg)
-    sc.wait_commit()
+    sc = configured_scenario("flush", 89, cfg)
     occasion(sc, cfg, 0xC2, 320)
     sc.sync()
 

@@ -1,7 +1,7 @@
 # Flush swept across the cycle in which the queue head leaves
 
-from abort import C_RNTI, config as abort_config
-from plw_vectors import Command, Scenario, SearchSpaceCfg
+from abort import C_RNTI, configured_scenario, single_decode_config
+from plw_vectors import Command
 
 # Flush cycles after the last push. With the current RTL the third command leaves the queue
 # about 45 cycles after the push, and the fourth waits for the first decode to finish.
@@ -9,15 +9,8 @@ FLUSH_CYCLES = range(24, 69)
 
 
 def build():
-    sc = Scenario("flush_pop", seed=97)
-    sc.watchdog(200000)
-    sc.start(ring_size=6)
-    cfg = abort_config()
-    # Set 1 holds one AL16 candidate, so each command has a single decode
-    cfg.search_spaces[1] = SearchSpaceCfg(enable=True, coreset=0, common=True, class_mask=0b01,
-                                          rnti_mask=0b1, num_candidates=[0, 0, 0, 0, 1])
-    sc.configure(cfg)
-    sc.wait_commit()
+    cfg = single_decode_config()
+    sc = configured_scenario("flush_pop", 97, cfg, watchdog=200000)
 
     # Draw one image per buffer region and reuse it in every round
     def command(tag, base):
