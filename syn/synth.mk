@@ -76,8 +76,8 @@ $(abspath $(SYNTH_DIR))/lib/%.lib:
 	@src=$(FLOW_HOME)/platforms/asap7/lib/NLDM/$*.lib; \
 	  if [ -f $$src.gz ]; then gunzip -c $$src.gz > $@; else cp $$src $@; fi
 
-$(SYNTH_DIR)/%/done: $(SYNTH_LIBS) syn/synth_unit.tcl syn/sta_unit.tcl syn/ram_liberty.py syn/constraint.sdc \
-  $(SYNTH_DIR)/unit_files.f
+$(SYNTH_DIR)/%/done: $(SYNTH_LIBS) $(RTL_FILES) $(MACRO_MODEL_FILES) rtl/plw.f rtl/plw_macros.f \
+  syn/synth_unit.tcl syn/sta_unit.tcl syn/ram_liberty.py syn/constraint.sdc $(SYNTH_DIR)/unit_files.f
 	@echo "== synth $*"
 	@rm -rf $(SYNTH_DIR)/$* && mkdir -p $(SYNTH_DIR)/$*
 	$(SYNTH_ENV) timeout 1800 yosys -q -l $(SYNTH_DIR)/$*/yosys.log -c syn/synth_unit.tcl > $(SYNTH_DIR)/$*/yosys.out 2>&1 || { tail -20 $(SYNTH_DIR)/$*/yosys.out; exit 1; }
