@@ -485,6 +485,15 @@ class Scenario:
         self.ring(True)
         self.poller(True)
 
+    def start_committed(self, cfg, watchdog=600000, ready_percent=None):
+        """Watchdog, ring and committed cfg, with power mode 0 when ready_percent is set."""
+        self.watchdog(watchdog)
+        self.start(ring_size=6)
+        if ready_percent is not None:
+            self.power(0, ready_percent)
+        self.configure(cfg)
+        self.wait_commit()
+
     # Measurements
     def throughput(self, records, target):
         self.op("tstart")

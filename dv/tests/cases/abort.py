@@ -27,15 +27,6 @@ def single_decode_config():
     return cfg
 
 
-def configured_scenario(name, seed, cfg, watchdog=600000):
-    sc = Scenario(name, seed=seed)
-    sc.watchdog(watchdog)
-    sc.start(ring_size=6)
-    sc.configure(cfg)
-    sc.wait_commit()
-    return sc
-
-
 def occasion(sc, cfg, tag, base, hits=True):
     cmd = Command(tag=tag, slot=tag % 10, coreset=0, search_space_mask=0b1, llr_base=base)
     wanted = [(C_RNTI, dict(al=8, cls=0)), (C_RNTI, dict(al=2, cls=1))] if hits else []
@@ -45,8 +36,9 @@ def occasion(sc, cfg, tag, base, hits=True):
 
 
 def build():
+    sc = Scenario("abort", seed=88)
     cfg = config()
-    sc = configured_scenario("abort", 88, cfg)
+    sc.start_committed(cfg)
 
     sc.say("abort a command whose list is built before its first decode")
     occasion(sc, cfg, 0xA1, 0, hits=False)

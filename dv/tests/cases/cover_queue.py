@@ -1,13 +1,14 @@
 # Flush at every queue state, abort of a command with only decodes in flight, window closed by a new tag
 
-from abort import configured_scenario, occasion, single_decode_config
+from abort import occasion, single_decode_config
 from cover_dispositions import PS_RNTI, ROUNDS, Occasions, config as wake_config
-from plw_vectors import CLK_CTRL, QUEUE_STATUS, RING_SIZE, Command
+from plw_vectors import CLK_CTRL, QUEUE_STATUS, RING_SIZE, Command, Scenario
 
 
 def build():
+    sc = Scenario("cover_queue", seed=131)
     cfg = single_decode_config()
-    sc = configured_scenario("cover_queue", 131, cfg)
+    sc.start_committed(cfg)
     sc.say("decoder clock held for eight cycles after it was last needed")
     sc.write(CLK_CTRL, 8 << 8, err=0)
 

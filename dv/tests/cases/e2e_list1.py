@@ -82,11 +82,8 @@ def occasion(sc, cfg, cmd, sends):
 
 def build():
     sc = Scenario("e2e_list1", seed=33)
-    sc.watchdog(400000)
-    sc.start(ring_size=6)
     cfg = config_a()
-    sc.configure(cfg)
-    sc.wait_commit()
+    sc.start_committed(cfg, watchdog=400000)
 
     sc.say("non-interleaved CORESET, common and UE-specific sets, shared candidates")
     sc.say("UE-specific set 1 of occasion 0x24 wraps the CORESET end (first CCEs 6, 12, 4)")

@@ -1,12 +1,13 @@
 # Flush with a commit marker in the queue
 
-from abort import config, configured_scenario, occasion
-from plw_vectors import QUEUE_STATUS, RING_SIZE, STATUS, Command
+from abort import config, occasion
+from plw_vectors import QUEUE_STATUS, RING_SIZE, STATUS, Command, Scenario
 
 
 def build():
+    sc = Scenario("flush", seed=89)
     cfg = config()
-    sc = configured_scenario("flush", 89, cfg)
+    sc.start_committed(cfg)
     occasion(sc, cfg, 0xC2, 320)
     sc.sync()
 

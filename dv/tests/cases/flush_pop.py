@@ -1,7 +1,7 @@
 # Flush swept across the cycle in which the queue head leaves
 
-from abort import C_RNTI, configured_scenario, single_decode_config
-from plw_vectors import Command
+from abort import C_RNTI, single_decode_config
+from plw_vectors import Command, Scenario
 
 # Flush cycles after the last push. With the current RTL the third command leaves the queue
 # about 45 cycles after the push, and the fourth waits for the first decode to finish.
@@ -9,8 +9,9 @@ FLUSH_CYCLES = range(24, 69)
 
 
 def build():
+    sc = Scenario("flush_pop", seed=97)
     cfg = single_decode_config()
-    sc = configured_scenario("flush_pop", 97, cfg, watchdog=200000)
+    sc.start_committed(cfg, watchdog=200000)
 
     # Draw one image per buffer region and reuse it in every round
     def command(tag, base):

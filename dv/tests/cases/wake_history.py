@@ -8,12 +8,8 @@ NEW_PS_RNTI = 0x3C3C
 
 def build():
     sc = Scenario("wake_history", seed=91)
-    sc.watchdog(600000)
-    sc.start(ring_size=6)
-    sc.power(0, 50)
     cfg = config(budget=1)
-    sc.configure(cfg)
-    sc.wait_commit()
+    sc.start_committed(cfg, ready_percent=50)
     w = Windows(sc, cfg)
     learned = dict(ss=0, al=4, m=1)
     moved = dict(ss=0, al=2, m=1)

@@ -59,12 +59,8 @@ class Windows:
 
 def build():
     sc = Scenario("wake_modes", seed=77)
-    sc.watchdog(600000)
-    sc.start(ring_size=6)
-    sc.power(0, 50)
     cfg = config()
-    sc.configure(cfg)
-    sc.wait_commit()
+    sc.start_committed(cfg, ready_percent=50)
     w = Windows(sc, cfg)
     placement = dict(ss=0, al=4, m=1)
 

@@ -9,12 +9,8 @@ TARGET = 1.3
 
 def build():
     sc = Scenario("wake_steady", seed=111)
-    sc.watchdog(600000)
-    sc.start(ring_size=6)
-    sc.power(0, 70)
     cfg = config()
-    sc.configure(cfg)
-    sc.wait_commit()
+    sc.start_committed(cfg, ready_percent=70)
 
     sc.say(f"{WINDOWS} windows, the 2_6 DCI always at AL4 m = 1 of set 0")
     sc.wake_statistics_reset()

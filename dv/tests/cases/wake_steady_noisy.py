@@ -27,12 +27,8 @@ def noisy_image(sc, cfg, cmd, esn0):
 
 def build():
     sc = Scenario("wake_steady_noisy", seed=212)
-    sc.watchdog(600000)
-    sc.start(ring_size=6)
-    sc.power(0, 70)
     cfg = config()
-    sc.configure(cfg)
-    sc.wait_commit()
+    sc.start_committed(cfg, ready_percent=70)
 
     sc.say(f"{WINDOWS} windows, the 2_6 DCI at AL4 m = 1 of set 0, {ESN0_STEADY} dB, "
            f"windows {FADED} at {ESN0_FADE} dB")
