@@ -77,28 +77,25 @@ package plw_tb_pkg;
     int unsigned wake_occasions;
     int unsigned wake_decodes;
 
-    function int remaining_records();
+    // Count the entries of this segment from a position on
+    function int remaining(int segment_of[$], int from);
       int count = 0;
-      for (int i = record_pos; i < exp_record.size(); i++) begin
-        if (exp_record_segment[i] == segment) count++;
+      for (int i = from; i < segment_of.size(); i++) begin
+        if (segment_of[i] == segment) count++;
       end
       return count;
+    endfunction
+
+    function int remaining_records();
+      return remaining(exp_record_segment, record_pos);
     endfunction
 
     function int remaining_decisions();
-      int count = 0;
-      for (int i = decision_pos; i < exp_decision.size(); i++) begin
-        if (exp_decision_segment[i] == segment) count++;
-      end
-      return count;
+      return remaining(exp_decision_segment, decision_pos);
     endfunction
 
     function int remaining_releases();
-      int count = 0;
-      for (int i = release_pos; i < exp_release.size(); i++) begin
-        if (exp_release_segment[i] == segment) count++;
-      end
-      return count;
+      return remaining(exp_release_segment, release_pos);
     endfunction
 
     function int pending();
