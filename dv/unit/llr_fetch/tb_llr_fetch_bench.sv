@@ -648,6 +648,16 @@ module tb_llr_fetch_bench #(
     return open_trials.size() == 0 && releases.size() == 0 && expected_out.size() == 0;
   endfunction
 
+  // Forget what is in flight and hold the reset
+  function automatic void clear_in_flight();
+    open_trials.delete();
+    releases.delete();
+    expected_out.delete();
+    beat_held = 1'b0;
+    trial_held = 1'b0;
+    reset_count = RESET_CYCLES;
+  endfunction
+
   // Give up on what is in flight and reset the unit
   task automatic start_reset(string why, bit drop_presented);
     if (why != "") begin
@@ -661,12 +671,7 @@ module tb_llr_fetch_bench #(
       trial_error(releases[r], "lost in reset");
       finish_trial(releases[r]);
     end
-    open_trials.delete();
-    releases.delete();
-    expected_out.delete();
-    beat_held = 1'b0;
-    trial_held = 1'b0;
-    reset_count = RESET_CYCLES;
+    clear_in_flight();
     resets++;
 
     // Give up on a trial the unit never took, or present it again after the reset
@@ -690,12 +695,7 @@ module tb_llr_fetch_bench #(
     foreach (open_trials[t]) begin
       total_needed_reads -= open_trials[t].first_read.num();
     end
-    open_trials.delete();
-    releases.delete();
-    expected_out.delete();
-    beat_held = 1'b0;
-    trial_held = 1'b0;
-    reset_count = RESET_CYCLES;
+    clear_in_flight();
     reset_due = 0;
     deliberate_resets++;
     if (presenting) begin
