@@ -61,35 +61,36 @@ def read_points(path):
     return points
 
 
-def read_exclusions(path):
-    """Lines of 'file first[-last] kind reason'."""
-    exclusions = []
+def listed_lines(path):
+    """Numbered lines of a list file, without blank and comment lines."""
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
             text = text.strip()
-            if not text or text.startswith("#"):
-                continue
-            parts = text.split(None, 3)
-            if len(parts) < 4 or parts[2] not in KINDS + ("all",):
-                fail(f"{path}:{number}: expected 'file lines kind reason'")
-            first, _, last = parts[1].partition("-")
-            exclusions.append({"file": parts[0], "first": int(first), "last": int(last or first),
-                               "kind": parts[2], "reason": parts[3], "where": f"{path}:{number}",
-                               "used": 0})
+            if text and not text.startswith("#"):
+                yield number, text
+
+
+def read_exclusions(path):
+    """Lines of 'file first[-last] kind reason'."""
+    exclusions = []
+    for number, text in listed_lines(path):
+        parts = text.split(None, 3)
+        if len(parts) < 4 or parts[2] not in KINDS + ("all",):
+            fail(f"{path}:{number}: expected 'file lines kind reason'")
+        first, _, last = parts[1].partition("-")
+        exclusions.append({"file": parts[0], "first": int(first), "last": int(last or first),
+                           "kind": parts[2], "reason": parts[3], "where": f"{path}:{number}",
+                           "used": 0})
     return exclusions
 
 
 def read_known_gaps(path):
     gaps = {}
-    with open(path) as handle:
-        for number, text in enumerate(handle, 1):
-            text = text.strip()
-            if not text or text.startswith("#"):
-                continue
-            parts = text.split(None, 1)
-            if len(parts) < 2:
-                fail(f"{path}:{number}: a known gap needs a reason")
-            gaps[parts[0]] = parts[1]
+    for number, text in listed_lines(path):
+        parts = text.split(None, 1)
+        if len(parts) < 2:
+            fail(f"{path}:{number}: a known gap needs a reason")
+        gaps[parts[0]] = parts[1]
     return gaps
 
 
