@@ -267,7 +267,6 @@ package plw_tb_pkg;
       logic [63:0] word[8];
       logic [31:0] value[5];
       int key;
-      bit conditional;
       string words;
 
       seg = -1;
@@ -285,11 +284,17 @@ package plw_tb_pkg;
           seg++;
           segment_prefix.push_back(line.substr(4, 9) == "prefix");
           continue;
-        end else if (op == "rec" || op == "recif" || op == "alt" || op == "altif") begin
-          // Read the condition of a conditional line, then the words after it
-          conditional = op == "recif" || op == "altif";
-          if (conditional) void'($sscanf(line, "%s %d %h", op, key, value[0]));
-          words = after_fields(line, conditional ? 3 : 1);
+        end else if (op inside {"rec", "recif", "orec", "alt", "altif"}) begin
+          // Read the condition or the fill position, then the words after it
+          if (op inside {"recif", "altif"}) begin
+            void'($sscanf(line, "%s %d %h", op, key, value[0]));
+            words = after_fields(line, 3);
+          end else if (op == "orec") begin
+            void'($sscanf(line, "%s %d %d", op, group, index));
+            words = after_fields(line, 3);
+          end else begin
+            words = after_fields(line, 1);
+          end
           void'($sscanf(
               words,
               "%h %h %h %h %h %h %h %h",
@@ -302,28 +307,13 @@ package plw_tb_pkg;
               word[6],
               word[7]
           ));
-          if (op == "alt" || op == "altif") begin
+          if (op inside {"alt", "altif"}) begin
             alternatives[exp_record.size()-1].push_back(
                 {word[7], word[6], word[5], word[4], word[3], word[2], word[1], word[0]});
             alternative_key[exp_record.size()-1].push_back(key);
             alternative_value[exp_record.size()-1].push_back(value[0]);
             continue;
           end
-        end else if (op == "orec") begin
-          void'($sscanf(
-              line,
-              "orec %d %d %h %h %h %h %h %h %h %h",
-              group,
-              index,
-              word[0],
-              word[1],
-              word[2],
-              word[3],
-              word[4],
-              word[5],
-              word[6],
-              word[7]
-          ));
         end else begin
           return 0;
         end
