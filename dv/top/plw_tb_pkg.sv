@@ -77,28 +77,25 @@ package plw_tb_pkg;
     int unsigned wake_occasions;
     int unsigned wake_decodes;
 
-    function int remaining_records();
+    // Count the entries of this segment from a position on
+    function int remaining(int segment_of[$], int from);
       int count = 0;
-      for (int i = record_pos; i < exp_record.size(); i++) begin
-        if (exp_record_segment[i] == segment) count++;
+      for (int i = from; i < segment_of.size(); i++) begin
+        if (segment_of[i] == segment) count++;
       end
       return count;
+    endfunction
+
+    function int remaining_records();
+      return remaining(exp_record_segment, record_pos);
     endfunction
 
     function int remaining_decisions();
-      int count = 0;
-      for (int i = decision_pos; i < exp_decision.size(); i++) begin
-        if (exp_decision_segment[i] == segment) count++;
-      end
-      return count;
+      return remaining(exp_decision_segment, decision_pos);
     endfunction
 
     function int remaining_releases();
-      int count = 0;
-      for (int i = release_pos; i < exp_release.size(); i++) begin
-        if (exp_release_segment[i] == segment) count++;
-      end
-      return count;
+      return remaining(exp_release_segment, release_pos);
     endfunction
 
     function int pending();
@@ -249,6 +246,16 @@ package plw_tb_pkg;
       end
     endfunction
 
+    // Skip the leading fields of a vector line
+    function string after_fields(string line, int count);
+      int pos = 0;
+      repeat (count) begin
+        while (pos < line.len() && line.getc(pos) inside {" ", "\t"}) pos++;
+        while (pos < line.len() && !(line.getc(pos) inside {" ", "\t"})) pos++;
+      end
+      return line.substr(pos, line.len() - 1);
+    endfunction
+
     // Read the expected files
     function bit load(string dir);
       int fd;
@@ -260,6 +267,7 @@ package plw_tb_pkg;
       logic [63:0] word[8];
       logic [31:0] value[5];
       int key;
+      string words;
 
       seg = -1;
       fd  = $fopen({dir, "/records.txt"}, "r");
@@ -276,12 +284,20 @@ package plw_tb_pkg;
           seg++;
           segment_prefix.push_back(line.substr(4, 9) == "prefix");
           continue;
-        end else if (op == "recif") begin
+        end else if (op inside {"rec", "recif", "orec", "alt", "altif"}) begin
+          // Read the condition or the fill position, then the words after it
+          if (op inside {"recif", "altif"}) begin
+            void'($sscanf(line, "%s %d %h", op, key, value[0]));
+            words = after_fields(line, 3);
+          end else if (op == "orec") begin
+            void'($sscanf(line, "%s %d %d", op, group, index));
+            words = after_fields(line, 3);
+          end else begin
+            words = after_fields(line, 1);
+          end
           void'($sscanf(
-              line,
-              "recif %d %h %h %h %h %h %h %h %h %h",
-              key,
-              value[0],
+              words,
+              "%h %h %h %h %h %h %h %h",
               word[0],
               word[1],
               word[2],
@@ -291,72 +307,13 @@ package plw_tb_pkg;
               word[6],
               word[7]
           ));
-        end else if (op == "rec") begin
-          void'($sscanf(
-              line,
-              "rec %h %h %h %h %h %h %h %h",
-              word[0],
-              word[1],
-              word[2],
-              word[3],
-              word[4],
-              word[5],
-              word[6],
-              word[7]
-          ));
-        end else if (op == "orec") begin
-          void'($sscanf(
-              line,
-              "orec %d %d %h %h %h %h %h %h %h %h",
-              group,
-              index,
-              word[0],
-              word[1],
-              word[2],
-              word[3],
-              word[4],
-              word[5],
-              word[6],
-              word[7]
-          ));
-        end else if (op == "alt") begin
-          void'($sscanf(
-              line,
-              "alt %h %h %h %h %h %h %h %h",
-              word[0],
-              word[1],
-              word[2],
-              word[3],
-              word[4],
-              word[5],
-              word[6],
-              word[7]
-          ));
-          alternatives[exp_record.size()-1].push_back(
-              {word[7], word[6], word[5], word[4], word[3], word[2], word[1], word[0]});
-          alternative_key[exp_record.size()-1].push_back(-1);
-          alternative_value[exp_record.size()-1].push_back('0);
-          continue;
-        end else if (op == "altif") begin
-          void'($sscanf(
-              line,
-              "altif %d %h %h %h %h %h %h %h %h %h",
-              key,
-              value[0],
-              word[0],
-              word[1],
-              word[2],
-              word[3],
-              word[4],
-              word[5],
-              word[6],
-              word[7]
-          ));
-          alternatives[exp_record.size()-1].push_back(
-              {word[7], word[6], word[5], word[4], word[3], word[2], word[1], word[0]});
-          alternative_key[exp_record.size()-1].push_back(key);
-          alternative_value[exp_record.size()-1].push_back(value[0]);
-          continue;
+          if (op inside {"alt", "altif"}) begin
+            alternatives[exp_record.size()-1].push_back(
+                {word[7], word[6], word[5], word[4], word[3], word[2], word[1], word[0]});
+            alternative_key[exp_record.size()-1].push_back(key);
+            alternative_value[exp_record.size()-1].push_back(value[0]);
+            continue;
+          end
         end else begin
           return 0;
         end

@@ -6,11 +6,8 @@ from plw_vectors import QUEUE_STATUS, RING_SIZE, STATUS, Command, Scenario
 
 def build():
     sc = Scenario("flush", seed=89)
-    sc.watchdog(600000)
-    sc.start(ring_size=6)
     cfg = config()
-    sc.configure(cfg)
-    sc.wait_commit()
+    sc.start_committed(cfg)
     occasion(sc, cfg, 0xC2, 320)
     sc.sync()
 
