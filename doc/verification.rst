@@ -443,23 +443,31 @@ configuration passes the commit checks. The draws are:
      - payload sizes 12 to 140, the sizes near both ends more often, four
        random fields and a wake-up position
    * - RNTIs and list size
-     - one to eight entries, sometimes one more disabled entry; list size 1,
-       2, 4 or 8
+     - one to eight entries, at scattered indices in about a third of the
+       configurations, sometimes one more disabled entry, with or without
+       ``PS_RNTI``, that some set and class masks name; list size 1, 2, 4 or 8
    * - commands
      - a random CORESET, set mask, slot and buffer base; sets are dropped while
        an occasion has more than 24 decodes, except in one draw of ten; about
-       one command in sixteen is drawn to fail a command check
+       one command in sixteen is drawn to fail a command check, and in a
+       wake-up configuration some of those are wake-up occasions of a window;
+       wake-up occasions also while ``WAKE_CTRL.ENABLE`` is clear
+   * - ring
+     - 4 to 128 slots at the start, then at some checkpoints 1 to 128, 2,048
+       or 32,768 slots, at a base anywhere in the 32-bit address space
    * - LLRs
      - noise of standard deviation 0.05 to 0.9 around unit BPSK, with zero to
        four DCIs on free candidates: RNTIs of the candidate, RNTIs it does not
-       check, RNTIs that pass every early CRC check but the final one, and the
-       PS-RNTI on wake-up candidates, usually at one placement per
-       configuration; about one occasion in four carries no DCI
+       check (the disabled entry's among them), RNTIs that pass every early
+       CRC check but the final one, and the PS-RNTI on wake-up candidates,
+       usually at one placement per configuration; about one occasion in four
+       carries no DCI
 
 Between pushes the case draws these episodes, each one at least once per seed:
 a commit of a new or slightly changed configuration while occasions are
-queued; an abort of a noise-only command at a random time, accepted with any
-number of completed decodes as in ``abort``; a flush behind a full ring,
+queued, its shadow written while the commit before it may still be pending;
+an abort of a noise-only command at a random time, accepted with any number
+of completed decodes as in ``abort``; a flush behind a full ring,
 sometimes with a commit among the queued commands, as in ``flush``; an
 ``SLVERR`` or ``DECERR`` on one of the next three bursts, then the clear; the
 power controller holding ``ready`` low; and a pause of the ring reader. It
@@ -469,8 +477,31 @@ block. At checkpoints it waits for every output and reads ``INT_STATUS`` (with
 the interrupt check), ``STATUS``, ``QUEUE_STATUS``, ``RING_WR_PTR``,
 ``LLR_RELEASE`` and the counters. A counter is left out after an event that
 makes it depend on timing (``CNT_TRIALS`` after an abort, ``CNT_OCCASIONS``
-and the release count after a queue fill). Resets are not drawn; the directed
-case ``traffic`` covers reset under traffic.
+and the release count after a queue fill).
+
+The random test does not draw these parts of the interface specification:
+
+* a reset, which the directed case ``traffic`` makes under traffic;
+* a commit that fails a check, a commit while another is pending, and a push
+  or commit into a full queue, because each commit waits for the one before
+  it and the queue is kept below its depth (``registers`` and
+  ``commit_order`` make them);
+* ``PSLVERR`` on an unmapped or read-only address, or on a ring write while
+  the writer is busy, and partial ``PSTRB`` (``registers``);
+* a ``CTRL`` write with several bits set, which no top-level case makes;
+* an abort of a command that carries a DCI or of a wake-up command, whose
+  outputs would depend on the abort point that the program leaves open, and
+  an abort of a tag that two commands in the block share, because the tags
+  run in sequence;
+* a flush in the cycle the queue head leaves (``flush_pop``);
+* more than one failed burst at a time, or a failed rewrite after the clear;
+* two enabled RNTI entries with one value, the value 0, a C-RNTI above
+  0xFFEF, cell IDs 1,008 to 1,023, budgets 4 to 7 and 9 to 15, and fields of
+  disabled CORESETs and sets or of classes that no set monitors that would
+  fail a check;
+* a wrap of the epoch, the release count, the ring pointers or the counters,
+  which a seed does not reach;
+* parameters other than their defaults, and ``test_enable_i`` high.
 
 ``make test-top-random`` runs the CI list, seeds 1 to 12, 9030, 20041,
 20047 and 30001, JOBS at a time unless make already runs jobs in parallel.
@@ -491,15 +522,16 @@ SEEDS=16`` passed on all sixteen seeds, and ``make regress SEEDS=200
 REGRESS_FIRST=30001`` passed on all 200 seeds with four jobs, after the ring
 reader was fixed.
 
-With ``make JOBS=2 test-top-random`` seeds 1 to 12 took 2 minutes 22
-seconds, vectors included, and 3 minutes 38 seconds of processor time. Each
-seed simulated 113,000 to 221,000 cycles, and their expected summaries held
-294 ``HIT``, 38 ``CRC_FAIL``, 3,439 ``EARLY_STOP``, 1,004 ``DUPLICATE``, 1,313
-``INFEASIBLE``, 59 ``FOUND``, 12 ``BUDGET``, 118 ``WINDOW`` and 422
-``ABORTED`` dispositions in 426 commands (33 of them with a command error),
-with 57 power decisions, 51 commits, 30 aborts, 18 flushes and 17 AXI error
-responses. These counts come from the model, which takes each abort as landing
-before the first decode of its command.
+With ``make JOBS=2 test-top-random``, on a testbench already built with
+coverage, the 16 seeds took 2 minutes 45 seconds, vectors included, and 5
+minutes 21 seconds of processor time. Each seed simulated 85,000 to 249,000
+cycles, and their expected summaries held 355 ``HIT``, 54 ``CRC_FAIL``, 4,675
+``EARLY_STOP``, 1,310 ``DUPLICATE``, 1,959 ``INFEASIBLE``, 233 ``FOUND``, 150
+``BUDGET``, 393 ``WINDOW`` and 459 ``ABORTED`` dispositions in 662 commands
+(64 of them with a command error), with 91 power decisions, 65 commits, 34
+aborts, 30 flushes and 26 AXI error responses. These counts come from the
+model, which takes each abort as landing before the first decode of its
+command.
 
 Vector format
 -------------

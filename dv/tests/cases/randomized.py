@@ -118,14 +118,19 @@ class Draw:
             cfg.coresets[int(p)] = self.coreset()
         coresets = [p for p in range(3) if cfg.coresets[p].enable]
 
-        # RNTI entries, an occasional disabled one among them
+        # RNTI entries, sometimes at scattered places, an occasional disabled one among them
         rntis = self.integer(1, 8)
         values = rng.choice(np.arange(1, 0x10000), size=rntis, replace=False)
-        for r in range(rntis):
-            cfg.rntis[r] = RntiCfg(enable=True, value=int(values[r]))
-        if rntis < 8 and self.chance(0.2):
-            cfg.rntis[rntis] = RntiCfg(enable=False, value=self.integer(1, 0xFFFF))
         entries = list(range(rntis))
+        if self.chance(0.3):
+            entries = sorted(int(r) for r in rng.choice(8, size=rntis, replace=False))
+        for r, value in zip(entries, values):
+            cfg.rntis[r] = RntiCfg(enable=True, value=int(value))
+        free = [r for r in range(8) if r not in entries]
+        disabled = self.choice(free) if free and self.chance(0.2) else None
+        if disabled is not None:
+            cfg.rntis[disabled] = RntiCfg(enable=False, ps_rnti=self.chance(0.3),
+                                          value=self.integer(1, 0xFFFF))
         wake = self.chance(0.5)
         ps_entry = self.choice(entries) if wake else None
         if wake:
@@ -173,6 +178,12 @@ class Draw:
                     for c in range(4):
                         if ss.class_mask >> c & 1:
                             cfg.size_classes[c].rnti_mask |= 1 << ps_entry
+
+        # Point some masks at the disabled entry, which no check or match may count
+        if disabled is not None:
+            for item in [ss for ss in cfg.search_spaces if ss.enable] + list(cfg.size_classes):
+                if self.chance(0.3):
+                    item.rnti_mask |= 1 << disabled
         return cfg
 
     def mutate(self, cfg):
@@ -221,10 +232,13 @@ class Draw:
     def commit(self, cfg=None, wait=True):
         sc = self.sc
         new = cfg or (self.mutate(self.cfg) if self.cfg and self.chance(0.5) else self.config())
+        self.describe(new)
+
+        # Write the shadow while the last commit may still wait in the queue, then commit
+        sc.configure(new, commit=False, previous=self.cfg)
         if wait:
             sc.wait_commit()
-        self.describe(new)
-        sc.configure(new, previous=self.cfg)
+        sc.commit()
         self.cfg = new
         places = [(s, j, m) for s, ss in enumerate(new.search_spaces) if ss.enable and ss.wake_up
                   for j in range(5) for m in range(ss.num_candidates[j])]
@@ -248,7 +262,7 @@ class Draw:
             mask |= 1 << self.choice([s for s in wake_sets if s in sets])
         cs = cfg.coresets[coreset]
         room = 1024 - cs.duration * cs.row_stride
-        wake = wake_first or wake_ok and cfg.wake.enable and self.chance(0.3) and any(
+        wake = wake_first or wake_ok and self.chance(0.3) and any(
             cfg.search_spaces[s].wake_up for s in sets)
         if wake and self.chance(0.5):
             self.window = (self.window + 1) & 0xFF
@@ -289,6 +303,14 @@ class Draw:
         else:
             cs = cfg.coresets[cmd.coreset]
             cmd.llr_base = self.integer(1024 - cs.duration * cs.row_stride + 1, 1023)
+
+        # Let some of them take part in the wake-up windows
+        if cfg.wake.enable and self.chance(0.3):
+            if self.chance(0.5):
+                self.window = (self.window + 1) & 0xFF
+            cmd.wake_occasion = True
+            cmd.window_tag = self.window
+            cmd.window_last = self.chance(0.5)
         return cmd
 
     def sends(self, cmd, occasion):
@@ -335,9 +357,9 @@ class Draw:
             elif entries and self.chance(0.75):
                 value = cfg.rntis[self.choice(entries)].value
             else:
-                # An RNTI the candidate does not check, configured or not
+                # An RNTI the candidate does not check, configured, disabled or not at all
                 others = [r.value for n, r in enumerate(cfg.rntis)
-                          if r.enable and not cand.rnti_mask >> n & 1]
+                          if r.value and not cand.rnti_mask >> n & 1]
                 value = self.integer(1, 0xFFFF)
                 if others and self.chance(0.5):
                     value = self.choice(others)
@@ -410,7 +432,7 @@ class Draw:
             sc.read(INT_STATUS)
             sc.irq()
         if self.chance(0.25):
-            self.ring(self.integer(1, 7))
+            self.ring(self.choice([0, 1, 2, 3, 4, 5, 6, 7, 11, 15]))
         if self.chance(0.25):
             self.clock()
 
@@ -421,10 +443,15 @@ class Draw:
         self.sc.read(CLK_CTRL)
 
     def ring(self, size):
+        """A ring of 2^size slots anywhere in the 32-bit address space."""
         sc = self.sc
         self.pointer_known = True
-        sc.write(RING_BASE, self.integer(0, (1 << 20) - 1) << 6, err=0)
+        sc.write(RING_BASE, self.ring_base(size), err=0)
         sc.write(RING_SIZE, size, err=0)
+
+    def ring_base(self, size):
+        # Leave room for the two-slot ring of the flush episode, so no slot wraps past 2^32
+        return self.integer(0, (1 << 26) - (1 << max(size, 1))) << 6
 
     def room(self):
         if self.entries >= QUEUE_ENTRIES:
@@ -547,7 +574,8 @@ class Draw:
     def run(self):
         sc = self.sc
         sc.watchdog(400000)
-        sc.start(ring_base=self.integer(0, (1 << 20) - 1) << 6, ring_size=self.integer(2, 7),
+        size = self.integer(2, 7)
+        sc.start(ring_base=self.ring_base(size), ring_size=size,
                  int_enable=self.integer(0, 0x7F))
         self.stalls()
         self.power()
