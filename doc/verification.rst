@@ -536,8 +536,8 @@ test-top-random-<seed>``. To run more seeds outside CI, use ``make regress
 SEEDS=N``, which runs seeds 1001 to 1000 + N (``REGRESS_FIRST`` moves the
 start), lets every seed finish, and fails if any of them failed. ``make regress
 SEEDS=200 REGRESS_FIRST=30001`` passed on all 200 seeds with four jobs, after
-the ring reader was fixed. The generator then learned the draws listed above,
-which changes the draws of every seed, so that run cannot be repeated from
+the ring reader was fixed. The generator has since been widened to the draws in
+the table above, which changes every seed, so that run cannot be repeated from
 the current tree. On the current generator, ``make regress SEEDS=150
 REGRESS_FIRST=40001 JOBS=2`` passed on all 150 seeds in 24 minutes with two
 jobs, vectors included.
