@@ -737,6 +737,42 @@ command starts. An aborted wake-up command completes its window as any other
 command does. If two commands in the block carry tag t, the older one is
 aborted.
 
+Decoder clock
+-------------
+
+The list decoder, the path-metric sorter and the CRC check run on a gated copy
+of ``clk_i``. The gate is opened by the block itself whenever the decoder has
+work, so no ``CLK_CTRL`` setting changes a record, decision, release or
+counter, and ``CLK_CTRL`` only sets how long the gate stays open after the
+work is done. The decoder has work in a cycle when:
+
+* a candidate's soft bits have been rate-recovered into one of the decoder's
+  two trial contexts and wait there, so the gate opens before the decode
+  starts;
+* a decode runs, or its outcome waits to be taken, until the context is
+  released;
+* an abort takes effect (see Abort), for one cycle.
+
+The gated clock gives the decoder the rising edge that ends a cycle exactly
+when one of the following holds in that cycle, and no edge otherwise:
+
+* the decoder has work;
+* the cycle is one of the first ``HOLDOFF`` cycles after the last cycle in
+  which the decoder had work, so with ``HOLDOFF`` = h the gate stays open for
+  h idle cycles and closes in the next one, and with h = 0 it closes in the
+  first idle cycle;
+* ``FORCE_CLOCK`` is set, which turns gating off;
+* the internal reset is asserted, so the decoder is clocked in reset;
+* ``test_enable_i`` is high.
+
+A write to ``CLK_CTRL`` takes effect from the cycle after the APB transfer
+that writes it. ``HOLDOFF`` is sampled in every cycle with work, so a new
+value applies from the next cycle with work, and an idle period that has
+already started keeps the value sampled in its last cycle with work. Hold-off
+cycles pass while ``FORCE_CLOCK`` is set, so clearing ``FORCE_CLOCK`` closes
+the gate at once unless the decoder has work or hold-off cycles are still
+left. After reset ``CLK_CTRL`` is zero, which is gating on with no hold-off.
+
 Requests that meet
 ------------------
 
@@ -848,8 +884,8 @@ commit).
    * - 0x054
      - ``CLK_CTRL``
      - RW
-     - 0 ``FORCE_CLOCK``, 15:8 ``HOLDOFF`` (cycles the decoder clock stays
-       on after it was last needed)
+     - 0 ``FORCE_CLOCK``, 15:8 ``HOLDOFF`` (idle cycles the decoder clock
+       stays on after the decoder's work, see Decoder clock)
    * - 0x060
      - ``CNT_OCCASIONS``
      - RO
