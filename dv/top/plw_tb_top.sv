@@ -65,6 +65,7 @@ module plw_tb_top;
              axi.bursts, apb.pushes);
     $display("%0d reset cycles checked quiet at the ports and the internal handshakes",
              reset_cycles_checked);
+    u_clock_gate.report();
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     $finish;
   endfunction
@@ -150,7 +151,7 @@ module plw_tb_top;
     logic [31:0] data;
     logic [31:0] mask;
     logic [31:0] rdata;
-    int unsigned arg[4];
+    int unsigned arg[5];
     bit slverr;
     longint unsigned start_cycle;
     int unsigned start_okay;
@@ -331,6 +332,10 @@ module plw_tb_top;
                    cycle, arg[0], axi.okay_cycle[start_okay+arg[0]-1] - start_cycle, arg[1]);
           check(axi.okay_cycle[start_okay+arg[0]-1] - start_cycle <= arg[1], "throughput target");
         end
+        "gate": begin
+          void'($sscanf(line, "gate %d %d %d %d %d", arg[0], arg[1], arg[2], arg[3], arg[4]));
+          u_clock_gate.expect_activity(line_number, arg[0], arg[1], arg[2], arg[3], arg[4]);
+        end
         "statreset": begin
           board.wake_occasions = 0;
           board.wake_decodes   = 0;
@@ -441,6 +446,34 @@ module plw_tb_top;
   logic first_edge_done;
 
   assign first_edge_done = cycle != 0;
+
+  // Decoder clock gate against the rule of CLK_CTRL
+  plw_tb_clock_gate u_clock_gate (
+      .clk          (clk),
+      .in_reset     (in_reset),
+      .started      (first_edge_done),
+      .apb_req      (bus_if.apb_req),
+      .apb_rsp      (bus_if.apb_rsp),
+      .gate_enable  (u_dut.dec_clk_en),
+      .gated_clock  (u_dut.dec_clk),
+      .context_valid(u_dut.ctx_valid),
+      .decoder_busy (u_dut.dec_busy),
+      .outcome_valid(u_dut.outcome_valid),
+      .abort_valid  (u_dut.dec_abort_valid),
+
+      // Decoder-side requests, which must never wait on a closed gate
+      .decoder_requests({
+        u_dut.sort_valid,
+        u_dut.sort_out_valid,
+        u_dut.crc_start,
+        u_dut.crc_event_valid,
+        u_dut.crc_result_valid,
+        u_dut.ctx_llr_rd_en,
+        u_dut.ctx_pi_rd_en,
+        u_dut.crc_pi_rd_en,
+        |u_dut.ctx_release
+      })
+  );
 
   // Internal handshakes between the units of plw_top, probed by name
   localparam int unsigned INTERNAL_COUNT = 45;

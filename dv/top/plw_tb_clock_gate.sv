@@ -1,0 +1,162 @@
+// Decoder clock gate checker
+
+module plw_tb_clock_gate
+  import plw_pkg::*;
+  import plw_tb_pkg::*;
+(
+  input logic         clk,
+  input logic         in_reset,
+  input logic         started,
+  input plw_apb_req_t apb_req,
+  input plw_apb_rsp_t apb_rsp,
+  input logic         gate_enable,
+  input logic         gated_clock,
+  input logic [1:0]   context_valid,
+  input logic         decoder_busy,
+  input logic         outcome_valid,
+  input logic         abort_valid,
+  input logic [8:0]   decoder_requests
+);
+
+  // Activity seen by the gate, per segment of the program and in all
+  typedef struct {
+    longint unsigned open_cycles;
+    longint unsigned closed_cycles;
+    longint unsigned forced_cycles;
+    int unsigned closings;
+    int unsigned expiries;
+    int unsigned reopens;
+    int unsigned changes;
+  } activity_t;
+
+  activity_t segment;
+  activity_t total;
+
+  // CLK_CTRL as written over APB
+  logic force_clock;
+  logic [7:0] holdoff;
+
+  // Hold-off owed since the decoder last needed its clock
+  bit need_seen;
+  int unsigned since_need;
+  logic [7:0] holdoff_at_need;
+  bit was_open;
+  bit was_holding;
+
+  // Gated edges expected and seen since the last falling edge
+  bit edge_expected;
+  bit edge_checked;
+  int unsigned gated_edges;
+
+  function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] result = old;
+    for (int b = 0; b < 4; b++) begin
+      if (strb[b]) result[8*b+:8] = data[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  function automatic void count(ref activity_t activity, input bit open, input bit forced,
+                                input bit closing, input bit expiry, input bit reopen);
+    if (open) activity.open_cycles++;
+    else activity.closed_cycles++;
+    if (forced) activity.forced_cycles++;
+    if (closing) activity.closings++;
+    if (expiry) activity.expiries++;
+    if (reopen) activity.reopens++;
+  endfunction
+
+  // Check the enable of the cycle that ends at this edge against the rule
+  always @(posedge clk) begin
+    bit needed;
+    bit holding;
+    bit expected;
+    bit enable;
+    logic [31:0] word;
+    needed = $sampled(|context_valid || decoder_busy || outcome_valid || abort_valid);
+    enable = $sampled(gate_enable);
+
+    if ($sampled(in_reset)) begin
+      force_clock = 1'b0;
+      holdoff     = '0;
+      need_seen   = 1'b0;
+      was_open    = 1'b1;
+      was_holding = 1'b0;
+      expected    = 1'b1;
+    end else begin
+      holding  = !needed && need_seen && since_need + 1 <= holdoff_at_need;
+      expected = force_clock || needed || holding;
+      count(segment, enable, enable && force_clock && !needed && !holding, was_open && !enable,
+            was_open && !enable && was_holding, was_holding && needed);
+      count(total, enable, enable && force_clock && !needed && !holding, was_open && !enable,
+            was_open && !enable && was_holding, was_holding && needed);
+      if (needed) begin
+        need_seen       = 1'b1;
+        since_need      = 0;
+        holdoff_at_need = holdoff;
+      end else if (since_need < 256) begin
+        since_need++;
+      end
+      was_open    = enable;
+      was_holding = holding;
+    end
+
+    if ($sampled(started)) begin
+      assure(enable || $sampled(decoder_requests) == '0, $sformatf(
+             "decoder clock closed while a decoder unit requests %09b", $sampled(decoder_requests)));
+      assure(enable === expected, $sformatf(
+             "decoder clock enable %b, expected %b (needed %b, FORCE_CLOCK %b, HOLDOFF %0d, %0d cycles after the last need, reset %b)",
+             enable, expected, needed, force_clock, holdoff_at_need, since_need, $sampled(in_reset)));
+    end
+
+    // Take a CLK_CTRL write that completes at this edge
+    if ($sampled(!in_reset && apb_req.psel && apb_req.penable && apb_req.pwrite &&
+                 apb_rsp.pready && !apb_rsp.pslverr && apb_req.paddr == REG_CLK_CTRL)) begin
+      word = merge({16'h0, holdoff, 7'h0, force_clock}, $sampled(apb_req.pwdata),
+                   $sampled(apb_req.pstrb));
+      if (was_holding && word[15:8] != holdoff) begin
+        segment.changes++;
+        total.changes++;
+      end
+      force_clock = word[0];
+      holdoff     = word[15:8];
+    end
+
+    edge_expected = enable;
+    edge_checked  = $sampled(started);
+  end
+
+  // Check that the gated clock rose at this edge exactly when the enable was high
+  always @(posedge gated_clock) gated_edges++;
+
+  always @(negedge clk) begin
+    if (edge_checked) begin
+      assure(gated_edges == (edge_expected ? 1 : 0), $sformatf(
+             "decoder clock gave %0d edges in a cycle whose enable was %b", gated_edges,
+             edge_expected));
+    end
+    gated_edges = 0;
+  end
+
+  // Program check: the gate was seen working since the last one
+  function automatic void expect_activity(int unsigned line, int unsigned closings,
+                                          int unsigned expiries, int unsigned reopens,
+                                          int unsigned forced, int unsigned changes);
+    $display("[%0d] clock gate: %0d cycles open, %0d closed, %0d forced, %0d closings, %0d after hold-off, %0d reopened in hold-off, %0d HOLDOFF changes in hold-off",
+             cycle, segment.open_cycles, segment.closed_cycles, segment.forced_cycles,
+             segment.closings, segment.expiries, segment.reopens, segment.changes);
+    check(segment.closings >= closings && segment.expiries >= expiries &&
+            segment.reopens >= reopens && segment.forced_cycles >= forced &&
+            segment.changes >= changes, $sformatf(
+          "line %0d: clock gate activity below %0d closings, %0d after hold-off, %0d reopened, %0d forced, %0d changes",
+          line, closings, expiries, reopens, forced, changes));
+    segment = '{default: 0};
+  endfunction
+
+  function automatic void report();
+    $display("clock gate checked every cycle: %0d open, %0d closed, %0d forced, %0d closings, %0d after hold-off, %0d reopened in hold-off, %0d HOLDOFF changes in hold-off",
+             total.open_cycles, total.closed_cycles, total.forced_cycles, total.closings,
+             total.expiries, total.reopens, total.changes);
+  endfunction
+
+endmodule
