@@ -3,9 +3,9 @@
 TOP_BUILD := $(BUILD)/top
 TOP_CASES := registers commit_order e2e_list1 traffic list_sizes wake_modes abort flush flush_pop \
   limits throughput wake_steady wake_steady_noisy wake_history cover_dispositions cover_queue \
-  cover_payloads
+  cover_payloads clock_gating
 TOP_TESTS := $(addprefix test-top-,$(TOP_CASES))
-TOP_TB_FILES := dv/top/plw_tb_if.sv dv/top/plw_tb_pkg.sv dv/top/plw_tb_top.sv
+TOP_TB_FILES := dv/top/plw_tb_if.sv dv/top/plw_tb_pkg.sv dv/top/plw_tb_clock_gate.sv dv/top/plw_tb_top.sv
 TOP_BIN := $(TOP_BUILD)/obj/Vplw_tb_top
 TOP_MODEL_FILES := $(wildcard dv/model/plw_model/*.py) dv/top/plw_vectors.py \
   dv/top/plw_model_adapter.py dv/top/write_vectors.py
