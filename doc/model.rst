@@ -226,3 +226,28 @@ equally good and the two decoders may take different ones.
 The block scenarios check the model against the rules of the interface
 specification as the model reads them. They do not check timing, which only
 the RTL testbenches see.
+
+Register header
+~~~~~~~~~~~~~~~
+
+``make test-model`` also runs ``dv/model/tests/check_header.py``, which checks
+the hand-written register header ``sw/plw_regs.h``. It builds the expected
+value of every name in the header from the model: register addresses from the
+model's constants, the fields of the configuration registers and the command
+words from where ``Config`` and ``Command`` place a field set to all ones, the
+fields of the status registers from what the block model reads back with one
+piece of its state set to all ones, ``CTRL.ABORT_TAG`` and ``CMD_PUSH.PUSH``
+from the bits that reach an abort or a push, and every ``CFG_ERROR`` code from
+a configuration that fails that one check. The model holds no field layout for
+``AXI_ERROR``, for the two fields of ``CLK_CTRL`` or for the widths of the
+``CFG_ERROR`` fields, so those come from the register table of the interface
+specification, checked against the model's writable bits of ``CLK_CTRL`` and
+its positions of the ``CFG_ERROR`` fields. The script also compares every named
+field, register address and check code of the specification with the model.
+
+It then writes a C program that includes the header and prints every expected
+name (with each index of the address macros), compiles it with the system C
+compiler (``-std=c99 -Wall -Wextra -Werror -pedantic``, ``CC`` to choose
+another compiler) and compares the output with the model. A value that
+differs, an expected name that the header lacks, a name of the header that the
+model does not know and a header that does not compile all fail the target.

@@ -79,6 +79,23 @@ every burst is one 64-byte aligned 8-beat INCR burst with ID 0 and every
 strobe set, and that the APB response is known. The AXI slave also checks
 ``WLAST`` and that no more than four bursts are outstanding.
 
+A checker (``dv/top/plw_tb_clock_gate.sv``) holds the decoder clock gate to
+the rule of Decoder clock in the *Plaster-WUS interface specification* in
+every cycle of every case. It probes the gate enable, the gated clock, both
+context valids, the decoder's busy flag and outcome valid and the decoder
+abort, and follows ``CLK_CTRL`` from the APB writes at the port. In each cycle
+after the first rising edge the enable must equal the rule: open in reset,
+while ``FORCE_CLOCK`` is set, while the decoder has work and for the
+``HOLDOFF`` cycles sampled in the last cycle with work, and closed otherwise.
+The gated clock must give exactly one rising edge in a cycle whose enable was
+high and none in any other, and while the gate is closed the sorter valids,
+the CRC start, event and result valids, the context and CRC interleaver read
+enables and the context releases must all be low. ``test_enable_i`` is tied
+low, so its term of the rule is not exercised. The checker counts open,
+closed and forced cycles, closings, closings at the end of a hold-off,
+hold-offs cut short by new work and ``HOLDOFF`` writes during a hold-off, and
+each case prints the totals at its end.
+
 Releases are polled, so when several come between two polls only their count
 and the newest tag are visible. The scoreboard advances over the expected
 releases by the count and checks the newest tag.
@@ -198,6 +215,17 @@ expiry or assertion.
      -
    * - ``cover_payloads``
      - every payload size from 12 to 140 bits decoded once at list size 1
+     -
+   * - ``clock_gating``
+     - occasions with idle gaps between them under every ``CLK_CTRL``
+       setting: gating off, gating with no hold-off, with a hold-off of 3
+       cycles and of 255 cycles (occasions pushed back to back, so that new
+       work arrives within the hold-off, and far apart, so that it runs out),
+       ``FORCE_CLOCK`` set and cleared while the decoder is idle,
+       ``HOLDOFF`` lowered while a hold-off runs, and a reset with the clock
+       forced on; every record from the model, and after each setting the
+       checker's counts must show the gate closing, closing after a
+       hold-off, reopening within one, or held open by ``FORCE_CLOCK``
      -
 
 R13 (the statistical targets in CI) is covered by ``make test-stats``, and
@@ -571,6 +599,12 @@ record words, tags and LLR beat data are hexadecimal, and every other number
    * - ``statreset``, ``wakemean T``
      - clear the wake-up statistics, then check the mean decodes per wake-up
        occasion against T / 1,000
+   * - ``gate C E R F H``
+     - since the last ``gate`` step the decoder clock gate closed at least C
+       times, at least E of them at the end of a hold-off, new work came
+       within a hold-off at least R times, the gate was open for
+       ``FORCE_CLOCK`` alone for at least F cycles, and ``HOLDOFF`` was
+       changed during a hold-off at least H times
    * - ``watchdog N``, ``say text``, ``end``
      - watchdog limit, a progress message, the end of the program
 
@@ -818,7 +852,8 @@ The following are not checked at the top level:
   because the ports show the pop only through ``QUEUE_STATUS``, so
   ``flush_pop`` accepts either outcome when the head leaves within two cycles
   of the flush;
-* the decoder clock gate and ``CLK_CTRL`` other than by read-back;
+* the decoder clock gate with ``test_enable_i`` high, which the testbench
+  ties low;
 * ``RING_RD_PTR`` written more than the ring size behind ``RING_WR_PTR``.
 
 The queue-fill steps take the block as stalled once the queue level has held
