@@ -53,9 +53,10 @@ dormancy decision.
   fakeregfile macros (twelve in the current design, and no fakeram) and
   simulation runs on the models in `rtl/macros`.
 - A decoder clock gate, which is the library's integrated clock-gate cell in
-  synthesis and a latch-and-AND model in simulation. Every top-level test
-  runs the decoder through it, but `CLK_CTRL` is checked only by read-back,
-  and no test checks that the gate closes while the decoder is idle.
+  synthesis and a latch-and-AND model in simulation. It is open while the
+  decoder has work and for `CLK_CTRL.HOLDOFF` idle cycles after, or always
+  with `CLK_CTRL.FORCE_CLOCK`, and every top-level test checks the gate
+  against that rule in every cycle.
 
 The interface, registers and record formats are in `doc/interface.rst`, the
 decoder algorithm and its schedule in `doc/decoder.rst`, the reference model
@@ -63,7 +64,8 @@ in `doc/model.rst`, the test plan in `doc/verification.rst`, the proofs in
 `doc/formal.rst`, the mutants in `doc/mutants.rst`, the statistical
 measurements in `doc/statistics.rst`, the synthesis and layout results in
 `doc/synthesis.rst` and the design review in
-`doc/design_review.rst`. The register header for software is `sw/plw_regs.h`.
+`doc/design_review.rst`. The register header for software is `sw/plw_regs.h`,
+which `make test-model` compiles and compares with the model's register map.
 
 ## LLR buffer size
 
@@ -167,6 +169,6 @@ size. The statistical figures, their methods and confidence bounds are in
 | Fast-corner hold missed in two layouts | `plw_pm_sort` (−0.3 ps) and `plw_crc_check` (−7.4 ps), each on a flop that feeds itself through one gate; both ran before hold was repaired to a 20 ps margin, which made `plw_descramble` meet, and neither has been run again |
 | Decoder not laid out | at two list paths, the smallest size, the flow's synthesis gives 94,582 cells, which at the measured router memory needs about 28 GB, more than the build machine's 24 GB; the decoder's timing is the `make synth` figure before placement |
 | Decoder clock tree not measured | the decoder clock gate and the reset synchronizer sit in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks and the path from the synchronizer to the gate's enable are not measured |
-| Decoder clock gating not checked | every top-level test runs the decoder through the clock gate, and `CLK_CTRL` is only read back, so no test checks that the gate closes while the decoder is idle, or that it stays open for `HOLDOFF` cycles, and the interface specification does not say when the decoder clock is needed |
-| Register header not checked | no test compiles `sw/plw_regs.h` or compares it with the interface specification or the model's register map |
+| Decoder clock gate with `test_enable_i` high not checked | the top-level testbench ties `test_enable_i` low, so the term of the gate rule that holds the gate open for scan is not exercised |
+| Some register header fields checked against the specification only | the model holds no field layout for `AXI_ERROR`, for the two fields of `CLK_CTRL` or for the widths of the `CFG_ERROR` fields, so `make test-model` takes those from the interface specification's register table and checks only the model's writable bits of `CLK_CTRL` and positions of the `CFG_ERROR` fields against them |
 | Two mutant proofs rest on stated limits | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction); without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants) |
