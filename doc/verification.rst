@@ -89,8 +89,10 @@ while ``FORCE_CLOCK`` is set, while the decoder has work and for the
 ``HOLDOFF`` cycles sampled in the last cycle with work, and closed otherwise.
 The gated clock must give exactly one rising edge in a cycle whose enable was
 high and none in any other, and while the gate is closed the sorter valids,
-the CRC start, event and result valids, the context and CRC interleaver read
-enables and the context releases must all be low. ``test_enable_i`` is tied
+the CRC start and event valids, the context and CRC interleaver read enables
+and the context releases must all be low. The CRC result valid is left out of
+that list, because it stays high after a decode that ran to its end until the
+next trial starts, and the decoder reads it only while it waits for a result. ``test_enable_i`` is tied
 low, so its term of the rule is not exercised. The checker counts open,
 closed and forced cycles, closings, closings at the end of a hold-off,
 hold-offs cut short by new work and ``HOLDOFF`` writes during a hold-off, and

@@ -15,7 +15,7 @@ module plw_tb_clock_gate
   input logic         decoder_busy,
   input logic         outcome_valid,
   input logic         abort_valid,
-  input logic [8:0]   decoder_requests
+  input logic [7:0]   decoder_requests
 );
 
   // Activity seen by the gate, per segment of the program and in all
@@ -103,7 +103,7 @@ module plw_tb_clock_gate
 
     if ($sampled(started)) begin
       assure(enable || $sampled(decoder_requests) == '0, $sformatf(
-             "decoder clock closed while a decoder unit requests %09b", $sampled(decoder_requests)));
+             "decoder clock closed while a decoder unit requests %08b", $sampled(decoder_requests)));
       assure(enable === expected, $sformatf(
              "decoder clock enable %b, expected %b (needed %b, FORCE_CLOCK %b, HOLDOFF %0d, %0d cycles after the last need, reset %b)",
              enable, expected, needed, force_clock, holdoff_at_need, since_need, $sampled(in_reset)));

@@ -461,13 +461,13 @@ module plw_tb_top;
       .outcome_valid(u_dut.outcome_valid),
       .abort_valid  (u_dut.dec_abort_valid),
 
-      // Decoder-side requests, which must never wait on a closed gate
+      // Decoder-side requests, which must never wait on a closed gate. The CRC result valid
+      // is left out: it is a level that stays high until the next trial starts.
       .decoder_requests({
         u_dut.sort_valid,
         u_dut.sort_out_valid,
         u_dut.crc_start,
         u_dut.crc_event_valid,
-        u_dut.crc_result_valid,
         u_dut.ctx_llr_rd_en,
         u_dut.ctx_pi_rd_en,
         u_dut.crc_pi_rd_en,
