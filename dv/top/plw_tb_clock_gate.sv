@@ -4,18 +4,18 @@ module plw_tb_clock_gate
   import plw_pkg::*;
   import plw_tb_pkg::*;
 (
-  input logic         clk,
-  input logic         in_reset,
-  input logic         started,
-  input plw_apb_req_t apb_req,
-  input plw_apb_rsp_t apb_rsp,
-  input logic         gate_enable,
-  input logic         gated_clock,
-  input logic [1:0]   context_valid,
-  input logic         decoder_busy,
-  input logic         outcome_valid,
-  input logic         abort_valid,
-  input logic [7:0]   decoder_requests
+    input logic               clk,
+    input logic               in_reset,
+    input logic               started,
+    input plw_apb_req_t       apb_req,
+    input plw_apb_rsp_t       apb_rsp,
+    input logic               gate_enable,
+    input logic               gated_clock,
+    input logic         [1:0] context_valid,
+    input logic               decoder_busy,
+    input logic               outcome_valid,
+    input logic               abort_valid,
+    input logic         [7:0] decoder_requests
 );
 
   // Activity seen by the gate, per segment of the program and in all
@@ -68,15 +68,22 @@ module plw_tb_clock_gate
 
   // Check the enable of the cycle that ends at this edge against the rule
   always @(posedge clk) begin
+    bit reset;
     bit needed;
     bit holding;
     bit expected;
-    bit enable;
+    logic enable;
+    bit requests;
+    bit write;
     logic [31:0] word;
-    needed = $sampled(|context_valid || decoder_busy || outcome_valid || abort_valid);
-    enable = $sampled(gate_enable);
+    reset    = $sampled(in_reset);
+    needed   = $sampled(|context_valid || decoder_busy || outcome_valid || abort_valid);
+    enable   = $sampled(gate_enable);
+    requests = $sampled(|decoder_requests);
+    write    = $sampled(apb_req.psel && apb_req.penable && apb_req.pwrite && apb_rsp.pready);
+    write    = write && $sampled(!apb_rsp.pslverr && apb_req.paddr == REG_CLK_CTRL);
 
-    if ($sampled(in_reset)) begin
+    if (reset) begin
       force_clock = 1'b0;
       holdoff     = '0;
       need_seen   = 1'b0;
@@ -102,16 +109,23 @@ module plw_tb_clock_gate
     end
 
     if ($sampled(started)) begin
-      assure(enable || $sampled(decoder_requests) == '0, $sformatf(
-             "decoder clock closed while a decoder unit requests %08b", $sampled(decoder_requests)));
+      assure(enable || !requests, $sformatf(
+             "decoder clock closed while a decoder unit requests %08b", $sampled(decoder_requests)
+             ));
       assure(enable === expected, $sformatf(
-             "decoder clock enable %b, expected %b (needed %b, FORCE_CLOCK %b, HOLDOFF %0d, %0d cycles after the last need, reset %b)",
-             enable, expected, needed, force_clock, holdoff_at_need, since_need, $sampled(in_reset)));
+             "decoder clock enable %b, expected %b (work %b, FORCE_CLOCK %b, HOLDOFF %0d, %0d cycles after the last work, reset %b)",
+             enable,
+             expected,
+             needed,
+             force_clock,
+             holdoff_at_need,
+             since_need,
+             reset
+             ));
     end
 
     // Take a CLK_CTRL write that completes at this edge
-    if ($sampled(!in_reset && apb_req.psel && apb_req.penable && apb_req.pwrite &&
-                 apb_rsp.pready && !apb_rsp.pslverr && apb_req.paddr == REG_CLK_CTRL)) begin
+    if (write && !reset) begin
       word = merge({16'h0, holdoff, 7'h0, force_clock}, $sampled(apb_req.pwdata),
                    $sampled(apb_req.pstrb));
       if (was_holding && word[15:8] != holdoff) begin
@@ -131,9 +145,10 @@ module plw_tb_clock_gate
 
   always @(negedge clk) begin
     if (edge_checked) begin
-      assure(gated_edges == (edge_expected ? 1 : 0), $sformatf(
-             "decoder clock gave %0d edges in a cycle whose enable was %b", gated_edges,
-             edge_expected));
+      assure(
+          gated_edges == (edge_expected ? 1 : 0), $sformatf(
+          "decoder clock gave %0d edges in a cycle whose enable was %b", gated_edges, edge_expected
+          ));
     end
     gated_edges = 0;
   end
@@ -142,21 +157,31 @@ module plw_tb_clock_gate
   function automatic void expect_activity(int unsigned line, int unsigned closings,
                                           int unsigned expiries, int unsigned reopens,
                                           int unsigned forced, int unsigned changes);
-    $display("[%0d] clock gate: %0d cycles open, %0d closed, %0d forced, %0d closings, %0d after hold-off, %0d reopened in hold-off, %0d HOLDOFF changes in hold-off",
-             cycle, segment.open_cycles, segment.closed_cycles, segment.forced_cycles,
-             segment.closings, segment.expiries, segment.reopens, segment.changes);
-    check(segment.closings >= closings && segment.expiries >= expiries &&
+    $display(
+        "[%0d] clock gate: %0d cycles open, %0d closed, %0d forced, %0d closings, %0d after hold-off, %0d reopened in hold-off, %0d HOLDOFF changes in hold-off",
+        cycle, segment.open_cycles, segment.closed_cycles, segment.forced_cycles, segment.closings,
+        segment.expiries, segment.reopens, segment.changes);
+    check(
+        segment.closings >= closings && segment.expiries >= expiries &&
             segment.reopens >= reopens && segment.forced_cycles >= forced &&
-            segment.changes >= changes, $sformatf(
-          "line %0d: clock gate activity below %0d closings, %0d after hold-off, %0d reopened, %0d forced, %0d changes",
-          line, closings, expiries, reopens, forced, changes));
+            segment.changes >= changes,
+        $sformatf(
+        "line %0d: clock gate activity below %0d closings, %0d after hold-off, %0d reopened, %0d forced, %0d changes",
+        line,
+        closings,
+        expiries,
+        reopens,
+        forced,
+        changes
+        ));
     segment = '{default: 0};
   endfunction
 
   function automatic void report();
-    $display("clock gate checked every cycle: %0d open, %0d closed, %0d forced, %0d closings, %0d after hold-off, %0d reopened in hold-off, %0d HOLDOFF changes in hold-off",
-             total.open_cycles, total.closed_cycles, total.forced_cycles, total.closings,
-             total.expiries, total.reopens, total.changes);
+    $display(
+        "clock gate checked every cycle: %0d open, %0d closed, %0d forced, %0d closings, %0d after hold-off, %0d reopened in hold-off, %0d HOLDOFF changes in hold-off",
+        total.open_cycles, total.closed_cycles, total.forced_cycles, total.closings,
+        total.expiries, total.reopens, total.changes);
   endfunction
 
 endmodule
