@@ -340,7 +340,7 @@ def dump_header(header, expected, indexed, build):
                "-I", str(header.parent), "-o", str(binary), str(source)]
     print(f"compiling {header.name}: {' '.join(command[:7])}")
     if subprocess.run(command).returncode != 0:
-        raise SystemExit(f"FAIL {header.name} does not compile\nregister header check: not run")
+        raise SystemExit(f"FAIL {header.name} does not compile\n0 passed, 1 failed")
     output = subprocess.run([str(binary)], check=True, capture_output=True, text=True).stdout
     values = {}
     for line in output.splitlines():
@@ -439,6 +439,7 @@ def main():
     for failure in failures:
         print(f"FAIL {failure}")
     print(f"register header check: {len(failures)} differences")
+    print(f"{int(not failures)} passed, {int(bool(failures))} failed")
     return 1 if failures else 0
 
 
