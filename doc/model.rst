@@ -140,8 +140,15 @@ expected data and a mask of the bits the model predicts. Registers that follow
 progress (``STATUS``, the ``OCC_DONE``, ``LLR_RELEASE`` and ``WAKE`` bits of
 ``INT_STATUS``, ``LLR_RELEASE``, ``QUEUE_STATUS``, ``RING_WR_PTR`` and the
 counters) are predicted only while the model's queue is empty, and then for a
-design that has finished everything drained so far. ``RING_FULL``,
-``AXI_ERROR`` and the ``AXI_ERROR`` register are left to the testbench.
+design that has finished everything drained so far. The ``RING_FULL`` and
+``AXI_ERROR`` bits of ``INT_STATUS`` are left to the testbench. The model sees
+no AXI response, so it predicts the ``AXI_ERROR`` register from what you tell
+it: after ``axi_error_injected()`` the register is not predicted until
+``axi_error_seen(index)`` reports the halt on the slot with pointer value
+``index``. A ``CTRL`` write with ``AXI_ERROR_CLEAR`` then clears ``HALTED``,
+after ``FLUSH``, ``COMMIT`` and ``ABORT`` of the same write, and ``INDEX`` is
+not predicted after the clear because the specification does not say what it
+holds then.
 
 A few outcomes depend on how far the design has progressed when a write
 arrives. For these you pass what the design did, and the model follows it

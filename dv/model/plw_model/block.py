@@ -47,9 +47,14 @@ apb_read() returns ApbResult(pslverr, data, mask); only bits set in mask are
 predicted. Registers that follow progress (STATUS, the OCC_DONE,
 LLR_RELEASE and WAKE bits of INT_STATUS, LLR_RELEASE, QUEUE_STATUS,
 RING_WR_PTR and the counters) are predicted only while the model's queue is
-empty, for a design that has finished everything drained so far. RING_FULL,
-AXI_ERROR and the AXI_ERROR register are never predicted. irq() gives the
-interrupt level from the predicted INT_STATUS.
+empty, for a design that has finished everything drained so far. RING_FULL and
+AXI_ERROR of INT_STATUS are never predicted. The model does not see AXI
+responses, so the AXI_ERROR register is predicted only from what the
+testbench tells it: axi_error_injected() makes it unknown until
+axi_error_seen(index) reports the halt on the slot with pointer value
+index, and a CTRL write with AXI_ERROR_CLEAR then clears HALTED (INDEX is
+left unpredicted after the clear). irq() gives the interrupt level from the
+predicted INT_STATUS.
 """
 
 from dataclasses import dataclass
@@ -328,6 +333,10 @@ class Block:
         self.ring_records = 0
         self.clk_ctrl = 0
         self.counters = {REG_CNT_OCCASIONS: 0, REG_CNT_TRIALS: 0, REG_CNT_HITS: 0, REG_CNT_DECISIONS: 0}
+        self.axi_known = True
+        self.axi_halted = False
+        self.axi_index = 0
+        self.axi_index_known = True
         self.queue = []
         self.history = []
         self.window = _Window()
@@ -449,7 +458,10 @@ class Block:
         if address == REG_RING_WR_PTR:
             return ApbResult(False, self._write_pointer())
         if address == REG_AXI_ERROR:
-            return ApbResult(False, 0, 0)
+            if not self.axi_known:
+                return ApbResult(False, 0, 0)
+            value = int(self.axi_halted) | (self.axi_index & 0xFFFF) << 16
+            return ApbResult(False, value, 0xFFFFFFFF if self.axi_index_known else 0xFFFF)
         if address == REG_CLK_CTRL:
             return ApbResult(False, self.clk_ctrl)
         return ApbResult(False, self.counters[address] & 0xFFFFFFFF)
@@ -495,7 +507,26 @@ class Block:
             pslverr = self._commit(dut_pslverr)
         if value & CTRL_ABORT:
             self.abort((value >> 8) & 0xFF, abort_completed, abort_issued)
+        if value & CTRL_AXI_ERROR_CLEAR:
+            self.axi_clear()
         return pslverr
+
+    # AXI error state, as far as the testbench reports it
+    def axi_error_injected(self):
+        """An error response is due on a burst the model cannot place in time."""
+        self.axi_known = False
+
+    def axi_error_seen(self, index):
+        """The writer was seen halted on the slot with pointer value index."""
+        self.axi_known = True
+        self.axi_halted = True
+        self.axi_index = index & 0xFFFF
+        self.axi_index_known = True
+
+    def axi_clear(self):
+        if self.axi_known and self.axi_halted:
+            self.axi_halted = False
+            self.axi_index_known = False
 
     def flush(self, in_queue=None):
         """Mark the in_queue youngest undrained commands (default all) as flushed."""

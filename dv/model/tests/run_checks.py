@@ -523,6 +523,49 @@ def block_abort():
 
 
 @check
+def block_ctrl_bits_together():
+    rng = np.random.default_rng(SEED + 13)
+    cfg = _base_config()
+    model = block.Block()
+    _program(model, cfg)
+    model.apb_write(block.REG_CTRL, 1)
+    model.drain()
+    model.llr_buffer = stimulus.noise_buffer(rng)
+    for tag in (5, 6, 7, 8):
+        _push(model, config.Command(tag=tag, slot=1, search_space_mask=0b01))
+    model.axi_error_injected()
+    model.axi_error_seen(3)
+    expect(model.apb_read(block.REG_AXI_ERROR).data == 1 | 3 << 16, "halted on slot 3")
+
+    # Flush the two youngest, commit a new size, abort tag 6 and clear, in one write
+    model.apb_write(0x300, 60 | 3 << 8)
+    every = block.CTRL_FLUSH | block.CTRL_COMMIT | block.CTRL_ABORT | block.CTRL_AXI_ERROR_CLEAR
+    result = model.apb_write(block.REG_CTRL, every | 6 << 8, flush_in_queue=2, abort_completed=0)
+    expect(not result.pslverr, "combined write accepted")
+    read = model.apb_read(block.REG_AXI_ERROR)
+    expect(read.data & read.mask == 0, "HALTED cleared")
+    _push(model, config.Command(tag=9, slot=1, search_space_mask=0b01))
+    model.drain()
+    summary = {r.tag: r.words[0] for r in model.records if r.kind == "SUMMARY"}
+    statuses = [(summary[tag] >> 16) & 3 for tag in (5, 6, 7, 8, 9)]
+    epochs = [(summary[tag] >> 24) & 0xFF for tag in (5, 6, 7, 8, 9)]
+    expect(statuses == [0, 3, 2, 2, 0], f"statuses {statuses}")
+    expect(epochs == [1, 1, 1, 1, 2], f"the flushed commands keep the old epoch {epochs}")
+
+    # A refused commit leaves the other bits acting
+    _push(model, config.Command(tag=10, slot=1, search_space_mask=0b01))
+    _push(model, config.Command(tag=11, slot=1, search_space_mask=0b01))
+    model.apb_write(block.REG_CTRL, block.CTRL_COMMIT)
+    result = model.apb_write(block.REG_CTRL, every | 10 << 8, flush_in_queue=1, abort_completed=0)
+    expect(result.pslverr and model.apb_read(block.REG_CFG_ERROR).data == block.CFG_PENDING,
+           "second commit refused with code 15")
+    model.drain()
+    summary = {r.tag: r.words[0] for r in model.records if r.kind == "SUMMARY"}
+    statuses = [(summary[tag] >> 16) & 3 for tag in (10, 11)]
+    expect(statuses == [3, 2], f"abort and flush beside a refused commit {statuses}")
+
+
+@check
 def block_wake_up_windows():
     rng = np.random.default_rng(SEED + 12)
     cfg = config.Config(list_size=2, cell_id=5, c_rnti=0x1111)
