@@ -231,7 +231,16 @@ class Scenario:
 
     def axi_error(self, offset, resp=AXI_SLVERR):
         """Answer the burst offset places after the last one accepted so far with resp."""
+        if self.model:
+            self.model.block.axi_error_injected()
         self.op(f"axierr {offset} {resp}")
+
+    def axi_halted(self, index, cycles=100000):
+        """Wait until the writer has halted on the slot with pointer value index; the model
+        predicts AXI_ERROR from then on."""
+        self.poll(AXI_ERROR, 1 | (index & 0xFFFF) << 16, cycles=cycles)
+        if self.model:
+            self.model.block.axi_error_seen(index)
 
     def ring_pause(self, cycles):
         """Software stops reading the ring for cycles, then reads on by itself."""
@@ -286,25 +295,33 @@ class Scenario:
         """CTRL.FLUSH while in_queue commands wait in the queue."""
         self.write(CTRL, CTRL_FLUSH, err=0, flush_in_queue=in_queue)
 
-    def abort_any(self, tag):
+    def abort_any(self, tag, missed=True):
         """CTRL.ABORT of tag at a moment that is not pinned down: its summary may show any
-        number of decodes done before the abort, or none at all when the abort came too late.
-        The other records of the command must not depend on that number."""
+        number of decodes done before the abort, or, with missed, none at all when the abort
+        came too late. The other records of the command must not depend on that number. Only
+        the oldest command with the tag gets alternatives, so a younger one that shares it
+        must come out the same whatever the abort point."""
         import copy
         outcomes = []
         block = self.model.block
-        for completed in [None] + list(range(65)):
+        for completed in ([None] if missed else []) + list(range(65)):
             # Share the records and trials made so far, which no later step changes
             memo = {id(block.records): list(block.records), id(block.trials): list(block.trials)}
             trial = copy.deepcopy(self.model, memo)
             trial.write(CTRL, CTRL_ABORT | (tag & 0xFF) << 8, dut_pslverr=0,
                         abort_completed=completed)
             trial.drain()
-            records = [r.words for r in trial.block.records[trial.taken[0]:] if r.tag == tag]
-            if len(outcomes) > 1 and records == outcomes[-1]:
+            records = []
+            for r in trial.block.records[trial.taken[0]:]:
+                if r.tag == tag:
+                    records.append(r.words)
+                    if r.kind == "SUMMARY":
+                        break
+            if len(outcomes) > int(missed) and records == outcomes[-1]:
                 break
             outcomes.append(records)
-        outcomes = outcomes[1:] + outcomes[:1]
+        if missed:
+            outcomes = outcomes[1:] + outcomes[:1]
         others = {tuple(map(tuple, records[:-1])) for records in outcomes}
         if len(others) != 1:
             raise AssertionError(f"abort of {tag:#x}: DCI records depend on the abort point")
@@ -372,6 +389,13 @@ class Scenario:
     def abort(self, tag, completed):
         """CTRL.ABORT of tag after completed decodes of it have returned (None: no effect)."""
         self.write(CTRL, CTRL_ABORT | (tag & 0xFF) << 8, err=0, abort_completed=completed)
+
+    def control(self, bits, tag=0, in_queue=None, completed=None):
+        """One CTRL write with any of its command bits; PSLVERR comes from the model. The flush
+        meets in_queue queued commands and the abort of tag lands after completed of its
+        decodes have returned."""
+        self.write(CTRL, bits | (tag & 0xFF) << 8, flush_in_queue=in_queue,
+                   abort_completed=completed)
 
     def wait_commit(self):
         self.drain()
