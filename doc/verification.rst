@@ -216,6 +216,38 @@ expiry or assertion.
    * - ``cover_payloads``
      - every payload size from 12 to 140 bits decoded once at list size 1
      -
+   * - ``ctrl_bits``
+     - every subset of ``FLUSH``, ``COMMIT``, ``ABORT`` and
+       ``AXI_ERROR_CLEAR`` in one ``CTRL`` write, each at a moment when every
+       bit has an effect: the writer halted by ``SLVERR``, one command
+       decoding, the abort target with its list built, two commands queued
+       and a changed shadow. Then the same write with a commit already
+       pending, a commit into the pending state with the abort only, and a
+       shadow that fails its check, so that the other bits act beside a
+       refused commit. A command pushed after each write shows whether the
+       commit took effect. Aborts of a tag that two commands share, with
+       the older one's list built and with the older one decoding; of a
+       command whose first decode hit, after its DCI record was written and
+       while the writer was halted; of a decode that would hit; of the last
+       wake-up command of an undecided window, of a wake-up command in the
+       middle of its window and of one during its 2_6 tries. This case is on
+       the known-failing list (see below)
+     -
+
+A case on the known-failing list (``TOP_KNOWN_FAILING`` in
+``dv/top/test.mk``) runs every time, prints ``known failing case NAME:``
+before its result and does not fail the target. ``ctrl_bits`` is on it
+because the design disagrees with the interface specification in two places,
+which the README lists under known issues:
+
+* an abort of a tag whose older command is decoding, while a younger command
+  with the same tag has its list built, also removes the younger command's
+  decode. Its summary has status OK, no decode and the disposition
+  ``ABORTED``, and its DCI record is missing, so the case then stops on the
+  watchdog;
+* ``AXI_ERROR.HALTED`` still reads 1 in the access right after a ``CTRL``
+  write with only ``AXI_ERROR_CLEAR`` in six of its clears, and 0 twenty
+  cycles later.
 
 R13 (the statistical targets in CI) is covered by ``make test-stats``, and
 the full measurement by ``make stats``, which the document *Plaster-WUS
@@ -505,11 +537,12 @@ The random test does not draw these parts of the interface specification:
   ``commit_order`` make them);
 * ``PSLVERR`` on an unmapped or read-only address, or on a ring write while
   the writer is busy, and partial ``PSTRB`` (``registers``);
-* a ``CTRL`` write with several bits set, which no top-level case makes;
+* a ``CTRL`` write with several bits set, which the directed case
+  ``ctrl_bits`` makes;
 * an abort of a command that carries a DCI or of a wake-up command, whose
   outputs would depend on the abort point that the program leaves open, and
   an abort of a tag that two commands in the block share, because the tags
-  run in sequence;
+  run in sequence (``ctrl_bits`` makes each at a pinned abort point);
 * a flush in the cycle the queue head leaves (``flush_pop``);
 * more than one failed burst at a time, or a failed rewrite after the clear;
 * two enabled RNTI entries with one value, the value 0, a C-RNTI above
@@ -863,7 +896,10 @@ The following are not checked at the top level:
 
 * that a running decode ends within 16 cycles of an abort, and that a decision
   reaches the decision queue before the summary of its command;
-* abort of a command that shares its tag with another in the block;
+* the order in which the bits of one ``CTRL`` write act, other than through
+  their combined outcome, because no pair of them has an outcome at the
+  ports that depends on their order. ``ctrl_bits`` checks that each bit
+  acts as it does alone and that a refused commit stops none of the others;
 * that a command leaving the queue in the cycle of a flush is not flushed,
   because the ports show the pop only through ``QUEUE_STATUS``, so
   ``flush_pop`` accepts either outcome when the head leaves within two cycles

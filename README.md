@@ -169,5 +169,7 @@ size. The statistical figures, their methods and confidence bounds are in
 | Decoder not laid out | at two list paths, the smallest size, the flow's synthesis gives 94,582 cells, which at the measured router memory needs about 28 GB, more than the build machine's 24 GB; the decoder's timing is the `make synth` figure before placement |
 | Decoder clock tree not measured | the decoder clock gate and the reset synchronizer sit in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks and the path from the synchronizer to the gate's enable are not measured |
 | Decoder clock gating not checked | every top-level test runs the decoder through the clock gate, and `CLK_CTRL` is only read back, so no test checks that the gate closes while the decoder is idle, or that it stays open for `HOLDOFF` cycles, and the interface specification does not say when the decoder clock is needed |
+| Abort of a tag shared with a younger command | `make test-top-ctrl_bits` (known failing): when the older of two commands with one tag is decoding and the younger has its list built, the abort also removes the younger command's decode, whose summary then shows status OK, no decode and `ABORTED` and whose DCI record is missing; the interface specification aborts the older command only |
+| `AXI_ERROR.HALTED` read right after the clear | `make test-top-ctrl_bits` (known failing): in six of the case's clears, the access right after a `CTRL` write with only `AXI_ERROR_CLEAR` still reads `HALTED` as 1, and twenty cycles later 0; the interface specification clears it with the write |
 | Register header not checked | no test compiles `sw/plw_regs.h` or compares it with the interface specification or the model's register map |
 | Two mutant proofs rest on stated limits | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction); without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants) |
