@@ -184,6 +184,95 @@ module plw_formal_tb;
     .metric_o        (dec_survivor_metric)
   );
 
+  // Schedule walker at every code size
+  logic             walk_start;
+  logic             walk_stop;
+  logic [      3:0] walk_n_log2;
+  logic [N_MAX-1:0] walk_frozen;
+  logic             walk_ready;
+
+  plw_list_dec_sched_formal u_walk (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .start_i      (walk_start),
+    .stop_i       (walk_stop),
+    .n_log2_i     (walk_n_log2),
+    .frozen_i     (walk_frozen),
+    .instr_ready_i(walk_ready)
+  );
+
+  // List decoder at the product list size with the product sorter, for the instruction costs
+  localparam int unsigned STEP_LIST = LIST_SIZE_MAX;
+
+  logic          [             1:0] step_ctx_fill;
+  plw_ctx_info_t [             1:0] step_ctx_info;
+  logic                             step_abort_valid;
+  logic                             step_event_ready;
+  logic                             step_early_stop;
+  logic                             step_result_valid;
+  logic                             step_sort_valid;
+  logic          [   STEP_LIST-1:0] step_survivor_valid;
+  cand_t         [   STEP_LIST-1:0] step_survivor;
+  pm_t           [   STEP_LIST-1:0] step_survivor_metric;
+
+  plw_list_dec_step_formal #(
+    .LIST_MAX(STEP_LIST)
+  ) u_step (
+    .clk_i                (clk),
+    .rst_ni               (rst_n),
+    .ctx_fill_i           (step_ctx_fill),
+    .ctx_info_i           (step_ctx_info),
+    .ctx_llr_rd_data_i    (dec_llr),
+    .ctx_pi_rd_data_i     (dec_pi),
+    .abort_valid_i        (step_abort_valid),
+    .abort_tag_i          (dec_abort_tag),
+    .outcome_ready_i      (dec_outcome_ready),
+    .sort_valid_i         (step_sort_valid),
+    .sort_survivor_valid_i(step_survivor_valid),
+    .sort_survivor_i      (step_survivor),
+    .sort_metric_i        (step_survivor_metric),
+    .crc_pi_rd_en_i       (1'b0),
+    .crc_pi_rd_addr_i     (8'd0),
+    .crc_event_ready_i    (step_event_ready),
+    .crc_early_stop_i     (step_early_stop),
+    .crc_result_valid_i   (step_result_valid),
+    .crc_result_i         (dec_result)
+  );
+
+  plw_pm_sort #(
+    .LIST_MAX(STEP_LIST)
+  ) u_step_sort (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .valid_i         (u_step.sort_valid),
+    .cand_valid_i    (u_step.sort_cand_valid),
+    .metric_i        (u_step.sort_metric),
+    .keep_i          (u_step.sort_keep),
+    .valid_o         (step_sort_valid),
+    .survivor_valid_o(step_survivor_valid),
+    .survivor_o      (step_survivor),
+    .metric_o        (step_survivor_metric)
+  );
+
+  // Draw a code size, mostly small so that many walks and decodes finish
+  function automatic logic [3:0] code_log2();
+    int unsigned draw = $urandom % 100;
+    if (draw < 45) return 4'(N_MIN_LOG2);
+    if (draw < 85) return 4'(N_MIN_LOG2 + 1);
+    if (draw < 95) return 4'(N_MIN_LOG2 + 2);
+    return 4'(N_MIN_LOG2 + 3 + $urandom % 2);
+  endfunction
+
+  // Draw a frozen mask, dense, sparse or even
+  function automatic logic [N_MAX-1:0] frozen_mask();
+    logic [N_MAX-1:0] mask;
+    int unsigned density = 10 + 40 * ($urandom % 3);
+    for (int i = 0; i < N_MAX; i++) begin
+      mask[i] = chance(density);
+    end
+    return mask;
+  endfunction
+
   // Draw one cycle of stimulus
   function automatic logic chance(int unsigned percent);
     return ($urandom % 100) < percent;
@@ -254,6 +343,27 @@ module plw_formal_tb;
     dec_result        = '0;
     dec_result.result = plw_result_e'($urandom % 3);
     dec_result.winner = path_t'($urandom % DEC_LIST);
+
+    walk_start  = chance(20);
+    walk_stop   = chance(1);
+    walk_n_log2 = code_log2();
+    walk_frozen = frozen_mask();
+    walk_ready  = chance(60);
+
+    for (int c = 0; c < 2; c++) begin
+      step_ctx_fill[c] = chance(10);
+      step_ctx_info[c] = '0;
+      step_ctx_info[c].n_log2 = code_log2();
+      step_ctx_info[c].k = 8'(12 + $urandom % 20);
+      step_ctx_info[c].frozen = frozen_mask();
+      step_ctx_info[c].trial.occ_tag = occ_tag_t'($urandom % 4);
+      step_ctx_info[c].trial.list_log2 = 2'($urandom % 4);
+      step_ctx_info[c].trial.rnti_mask = 8'h01;
+    end
+    step_abort_valid  = chance(1) && chance(30);
+    step_event_ready  = chance(70);
+    step_early_stop   = chance(1) && chance(30);
+    step_result_valid = chance(20);
   endtask
 
   // Run with a reset in the middle of traffic
@@ -261,6 +371,8 @@ module plw_formal_tb;
   int unsigned sort_checks;
   int unsigned skip_checks;
   int unsigned dec_checks;
+  int unsigned walk_checks;
+  int unsigned step_checks;
   int unsigned passed;
   int unsigned failed;
 
@@ -270,6 +382,8 @@ module plw_formal_tb;
     sort_checks  = 0;
     skip_checks  = 0;
     dec_checks   = 0;
+    walk_checks  = 0;
+    step_checks  = 0;
     drive();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -282,21 +396,26 @@ module plw_formal_tb;
         sort_checks  += u_sort.checks_q + u_sort2.checks_q + u_sort4.checks_q;
         skip_checks  += u_skip.checks_q;
         dec_checks   += u_dec.checks_q;
+        walk_checks  += u_walk.checks_q;
+        step_checks  += u_step.checks_q;
         rst_n = 1'b0;
         @(negedge clk);
         rst_n = 1'b1;
       end
       if (cycle % 5000 == 0) begin
-        $display("cycle %0d: %0d entries, %0d sorts, %0d summaries, %0d decodes checked", cycle,
-                 queue_checks + u_queue.checks_q,
+        $display("cycle %0d: %0d entries, %0d sorts, %0d summaries, %0d decodes, %0d walks, %0d instructions checked",
+                 cycle, queue_checks + u_queue.checks_q,
                  sort_checks + u_sort.checks_q + u_sort2.checks_q + u_sort4.checks_q,
-                 skip_checks + u_skip.checks_q, dec_checks + u_dec.checks_q);
+                 skip_checks + u_skip.checks_q, dec_checks + u_dec.checks_q,
+                 walk_checks + u_walk.checks_q, step_checks + u_step.checks_q);
       end
     end
     queue_checks += u_queue.checks_q;
     sort_checks  += u_sort.checks_q + u_sort2.checks_q + u_sort4.checks_q;
     skip_checks  += u_skip.checks_q;
     dec_checks   += u_dec.checks_q;
+    walk_checks  += u_walk.checks_q;
+    step_checks  += u_step.checks_q;
 
     // Require real activity from every harness
     passed = 0;
@@ -306,11 +425,16 @@ module plw_formal_tb;
     if (u_sort2.checks_q >= MIN_CHECKS && u_sort4.checks_q >= MIN_CHECKS) passed++; else failed++;
     if (skip_checks >= MIN_CHECKS) passed++; else failed++;
     if (dec_checks >= MIN_CHECKS) passed++; else failed++;
+    if (walk_checks >= MIN_CHECKS) passed++; else failed++;
+    if (step_checks >= MIN_CHECKS && u_step.decodes_q >= MIN_CHECKS) passed++; else failed++;
     $display("occasion queue: %0d tracked entries checked", queue_checks);
     $display("path-metric sorter: %0d survivor lists checked, %0d and %0d at two and four paths since the reset",
              sort_checks, u_sort2.checks_q, u_sort4.checks_q);
     $display("skip controller: %0d occasion summaries checked", skip_checks);
     $display("list decoder: %0d decodes checked", dec_checks);
+    $display("schedule walker: %0d whole walks checked", walk_checks);
+    $display("list decoder at %0d paths: %0d instructions checked, %0d decodes since the reset",
+             STEP_LIST, step_checks, u_step.decodes_q);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -14,6 +14,7 @@ FORMAL_SIM_RTL := rtl/plw_pkg.sv rtl/plw_dec_pkg.sv rtl/plw_ram_pkg.sv rtl/plw_r
   rtl/plw_list_dec_leaf.sv rtl/plw_list_dec_psum.sv rtl/plw_list_dec_paths.sv rtl/plw_list_dec.sv
 FORMAL_SIM_TB := $(FORMAL_DIR)/plw_regs_queue_formal.sv $(FORMAL_DIR)/plw_pm_sort_formal.sv \
   $(FORMAL_DIR)/plw_skip_ctrl_formal.sv $(FORMAL_DIR)/plw_list_dec_formal.sv \
+  $(FORMAL_DIR)/plw_list_dec_sched_formal.sv $(FORMAL_DIR)/plw_list_dec_step_formal.sv \
   $(FORMAL_DIR)/plw_formal_tb.sv
 FORMAL_SIM_BIN := $(FORMAL_BUILD)/sim/Vplw_formal_tb
 
