@@ -91,6 +91,31 @@ class Writer:
         self.handle.close()
 
 
+def instruction_cycles(frozen, L):
+    """Sum of the instruction costs of the decoder specification over one schedule.
+
+    Adds the trial start and the walker's first cycle (2) and the end
+    instruction (3); the cycles in which the CRC check holds the decoder are
+    not included.
+    """
+    N = len(frozen)
+    n = N.bit_length() - 1
+    total = 2 + 3
+    for kind, offset, size in decoder.schedule(frozen, L).nodes:
+        stage = size.bit_length() - 1
+        if kind == decoder.SPLIT:
+            step = N // 16 + 2 if stage == n else 1 + max(1, (size // 2) // 16)
+            total += 2 * step
+            continue
+        selections = {decoder.REPETITION: 1, decoder.RATE1: min(L - 1, size),
+                      decoder.SPC: max(min(L, size) - 1, 0)}.get(kind, 0)
+        following = offset + size
+        up = (following & -following).bit_length() - 1
+        node_end = 1 << (up - 4) if following < N and up > 4 else 1
+        total += 4 + max(1, size // 16) + 3 * selections + node_end
+    return total
+
+
 def code_table():
     """First (A, AL) found for every (N, mode)."""
     table = {}
@@ -197,6 +222,8 @@ def main():
         K, N, _ = polar.code_params(140, 1728)
         counts = decoder.schedule(polar.frozen_mask(K, N, 1728), L).counts
         print(f"  worst-trial schedule at L={L}: {counts}")
+        frozen = polar.frozen_mask(K, N, 1728)
+        print(f"  worst-trial instruction costs at L={L}: {instruction_cycles(frozen, L)} cycles")
 
     print("== random")
     for index in range(args.random):
