@@ -4,7 +4,7 @@ Plaster-WUS formal proofs
 The formal proofs cover what simulation misses most easily: entries lost,
 duplicated or reordered in the occasion queue, a wrong survivor in the
 path-metric sorter, a candidate left without a disposition or given two, and
-a decode that does not stop. Each proof is a SymbiYosys run on a harness in
+a decode that does not stop or runs past its bound. Each proof is a SymbiYosys run on a harness in
 ``dv/formal`` that instantiates one unit and adds checker logic around it.
 Every result in this document was measured by ``make formal``.
 
@@ -27,9 +27,11 @@ by ``make test-formal-sim``, which is part of ``make test``. In that build
 every proof property runs as written, and each one also has a concurrent
 twin with implications, named in the tables below, which the proof front end
 does not take. The random drivers respect the same rules that the proofs
-assume. The sorter harness runs at eight, four and two paths, and the
-decoder harness runs with the product sorter in place of the free sorter
-inputs. A run lasts 20,000 cycles with a reset in the middle of traffic, for
+assume. The sorter harness runs at eight, four and two paths. The decoder
+stop harness runs with the product sorter in place of the free sorter
+inputs, and so does the instruction cost harness, at eight paths with N from
+32 to 512. The walker harness gets random code sizes, frozen masks and
+stops. A run lasts 20,000 cycles with a reset in the middle of traffic, for
 seeds 1 to 3, and fails when an assertion fires or when a harness checks
 fewer than 20 transactions.
 
@@ -37,7 +39,11 @@ Yosys reads each unit separately from its harness, with the unit's own
 assertions ignored, because those use implications that the Yosys front end
 does not take in a proof. The harness properties are therefore written as
 immediate assertions or as a clocked ``assert property`` of one expression.
-Every harness starts in reset.
+Every harness starts in reset. The walker and instruction cost proofs also
+read internal registers of their unit (the walker's position, the decoder's
+state and counters) for their lemmas. Yosys's ``expose`` pass makes them
+ports of the unit before the harness is read, and in simulation the harness
+reads them by hierarchical name.
 
 Occasion queue
 --------------
@@ -237,6 +243,192 @@ shows that a running trial can be aborted and its outcome presented within
 that bound. A k-induction run with k = 20 was stopped undecided after about
 six minutes and is not part of ``make formal``.
 
+Decoder schedule
+----------------
+
+The harness (``plw_list_dec_sched_formal``) drives the schedule walker
+(``plw_list_dec_sched``) on its own, as the decoder does: a walk starts only
+when the previous one has ended or stopped, and the code size and frozen mask
+stay fixed until the next start. The code size is any N from 32 to 512, and
+the frozen mask, the stops and the instruction handshake are free. The
+checker counts the f steps, g steps and nodes of each walk and adds up the
+sizes of its nodes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+     - Concurrent twin
+   * - ``plw_formal_walk_split_bound``
+     - a walk issues at most N − 1 f steps
+     - ``plw_walk_length``
+   * - ``plw_formal_walk_length``
+     - a walk issues at most 3N − 2 steps and nodes before its end
+     - ``plw_walk_length``
+   * - ``plw_formal_walk_end_counts``
+     - when the end is offered, the walk has issued as many g steps as f
+       steps, one node more than f steps, and nodes whose sizes add up to N
+     - ``plw_walk_end_counts``
+   * - ``plw_formal_walk_offers``
+     - while a walk runs, an instruction is on offer in every cycle except
+       the first after the start
+     - ``plw_walk_offers_start``, ``plw_walk_offers_next``
+   * - ``plw_formal_walk_instr_range``
+     - a step writes a stage below n = log2 N, and a node lies at stage n or
+       below and, unless it is the last, returns to a stage below n
+     - ``plw_walk_instr_range``, ``plw_walk_node_range``
+   * - ``plw_formal_walk_quiet``
+     - after the end is taken or a stop, nothing is offered until the next
+       start
+     - ``plw_walk_quiet``
+
+Four more assertions (``plw_formal_walk_visit``, ``plw_formal_walk_right``,
+``plw_formal_walk_done`` and ``plw_formal_walk_end_last``) tie the counts to
+the walker's position, the first code index and stage of the next node, so
+that the properties above are inductive. In the all-split tree the walk
+reaches the node at index i and stage s after 3i + (n − s) − popcount(i)
+instructions, and a walk with larger nodes issues fewer.
+
+The proof uses k-induction with k = 3 (``smtbmc yices``), so it holds for all
+time, for every N from 32 to 512 and every frozen mask. A cover task reaches
+the end of a walk with three or more splits at cycle 14.
+
+Each property was shown to fail on a copy of the walker with one line
+changed. With the end test comparing against N / 2, the induction step
+fails, so ``make formal`` would report the task as failed, and with the four
+lemmas and the range property removed a bounded run finds the end counts
+wrong at cycle 6. A walker whose f step keeps its stage breaks the split
+bound at cycle 35 in a bounded run restricted to N = 32. A walker that stops
+advancing its position breaks the length property and its twin, which fired
+in simulation after 130 cycles, because a bounded run to that depth did not
+finish within ten minutes. Other one-line changes break the offer, range and
+quiet properties within 6 cycles.
+
+Decoder instruction cost
+------------------------
+
+The harness (``plw_list_dec_step_formal``) instantiates ``plw_list_dec``
+with eight paths, the product size. Each context carries any N from 32 to
+512 and any list size up to 8 and is held until the decoder releases it, as
+in the decoder stop harness. The sorter, the CRC check, aborts, early stops
+and the outcome handshake are free. The only path-state signal that the
+control reads, whether a node has decoded bits to send, is cut to a free
+input, and the rest of the datapath drops out because nothing that is
+checked depends on it. The proof therefore holds for any LLRs, metrics and
+decoded bits.
+
+The checker latches each instruction in the cycle in which the decoder takes
+it from the walker, and counts cycles until the next instruction is taken or
+the outcome is presented. It leaves out the cycles in which the CRC check
+holds the decoder (an event not accepted, or the final result not yet
+returned) and those in which the walker has no instruction on offer. The
+cycles from a trial start to its first instruction are counted in the same
+way. The instruction ranges of ``plw_formal_walk_instr_range`` are taken as
+an assumption, which the walker proof discharges, because the decoder starts
+a walk only in a trial start and holds the context until the outcome.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+     - Concurrent twin
+   * - ``plw_formal_dec_instr_cost``
+     - every step and node ends within its cost in the instruction cost
+       table of the decoder algorithm document, dispatch included; the end
+       instruction within three cycles (dispatch, finish event and result);
+       a trial start within one cycle
+     - ``plw_dec_instr_cost``
+
+Seven more assertions (``plw_formal_dec_cost_state``,
+``plw_formal_dec_cost_trial``, ``plw_formal_dec_cost_step``,
+``plw_formal_dec_cost_read``, ``plw_formal_dec_cost_split``,
+``plw_formal_dec_cost_end`` and ``plw_formal_dec_cost_finish``) tie the count
+to the decoder's state, row phase and split counter, so that the property is
+inductive. In simulation, ``plw_dec_walker_range`` checks the assumption on
+the instruction ranges.
+
+The node end in the cost table takes 2^(u − 4) cycles when the node that
+follows lies at a stage u above 4, and one cycle otherwise or for the last
+node. The proof uses k-induction with k = 3 (``smtbmc yices``) for every N
+from 32 to 512 and every list size from 1 to 8. A cover task shows that the
+costs are reached exactly: a node with a selection at cycle 15 and a root
+step at cycle 9.
+
+On copies of the decoder with one more cycle in every node analysis, one
+more selection per node or one more cycle in the root step, the induction
+step fails. With the lemmas removed, bounded runs at N = 32 find the first
+two at cycles 13 and 16, and the concurrent twin fires in simulation on the
+first.
+
+Decode length
+-------------
+
+A decode runs from the cycle in which the decoder takes a context to the
+cycle in which it presents the outcome. The two proofs above bound it by
+
+   2 + Σ cost + 3 + H
+
+cycles: one for the start and at most one without an instruction on offer
+(``plw_formal_walk_offers``, and the decoder takes the next instruction at
+least one cycle after the previous one), the costs of the steps and nodes,
+three for the end instruction, and the H cycles in which the CRC check holds
+the decoder.
+
+The walker proof fixes the shape of the schedule. A walk with S splits has S
+f steps, S g steps and S + 1 nodes, with S ≤ N − 1 and node sizes that add up
+to N. A node makes at most one selection per code position, so replacing a
+node by an all-split subtree over the same positions never lowers the sum,
+and the all-split schedule of N single-position nodes is the most expensive
+one. Each of its nodes costs 9 cycles at L ≥ 2 (dispatch, four for the
+analysis, three for the selection and one for the node end) and 6 at L = 1,
+except that at N = 64 the node that ends the left half returns to stage 5 in
+two cycles. Each f or g step costs 2 cycles, except the two at the root,
+which cost N / 16 + 2 each.
+
+.. list-table:: Decode bound, context hand-over to outcome, without CRC holds
+   :header-rows: 1
+
+   * - N
+     - L
+     - Proved bound
+     - Budget
+   * - 32
+     - 1
+     - 325
+     - 1,250
+   * - 32
+     - 2 to 8
+     - 421
+     - 1,250
+   * - 64
+     - 1
+     - 650
+     - 1,250
+   * - 64
+     - 2 to 8
+     - 842
+     - 1,250
+
+For N = 64, the smallest code that carries a DCI, this leaves 408 cycles of
+the budget for H. H itself is not bounded by a proof, because the CRC check
+is free in these harnesses. Its queue applies one permutation or one decoded
+bit per cycle, and the final check waits for it to drain.
+
+The same argument gives 6,838 cycles at N = 512 for an arbitrary frozen
+mask, far above the 1,250-cycle budget, so it does not bound the worst
+trial. That trial's schedule has 50 splits and 51 nodes, not the all-split
+tree. Summed over the reference model's schedule for it, the proved costs
+come to 732, 801, 927 and 1,053 cycles at L = 1, 2, 4 and 8, printed by the
+vector step of ``make test-list_dec``. That makes the worst trial at most
+1,053 + H cycles at L = 8, which is below the budget while H stays below 197
+cycles. The measured lengths of 760, 825, 947 and 1,073 cycles are 28, 24,
+20 and 20 cycles above these sums. This figure rests on two things that are not proved:
+that the walker issues exactly the model's schedule for this mask, which the
+decoder test checks only through the number of selections, and the bound on
+H.
+
 Results
 -------
 
@@ -305,10 +497,40 @@ of the times below.
      - 24 cycles
      - 44 s
      - both covers reached, at cycles 4 and 5
+   * - decoder schedule, N = 32 to 512
+     - ``smtbmc yices``
+     - k-induction, k = 3
+     - 47 s
+     - pass, all ten properties
+   * - decoder schedule, cover
+     - ``smtbmc yices``
+     - 16 cycles
+     - 43 s
+     - cover reached at cycle 14
+   * - decoder instruction cost, N = 32 to 512, L = 1 to 8
+     - ``smtbmc yices``
+     - k-induction, k = 3
+     - 59 s
+     - pass, all eight properties
+   * - decoder instruction cost, cover
+     - ``smtbmc yices``
+     - 16 cycles
+     - 152 s
+     - both covers reached, at cycles 9 and 15
 
 The run ends with 49 passed, 0 failed. ``make test-formal-sim`` passes on
 seeds 1 to 3, with every harness, the decoder harness included, checking
 well over 20 transactions.
+
+The four decoder schedule and instruction cost tasks were added later, and
+their rows come from a run of ``make formal`` with ``FORMAL_JOBS=2`` at a
+load average of about 12. That run of all fourteen tasks took 510 seconds
+and ended with 70 passed, 0 failed. The ten older tasks alone took 350
+seconds in the same conditions, so the new tasks add under three minutes on
+two jobs. The decoder stop task took 357 seconds in that run. ``make
+test-formal-sim`` passes on seeds 1 to 3 with the two new harnesses, which
+check over 100 whole walks and over 4,000 instructions per seed, with 67 or
+more decodes after the reset in the middle of the run.
 
 What the proofs leave out
 -------------------------
@@ -323,12 +545,16 @@ only the wake-up fields that change the issue order, so a fault that needs a
 longer run or more candidates is not found. It does not check the wake-up
 decision itself or the DCI items.
 
-Only the stop bound of a decode is proved: after an abort or an early stop,
-the outcome comes within 16 cycles, in a run bounded to 24 cycles from reset
-with N = 32 and list sizes 1 and 2. The time a whole decode takes, at most
-1,250 cycles for the worst trial, is not proved. Bounding it needs the full
-datapath, the schedule and the CRC check at a depth of several hundred
-cycles, which is far beyond what the engines reach here, so the decode
-length is measured in simulation (``make test-list_dec``). Note also that
-N = 32 cannot carry a DCI, whose K is at least 36, so the smallest real code
-is N = 64.
+The stop bound of a decode (the outcome within 16 cycles of an abort or an
+early stop) is proved only in a run bounded to 24 cycles from reset with
+N = 32 and list sizes 1 and 2. The decode length is proved in two parts that
+hold for all time, the schedule length and the cost of every instruction,
+but only without the cycles in which the CRC check holds the decoder, which
+no proof bounds. The composed bound is below the 1,250-cycle budget at
+N = 32 and 64 with room for those cycles. At N = 512 it is not: for an
+arbitrary frozen mask the composed bound is 6,838 cycles, and the worst
+trial's bound of 1,053 cycles plus the CRC holds uses the model's schedule
+for that mask, which is not proved to be the walker's. The 1,250-cycle
+budget of the worst trial is therefore still a measurement
+(``make test-list_dec``). Note also that N = 32 cannot carry a DCI, whose K
+is at least 36, so the smallest real code is N = 64.

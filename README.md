@@ -97,7 +97,7 @@ installs gcc, ccache and python3-venv with apt where they are missing.
 |---|---|
 | `make lint test elab` | Verilator `-Wall` and slang lint, unit and top-level tests (directed, random on fixed seeds), Yosys elaboration checks |
 | `make coverage` | merges the line, branch and cover-point coverage that `make test` records and checks it |
-| `make formal` | SymbiYosys proofs of the occasion queue, sorter, dispositions and decoder stop bound |
+| `make formal` | SymbiYosys proofs of the occasion queue, sorter, dispositions, decoder stop bound, decoder schedule length and decoder instruction costs |
 | `make mutants` | 30 one-line RTL faults, each on a copy of the tree against its test or an equivalence proof |
 | `make regress SEEDS=N` | N more seeds of the random top-level test (outside CI) |
 | `make stats` | BLER, false-detection and wake-up statistics with the compiled model decoders (outside CI) |
@@ -113,7 +113,10 @@ machine's eight cores, `.ci/run` passed in 31 minutes: lint, test and elab
 minutes. Limited to two cores, the same stages took 17.4 minutes, a few
 seconds, 8.8 minutes and 43.4 minutes, about 70 minutes in all, with other
 jobs running on the machine for part of that time (measured stage by stage
-on the same revision of the RTL).
+on the same revision of the RTL). The decoder schedule and instruction cost
+proofs were added after those runs. With `FORMAL_JOBS=2`, `make formal` took
+510 seconds with them and 350 seconds without them, so they add under three
+minutes on two jobs (`doc/formal.rst`).
 
 ## Measured results
 
@@ -137,7 +140,7 @@ on the same revision of the RTL).
 | Every candidate configured for an occasion decoded or skipped exactly once, with a recorded reason | proved with SymbiYosys | no counterexample in 16 cycles from reset (bounded), up to three candidates per occasion, every kind of occasion reached within the bound | `make formal` |
 | The occasion queue loses and duplicates nothing | proved with SymbiYosys | proved for all time at depths 3 and 4, not at the product depth of 8 | `make formal` |
 | The sorter keeps the L best paths, proved at small L | proved with SymbiYosys | proved by k-induction for L up to 4, in sorters of two, four and eight paths; L = 8 checked in simulation | `make formal` |
-| Each decode finishes within a bound | proved with SymbiYosys | only the stop bound is proved (outcome within 16 cycles of an abort or early stop, bounded at 24 cycles); the whole decode is measured, not proved, at 1,073 cycles worst | `make formal`, `make test-list_dec` |
+| Each decode finishes within a bound | proved with SymbiYosys | proved for all time for N = 32 to 512 and L = 1 to 8: a schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost; composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved; at N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget, so the worst trial's 1,073 cycles are measured; stop bound (outcome within 16 cycles of an abort or early stop) bounded at 24 cycles | `make formal`, `make test-list_dec` |
 | 30 one-line RTL faults, half in control logic | every one killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent, 2 waived (M01, M26), none surviving | `make mutants` |
 | CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | 9.1 and 31 minutes on six cores, 17.4 and about 70 minutes on two | `.ci/run` |
 | Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 652,420 cells, 80,534 flops, 12 register-file macros, 85,830 µm²; worst setup slack 96.8 ps (APB input to output), register to register 518.6 ps (decoder f or g step) | `make synth` |
@@ -156,7 +159,7 @@ size. The statistical figures, their methods and confidence bounds are in
 | Full-CRC false-detection bound at L = 8 not shown | a run of 2.4 × 10^8 decodes at A = 12, fixed before it started, measured 4.75e-7, which is the law itself (8 × 2^-24 = 4.77e-7), so its 95% upper bound of 5.55e-7 stays above it and more decodes will not bring it below |
 | BLER gap at aggregation level 16 not measured | the BLER runs use A = 12 at AL1 and A = 140 at AL2; the repetition case is checked only bit for bit |
 | N = 32 and 64 never occur through the ports | with K of at least 36 and E = 108 × AL, the mother code is 128 or more; those paths are checked only in the rate-recovery unit's N-selection sweep and the decoder's direct N = 64 trial |
-| Decode length proved only as a stop bound | a whole decode needs several hundred cycles on the full datapath; the proof covers the end of a decode within 16 cycles of an abort or early stop, bounded at 24 cycles, and the 1,250-cycle bound is measured by `make test-list_dec` |
+| Decode length proved in parts, not at N = 512 | the schedule length and every instruction's cost are proved for all time for every N and L, which composes to 421 and 842 cycles at N = 32 and 64; the cycles in which the CRC check holds the decoder are bounded by no proof; at N = 512 the composed bound for an arbitrary frozen mask (6,838 cycles) is above the 1,250-cycle budget, and the worst trial's 1,053 cycles plus CRC holds uses the reference model's schedule, which is not proved to be the walker's, so the worst trial is measured by `make test-list_dec`; the stop bound is proved only to 24 cycles from reset |
 | Sorter proved at L = 2 and 4 only | the L = 8 sorter was undecided after 28 minutes and is checked in simulation; the occasion queue is proved at depths 3 and 4, and depth 8 (9 minutes) is outside `make formal` |
 | Mutant equivalence not proved with eqy or mcy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour, so `dv/mutants/equiv.py` runs Yosys's equivalence passes directly (M16); M28, M29, M30 and M33 are proved by `dv/mutants/nextstate.py`, which compares the next-state logic of the two copies with Yosys's SAT solver or ABC |
 | Platform register-file stubs disagree with their LEF | the Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins; the models in `rtl/macros` follow the LEF and Liberty, and a same-cycle read and write of one row is modelled as returning the old word, which a real macro must be checked for |
