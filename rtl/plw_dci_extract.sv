@@ -128,10 +128,11 @@ module plw_dci_extract
   // Accept an item when its destination has room
   assign rec_free = !rec_valid_q || rec_ready_i;
 
-  // Gate ready with the reset, so it is low in reset and can rise in the first cycle after
+  // Gate ready with the reset, so it is low in reset and can rise in the first cycle after.
+  // Qualify it with the valid too, because the item's kind is not reset.
   always_comb begin
     item_ready_o = 1'b0;
-    if (rst_ni && state_q == EXTRACT_IDLE) begin
+    if (rst_ni && item_valid_i && state_q == EXTRACT_IDLE) begin
       case (item_i.kind)
         ITEM_SUMMARY: item_ready_o = rec_free;
         ITEM_DEFAULT: item_ready_o = !decision_full;

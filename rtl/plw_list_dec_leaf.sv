@@ -34,10 +34,17 @@ module plw_list_dec_leaf
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_valid_q <= '0;
+    end else if (load_i) begin
+      lane_valid_q <= lane_valid_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (load_i) begin
       first_q <= first_i;
-      lane_valid_q <= lane_valid_i;
       alpha_q <= alpha_i;
     end
   end

@@ -51,9 +51,16 @@ module plw_pm_sort
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compare_cand_valid_q <= '0;
+    end else if (valid_i) begin
+      compare_cand_valid_q <= cand_valid_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (valid_i) begin
-      compare_cand_valid_q <= cand_valid_i;
       compare_metric_q <= metric_i;
       compare_keep_q <= keep_i;
       before_q <= before_d;
