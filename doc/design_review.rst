@@ -61,7 +61,7 @@ is incomplete is also in the README's known-issues list.
      - high
      - the budget applies only while the history holds an entry and the
        previous window was decided by a hit
-     - ``make test-top-wake_modes`` (placement beyond the budget learned in the first window) and ``make test-top-wake_steady``; passes
+     - ``make test-top-wake_modes`` (placement beyond the budget learned in the first window), ``make test-top-wake_steady``, ``make test-top-wake_steady_noisy`` (windows missed over AWGN, bit-exact with the model) and ``make stats`` (the same windows missed as full search at −4.6 and −5.5 dB); passes
    * - R7
      - A window was decided before an earlier occasion's 2_6 outcome
        returned, giving two contradicting decisions
@@ -109,7 +109,7 @@ is incomplete is also in the README's known-issues list.
      - medium
      - CI checks the laws cheaply; a target outside CI states trial counts and
        bounds
-     - ``make test-stats`` (8-bit false-detection law, two-point BLER) in CI; ``make stats`` outside CI states trial counts and bounds; passes in CI, the full bounds are not yet shown
+     - ``make test-stats`` (8-bit false-detection law, block error rate at two points for each of A = 12 and A = 140) in CI; ``make stats`` outside CI states trial counts and bounds; passes in CI, the full bounds are not yet shown
    * - R14
      - A sequential divider in the candidate generator took about 820 cycles
        for a 64-candidate list
@@ -130,14 +130,14 @@ is incomplete is also in the README's known-issues list.
      - high
      - every accepted command is released in queue order once none of its
        candidates can be fetched and its reads have returned
-     - every top-level test compares each ``LLR_RELEASE`` in order, including commands with no reads (``make test-top-limits``, ``make test-top-flush``, ``make test-top-wake_modes``); passes
+     - every top-level test polls ``LLR_RELEASE`` and checks its count and newest tag against the model's releases in order (releases between two polls are seen only by their count), including commands with no reads (``make test-top-limits``, ``make test-top-flush``, ``make test-top-wake_modes``); passes
    * - R17
      - The 64-candidate limit counted duplicates and refused ten common sets
        that need only seven decodes
      - medium
      - the 64 limit applies after duplicate merging; up to 96 candidates each
        get a disposition in the one summary record
-     - ``make test-cand_gen`` and ``make test-top-limits`` (ten common sets merged to seven decodes); passes
+     - ``make test-cand_gen``, ``make test-top-limits`` (ten common sets merged to seven decodes) and ``make test-top-largest_occasion`` (96 candidates with 64 decodes, a disposition for each of the 96); passes
    * - R18
      - A waiting wake decision could be overwritten by a later no-wake
        decision, and the payload changed while valid was high

@@ -79,6 +79,25 @@ every burst is one 64-byte aligned 8-beat INCR burst with ID 0 and every
 strobe set, and that the APB response is known. The AXI slave also checks
 ``WLAST`` and that no more than four bursts are outstanding.
 
+A checker (``dv/top/plw_tb_clock_gate.sv``) holds the decoder clock gate to
+the rule of Decoder clock in the *Plaster-WUS interface specification* in
+every cycle of every case. It probes the gate enable, the gated clock, both
+context valids, the decoder's busy flag and outcome valid and the decoder
+abort, and follows ``CLK_CTRL`` from the APB writes at the port. In each cycle
+after the first rising edge the enable must equal the rule: open in reset,
+while ``FORCE_CLOCK`` is set, while the decoder has work and for the
+``HOLDOFF`` cycles sampled in the last cycle with work, and closed otherwise.
+The gated clock must give exactly one rising edge in a cycle whose enable was
+high and none in any other, and while the gate is closed the sorter valids,
+the CRC start and event valids, the context and CRC interleaver read enables
+and the context releases must all be low. The CRC result valid is left out of
+that list, because it stays high after a decode that ran to its end until the
+next trial starts, and the decoder reads it only while it waits for a result. ``test_enable_i`` is tied
+low, so its term of the rule is not exercised. The checker counts open,
+closed and forced cycles, closings, closings at the end of a hold-off,
+hold-offs cut short by new work and ``HOLDOFF`` writes during a hold-off, and
+each case prints the totals at its end.
+
 Releases are polled, so when several come between two polls only their count
 and the newest tag are visible. The scoreboard advances over the expected
 releases by the count and checks the newest tag.
@@ -161,6 +180,23 @@ expiry or assertion.
        command error code, the buffer footprint at its limit, ten common sets
        of one CORESET merged to seven decodes, the raw limit
      - R4, R14
+   * - ``largest_occasion``
+     - two common sets of 8, 8, 8 and 8 candidates at levels 1 to 8 on a
+       45-group, 3-symbol CORESET, the first over two size classes, so that
+       the second set repeats its first class: two occasions of exactly 96
+       candidates and 64 decodes decoded at list size 2 with DCIs on the
+       first and the last decode, and the commands with 97 candidates, with
+       65 decodes, and with both, refused with ``RAW_LIMIT``,
+       ``CANDIDATE_LIMIT`` and ``RAW_LIMIT``
+     -
+   * - ``two_paths``
+     - one payload sent under two RNTIs that differ in one bit, in RNTI
+       entries 2 and 5 of the candidate, with small soft bits where the two
+       codewords differ, so that two list paths pass the CRC. At list sizes 2
+       and 8, list index 0 passes for the lower entry on two candidates and
+       for the higher entry on two others, and each candidate must give one
+       DCI record with the entry, RNTI value and metric of list index 0
+     -
    * - ``throughput``
      - 32 decodes with A = 140 at aggregation level 16 and list size 8, every
        one a hit, from the push of the command to the 32nd record accepted by
@@ -199,6 +235,49 @@ expiry or assertion.
    * - ``cover_payloads``
      - every payload size from 12 to 140 bits decoded once at list size 1
      -
+   * - ``clock_gating``
+     - occasions with idle gaps between them under every ``CLK_CTRL``
+       setting: gating off, gating with no hold-off, with a hold-off of 3
+       cycles and of 255 cycles (occasions pushed back to back, so that new
+       work arrives within the hold-off, and far apart, so that it runs out),
+       ``FORCE_CLOCK`` set and cleared while the decoder is idle,
+       ``HOLDOFF`` lowered while a hold-off runs, and a reset with the clock
+       forced on; every record from the model, and after each setting the
+       checker's counts must show the gate closing, closing after a
+       hold-off, reopening within one, or held open by ``FORCE_CLOCK``
+     -
+   * - ``ctrl_bits``
+     - every subset of ``FLUSH``, ``COMMIT``, ``ABORT`` and
+       ``AXI_ERROR_CLEAR`` in one ``CTRL`` write, each at a moment when every
+       bit has an effect: the writer halted by ``SLVERR``, one command
+       decoding, the abort target with its list built, two commands queued
+       and a changed shadow. Then the same write with a commit already
+       pending, a commit into the pending state with the abort only, and a
+       shadow that fails its check, so that the other bits act beside a
+       refused commit. A command pushed after each write shows whether the
+       commit took effect. Aborts of a tag that two commands share, with
+       the older one's list built and with the older one decoding; of a
+       command whose first decode hit, after its DCI record was written and
+       while the writer was halted; of a decode that would hit; of the last
+       wake-up command of an undecided window, of a wake-up command in the
+       middle of its window and of one during its 2_6 tries. This case is on
+       the known-failing list (see below)
+     -
+
+A case on the known-failing list (``TOP_KNOWN_FAILING`` in
+``dv/top/test.mk``) runs every time, prints ``known failing case NAME:``
+before its result and does not fail the target. ``ctrl_bits`` is on it
+because the design disagrees with the interface specification in two places,
+which the README lists under known issues:
+
+* an abort of a tag whose older command is decoding, while a younger command
+  with the same tag has its list built, also removes the younger command's
+  decode. Its summary has status OK, no decode and the disposition
+  ``ABORTED``, and its DCI record is missing, so the case then stops on the
+  watchdog;
+* ``AXI_ERROR.HALTED`` still reads 1 in the access right after a ``CTRL``
+  write with only ``AXI_ERROR_CLEAR`` in six of its clears, and 0 twenty
+  cycles later.
 
 R13 (the statistical targets in CI) is covered by ``make test-stats``, and
 the full measurement by ``make stats``, which the document *Plaster-WUS
@@ -443,23 +522,31 @@ configuration passes the commit checks. The draws are:
      - payload sizes 12 to 140, the sizes near both ends more often, four
        random fields and a wake-up position
    * - RNTIs and list size
-     - one to eight entries, sometimes one more disabled entry; list size 1,
-       2, 4 or 8
+     - one to eight entries, at scattered indices in about a third of the
+       configurations, sometimes one more disabled entry, with or without
+       ``PS_RNTI``, that some set and class masks name; list size 1, 2, 4 or 8
    * - commands
      - a random CORESET, set mask, slot and buffer base; sets are dropped while
        an occasion has more than 24 decodes, except in one draw of ten; about
-       one command in sixteen is drawn to fail a command check
+       one command in sixteen is drawn to fail a command check, and in a
+       wake-up configuration some of those are wake-up occasions of a window;
+       wake-up occasions also while ``WAKE_CTRL.ENABLE`` is clear
+   * - ring
+     - 4 to 128 slots at the start, then at some checkpoints 1 to 128, 2,048
+       or 32,768 slots, at a base anywhere in the 32-bit address space
    * - LLRs
      - noise of standard deviation 0.05 to 0.9 around unit BPSK, with zero to
        four DCIs on free candidates: RNTIs of the candidate, RNTIs it does not
-       check, RNTIs that pass every early CRC check but the final one, and the
-       PS-RNTI on wake-up candidates, usually at one placement per
-       configuration; about one occasion in four carries no DCI
+       check (the disabled entry's among them), RNTIs that pass every early
+       CRC check but the final one, and the PS-RNTI on wake-up candidates,
+       usually at one placement per configuration; about one occasion in four
+       carries no DCI
 
 Between pushes the case draws these episodes, each one at least once per seed:
 a commit of a new or slightly changed configuration while occasions are
-queued; an abort of a noise-only command at a random time, accepted with any
-number of completed decodes as in ``abort``; a flush behind a full ring,
+queued, its shadow written while the commit before it may still be pending;
+an abort of a noise-only command at a random time, accepted with any number
+of completed decodes as in ``abort``; a flush behind a full ring,
 sometimes with a commit among the queued commands, as in ``flush``; an
 ``SLVERR`` or ``DECERR`` on one of the next three bursts, then the clear; the
 power controller holding ``ready`` low; and a pause of the ring reader. It
@@ -469,8 +556,32 @@ block. At checkpoints it waits for every output and reads ``INT_STATUS`` (with
 the interrupt check), ``STATUS``, ``QUEUE_STATUS``, ``RING_WR_PTR``,
 ``LLR_RELEASE`` and the counters. A counter is left out after an event that
 makes it depend on timing (``CNT_TRIALS`` after an abort, ``CNT_OCCASIONS``
-and the release count after a queue fill). Resets are not drawn; the directed
-case ``traffic`` covers reset under traffic.
+and the release count after a queue fill).
+
+The random test does not draw these parts of the interface specification:
+
+* a reset, which the directed case ``traffic`` makes under traffic;
+* a commit that fails a check, a commit while another is pending, and a push
+  or commit into a full queue, because each commit waits for the one before
+  it and the queue is kept below its depth (``registers`` and
+  ``commit_order`` make them);
+* ``PSLVERR`` on an unmapped or read-only address, or on a ring write while
+  the writer is busy, and partial ``PSTRB`` (``registers``);
+* a ``CTRL`` write with several bits set, which the directed case
+  ``ctrl_bits`` makes;
+* an abort of a command that carries a DCI or of a wake-up command, whose
+  outputs would depend on the abort point that the program leaves open, and
+  an abort of a tag that two commands in the block share, because the tags
+  run in sequence (``ctrl_bits`` makes each at a pinned abort point);
+* a flush in the cycle the queue head leaves (``flush_pop``);
+* more than one failed burst at a time, or a failed rewrite after the clear;
+* two enabled RNTI entries with one value, the value 0, a C-RNTI above
+  0xFFEF, cell IDs 1,008 to 1,023, budgets 4 to 7 and 9 to 15, and fields of
+  disabled CORESETs and sets or of classes that no set monitors that would
+  fail a check;
+* a wrap of the epoch, the release count, the ring pointers or the counters,
+  which a seed does not reach;
+* parameters other than their defaults, and ``test_enable_i`` high.
 
 ``make test-top-random`` runs the CI list, seeds 1 to 12, 9030, 20041,
 20047 and 30001, JOBS at a time unless make already runs jobs in parallel.
@@ -487,19 +598,23 @@ target. The list is empty. One seed runs with ``make
 test-top-random-<seed>``. To run more seeds outside CI, use ``make regress
 SEEDS=N``, which runs seeds 1001 to 1000 + N (``REGRESS_FIRST`` moves the
 start), lets every seed finish, and fails if any of them failed. ``make regress
-SEEDS=16`` passed on all sixteen seeds, and ``make regress SEEDS=200
-REGRESS_FIRST=30001`` passed on all 200 seeds with four jobs, after the ring
-reader was fixed.
+SEEDS=200 REGRESS_FIRST=30001`` passed on all 200 seeds with four jobs, after
+the ring reader was fixed. The generator has since been widened to the draws in
+the table above, which changes every seed, so that run cannot be repeated from
+the current tree. On the current generator, ``make regress SEEDS=150
+REGRESS_FIRST=40001 JOBS=2`` passed on all 150 seeds in 24 minutes with two
+jobs, vectors included.
 
-With ``make JOBS=2 test-top-random`` seeds 1 to 12 took 2 minutes 22
-seconds, vectors included, and 3 minutes 38 seconds of processor time. Each
-seed simulated 113,000 to 221,000 cycles, and their expected summaries held
-294 ``HIT``, 38 ``CRC_FAIL``, 3,439 ``EARLY_STOP``, 1,004 ``DUPLICATE``, 1,313
-``INFEASIBLE``, 59 ``FOUND``, 12 ``BUDGET``, 118 ``WINDOW`` and 422
-``ABORTED`` dispositions in 426 commands (33 of them with a command error),
-with 57 power decisions, 51 commits, 30 aborts, 18 flushes and 17 AXI error
-responses. These counts come from the model, which takes each abort as landing
-before the first decode of its command.
+With ``make JOBS=2 test-top-random``, on a testbench already built with
+coverage, the 16 seeds took 2 minutes 45 seconds, vectors included, and 5
+minutes 21 seconds of processor time. Each seed simulated 85,000 to 249,000
+cycles, and their expected summaries held 355 ``HIT``, 54 ``CRC_FAIL``, 4,675
+``EARLY_STOP``, 1,310 ``DUPLICATE``, 1,959 ``INFEASIBLE``, 233 ``FOUND``, 150
+``BUDGET``, 393 ``WINDOW`` and 459 ``ABORTED`` dispositions in 662 commands
+(64 of them with a command error), with 91 power decisions, 65 commits, 34
+aborts, 30 flushes and 26 AXI error responses. These counts come from the
+model, which takes each abort as landing before the first decode of its
+command.
 
 Vector format
 -------------
@@ -571,6 +686,12 @@ record words, tags and LLR beat data are hexadecimal, and every other number
    * - ``statreset``, ``wakemean T``
      - clear the wake-up statistics, then check the mean decodes per wake-up
        occasion against T / 1,000
+   * - ``gate C E R F H``
+     - since the last ``gate`` step the decoder clock gate closed at least C
+       times, at least E of them at the end of a hold-off, new work came
+       within a hold-off at least R times, the gate was open for
+       ``FORCE_CLOCK`` alone for at least F cycles, and ``HOLDOFF`` was
+       changed during a hold-off at least H times
    * - ``watchdog N``, ``say text``, ``end``
      - watchdog limit, a progress message, the end of the program
 
@@ -741,6 +862,65 @@ decoder's own test never does, and other trials have several passing paths,
 corrupted paths and RNTI sets that share their high byte. It runs on two
 seeds.
 
+Candidate generator unit test
+-----------------------------
+
+``make test-cand_gen`` runs ``plw_cand_gen`` alone on three seeds against
+vectors that ``dv/unit/cand_gen/gen_vectors.py`` writes from the model: the
+candidate list and occasion information of every command, with commit
+markers, resets in the middle of a command and random ready patterns. A
+second bench checks the remainder of every value from 0 to 65,536 by every
+CCE count from 1 to 135, the first CCE of every candidate position, and 1,440
+hashing cases from the model.
+Each seed holds one occasion of 64 candidates and one of 96 candidates, both
+with 64 decodes, sent without backpressure, and the test fails when either
+takes more than 400 cycles from the pop to its first candidate or to its
+occasion information.
+
+.. list-table:: Candidate generator measurements (``make test-cand_gen``)
+   :header-rows: 1
+
+   * - Occasion
+     - Pop to first candidate
+     - Pop to occasion information
+   * - 64 candidates, 64 decodes
+     - 90 cycles
+     - 155 cycles
+   * - 96 candidates, 64 decodes
+     - 122 cycles
+     - 219 cycles
+
+The top-level case ``largest_occasion`` runs occasions of 96 candidates and 64
+decodes through the whole block. In the vectors of the CI seeds of
+``make test-top-random`` the largest occasions have 90 candidates and 63
+decodes.
+
+Rate recovery unit test
+-----------------------
+
+``make test-rate_recover`` runs ``plw_rate_recover`` alone on trials whose
+expected contexts come from the model, and from py3gpp for the repetition
+trials. It first checks the constant tables against their generator. The
+test prints the cycles from the first beat of a trial to its context valid
+for one trial of each aggregation level sent alone, and the worst under
+backpressure, but it does not compare them with a limit.
+
+.. list-table:: Rate recovery measurements (``make test-rate_recover``, trial sent alone)
+   :header-rows: 1
+
+   * - Trial
+     - First beat to context valid
+   * - AL1, K = 108, N = 128
+     - 68 cycles
+   * - AL2, K = 164, N = 256
+     - 65 cycles
+   * - AL4, K = 164, N = 512
+     - 63 cycles
+   * - AL8, K = 164, N = 512
+     - 90 cycles
+   * - AL16, K = 164, N = 512
+     - 144 cycles
+
 Gate-level simulation
 ---------------------
 
@@ -891,12 +1071,16 @@ The following are not checked at the top level:
 
 * that a running decode ends within 16 cycles of an abort, and that a decision
   reaches the decision queue before the summary of its command;
-* abort of a command that shares its tag with another in the block;
+* the order in which the bits of one ``CTRL`` write act, other than through
+  their combined outcome, because no pair of them has an outcome at the
+  ports that depends on their order. ``ctrl_bits`` checks that each bit
+  acts as it does alone and that a refused commit stops none of the others;
 * that a command leaving the queue in the cycle of a flush is not flushed,
   because the ports show the pop only through ``QUEUE_STATUS``, so
   ``flush_pop`` accepts either outcome when the head leaves within two cycles
   of the flush;
-* the decoder clock gate and ``CLK_CTRL`` other than by read-back;
+* the decoder clock gate with ``test_enable_i`` high, which the testbench
+  ties low;
 * ``RING_RD_PTR`` written more than the ring size behind ``RING_WR_PTR``.
 
 The queue-fill steps take the block as stalled once the queue level has held

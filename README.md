@@ -31,20 +31,33 @@ dormancy decision.
   3), ten search space sets, four DCI size classes (payloads of 12 to 140
   bits), eight RNTIs, subcarrier spacing 15 to 120 kHz.
 - Search-space hashing per TS 38.213 section 10.1 with reciprocal tables and a
-  constant power table, duplicate merging across search spaces, up to 96
-  candidates and 64 decodes per occasion.
+  constant power table, and duplicate merging across search spaces, with up
+  to 96 candidates and 64 decodes per occasion. The top-level case
+  `largest_occasion` decodes occasions of exactly 96 candidates and 64
+  decodes and checks the commands one past either limit.
 - CCE-to-REG demapping in transmit order, descrambling with a one-cycle jump
   over the Gold sequence warm-up, polar rate recovery (repetition, puncturing,
   shortening) and code construction in hardware.
 - Fast-SSCL list decoder with Rate-0, Rate-1, repetition and SPC nodes, list
   size 1, 2, 4 or 8 at run time, N up to 512, distributed CRC with sticky fail
-  flags and early stop.
+  flags and early stop. When several paths pass the CRC, the lowest list index
+  wins, which the top-level case `two_paths` checks with two paths that pass
+  for two configured RNTIs.
+- Format 2_6 wake-up mode with a history of earlier wake hits that orders the
+  tries, a try budget per occasion after a window decided by a hit, the rest
+  of a decided window skipped, and the default decision for a window that
+  ends undecided.
 - DCI records and occasion summaries as 64-byte AXI4 bursts into a ring, with
   replay after a write error; wake-up decisions through a four-entry queue to
   the power controller.
-- RAMs over 4,096 bits on ASAP7 fakeram and fakeregfile macros behind two
-  wrappers, with simulation models in `rtl/macros`, and the decoder clock gate
-  on the library's integrated clock-gate cell.
+- RAMs over 4,096 bits behind two wrappers, which synthesis maps onto ASAP7
+  fakeregfile macros (twelve in the current design, and no fakeram) and
+  simulation runs on the models in `rtl/macros`.
+- A decoder clock gate, which is the library's integrated clock-gate cell in
+  synthesis and a latch-and-AND model in simulation. It is open while the
+  decoder has work and for `CLK_CTRL.HOLDOFF` idle cycles after, or always
+  with `CLK_CTRL.FORCE_CLOCK`, and every top-level test checks the gate
+  against that rule in every cycle.
 
 The interface, registers and record formats are in `doc/interface.rst`, the
 decoder algorithm and its schedule in `doc/decoder.rst`, the reference model
@@ -52,7 +65,8 @@ in `doc/model.rst`, the test plan in `doc/verification.rst`, the proofs in
 `doc/formal.rst`, the mutants in `doc/mutants.rst`, the statistical
 measurements in `doc/statistics.rst`, the synthesis and layout results in
 `doc/synthesis.rst` and the design review in
-`doc/design_review.rst`. The register header for software is `sw/plw_regs.h`.
+`doc/design_review.rst`. The register header for software is `sw/plw_regs.h`,
+which `make test-model` compiles and compares with the model's register map.
 
 ## LLR buffer size
 
@@ -86,7 +100,7 @@ installs gcc, ccache and python3-venv with apt where they are missing.
 |---|---|
 | `make lint test elab` | Verilator `-Wall` and slang lint, unit and top-level tests (directed, random on fixed seeds), Yosys elaboration checks |
 | `make coverage` | merges the line, branch and cover-point coverage that `make test` records and checks it |
-| `make formal` | SymbiYosys proofs of the occasion queue, sorter, dispositions and decoder stop bound |
+| `make formal` | SymbiYosys proofs of the occasion queue, sorter, dispositions, decoder stop bound, decoder schedule length and decoder instruction costs |
 | `make mutants` | 30 one-line RTL faults, each on a copy of the tree against its test or an equivalence proof |
 | `make regress SEEDS=N` | N more seeds of the random top-level test (outside CI) |
 | `make stats` | BLER, false-detection and wake-up statistics with the compiled model decoders (outside CI) |
@@ -102,7 +116,10 @@ machine's eight cores, `.ci/run` passed in 31 minutes: lint, test and elab
 minutes. Limited to two cores, the same stages took 17.4 minutes, a few
 seconds, 8.8 minutes and 43.4 minutes, about 70 minutes in all, with other
 jobs running on the machine for part of that time (measured stage by stage
-on the same revision of the RTL).
+on the same revision of the RTL). The decoder schedule and instruction cost
+proofs were added after those runs. With `FORMAL_JOBS=2`, `make formal` took
+510 seconds with them and 350 seconds without them, so they add under three
+minutes on two jobs (`doc/formal.rst`).
 
 ## Measured results
 
@@ -110,22 +127,29 @@ on the same revision of the RTL).
 |---|---|---|---|
 | 32 worst-case decodes (A = 140, AL16, L = 8), from the push to the 32nd OKAY response | at most 46,080 cycles | 34,536 cycles | `make test-top-throughput` |
 | Worst trial in the decoder (A = 140, AL16, N = 512), context hand-over to outcome | at most 1,250 cycles | 760 (L = 1), 825 (L = 2), 947 (L = 4), 1,073 (L = 8) | `make test-list_dec` |
-| Candidate list of a 64-candidate occasion, pop to first candidate | at most 400 cycles | 90 cycles | `make test-cand_gen` |
+| Candidate list of an occasion of 64 decodes, from the pop to the first candidate and to the occasion information after the last one | at most 400 cycles | 90 and 155 cycles with 64 candidates, 122 and 219 cycles with 96 | `make test-cand_gen` |
 | LLR fetch of the worst AL16 candidate, trial to last beat | within the 600-cycle front budget | 126 read beats, 176 cycles | `make test-llr_fetch` |
 | Rate recovery of an AL16, N = 512 trial, first beat to context valid | within the 600-cycle front budget | 144 cycles | `make test-rate_recover` |
 | Decodes per wake-up occasion, steady pattern | at most 1.3 | 1.125 (27 in 24 occasions) | `make test-top-wake_steady` |
 | Fixed point against a floating-point list decoder at 1% BLER, A = 12 and 140, L = 1, 2, 4, 8 | within 0.25 dB | +0.03 to +0.06 dB, every 95% interval within +0.021 to +0.075 dB | `make stats` |
 | False detection with the full CRC, L = 8, one RNTI | at most 8 × 2^-24 (4.77e-7) per candidate | A = 12, fixed run of 2.4 × 10^8 decodes (seed 2): 114 (4.75e-7, 95% upper bound 5.55e-7); earlier run (seed 1): 15 in 40 million at A = 12, 3 in 7.7 million at A = 140; not shown | `make stats` |
 | False detection, L = 1, 2, 4 and L = 8 with 2 and 8 RNTIs | at most L × RNTIs × 2^-24 | 0.21 to 1.02 of the law, none significantly above it | `make stats` |
-| False detection with 8 of the 24 CRC bits checked, L = 2 and 8 | about L × 2^-8 per candidate | consistent with the law | `make test-stats` |
+| False detection with 8 of the 24 CRC bits checked, L = 2 and 8 | about L × 2^-8 per candidate | 0.74 to 0.90 of the law, none above it | `make test-stats` |
 | Wake-up mode on AWGN, steady pattern, 20,000 windows per SNR | at most 1.3 decodes per occasion, miss rate as full search | 1.0135 (−4.6 dB, 1.02% missed) and 1.0867 (−5.5 dB, 7.0% missed) decodes per occasion; the same windows missed as full search | `make stats` |
 | Random top-level test, 16 fixed seeds over the whole configuration space | every record, decision and release as the model | all pass | `make test-top-random` |
-| Random top-level test, 200 more seeds (30001 to 30200) outside CI | every record, decision and release as the model | all pass | `make regress SEEDS=200 REGRESS_FIRST=30001` |
+| Random top-level test, 150 more seeds (40001 to 40150) outside CI | every record, decision and release as the model | all pass (24 minutes with two jobs) | `make regress SEEDS=150 REGRESS_FIRST=40001` |
 | RTL line and branch coverage (28 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,577 of 1,579), 99.6% of branches (910 of 914) | `make coverage` |
 | Cover-point bins | every bin, or a listed known gap | 143 of 143, no known gap | `make coverage` |
+| Every candidate configured for an occasion decoded or skipped exactly once, with a recorded reason | proved with SymbiYosys | no counterexample in 16 cycles from reset (bounded), up to three candidates per occasion, every kind of occasion reached within the bound | `make formal` |
+| The occasion queue loses and duplicates nothing | proved with SymbiYosys | proved for all time at depths 3 and 4, not at the product depth of 8 | `make formal` |
+| The sorter keeps the L best paths, proved at small L | proved with SymbiYosys | proved by k-induction for L up to 4, in sorters of two, four and eight paths; L = 8 checked in simulation | `make formal` |
+| Each decode finishes within a bound | proved with SymbiYosys | proved for all time for N = 32 to 512 and L = 1 to 8: a schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost; composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved; at N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget, so the worst trial's 1,073 cycles are measured; stop bound (outcome within 16 cycles of an abort or early stop) bounded at 24 cycles | `make formal`, `make test-list_dec` |
+| 30 one-line RTL faults, half in control logic | every one killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent, 2 waived (M01, M26), none surviving | `make mutants` |
+| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | 9.1 and 31 minutes on six cores, 17.4 and about 70 minutes on two | `.ci/run` |
 | Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 652,420 cells, 80,534 flops, 12 register-file macros, 85,830 µm²; worst setup slack 96.8 ps (APB input to output), register to register 518.6 ps (decoder f or g step) | `make synth` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 457 ps (decoder f or g step) | `make synth` |
 | Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | `plw_descramble` meets every check (7,747 cells, WC setup 89.3 ps, BC hold 18.6 ps); `plw_pm_sort` and `plw_crc_check` are routed with no DRC violation and meet setup, but miss BC hold by 0.3 and 7.4 ps; the other units are not laid out yet; the three ran on the RTL before the readies were gated with the reset | `make pnr` |
+| Synthesized netlist in Icarus, started from X | passes one top-level test and leaves reset with every control output known | not measured, the gate-level test is not built | none yet |
 
 The decoder figures are bit-exact against the reference model at every list
 size. The statistical figures, their methods and confidence bounds are in
@@ -138,9 +162,9 @@ size. The statistical figures, their methods and confidence bounds are in
 | Full-CRC false-detection bound at L = 8 not shown | a run of 2.4 × 10^8 decodes at A = 12, fixed before it started, measured 4.75e-7, which is the law itself (8 × 2^-24 = 4.77e-7), so its 95% upper bound of 5.55e-7 stays above it and more decodes will not bring it below |
 | BLER gap at aggregation level 16 not measured | the BLER runs use A = 12 at AL1 and A = 140 at AL2; the repetition case is checked only bit for bit |
 | N = 32 and 64 never occur through the ports | with K of at least 36 and E = 108 × AL, the mother code is 128 or more; those paths are checked only in the rate-recovery unit's N-selection sweep and the decoder's direct N = 64 trial |
-| Decode length proved only as a stop bound | a whole decode needs several hundred cycles on the full datapath; the proof covers the end of a decode within 16 cycles of an abort or early stop, bounded at 24 cycles, and the 1,250-cycle bound is measured by `make test-list_dec` |
+| Decode length proved in parts, not at N = 512 | the schedule length and every instruction's cost are proved for all time for every N and L, which composes to 421 and 842 cycles at N = 32 and 64; the cycles in which the CRC check holds the decoder are bounded by no proof; at N = 512 the composed bound for an arbitrary frozen mask (6,838 cycles) is above the 1,250-cycle budget, and the worst trial's 1,053 cycles plus CRC holds uses the reference model's schedule, which is not proved to be the walker's, so the worst trial is measured by `make test-list_dec`; the stop bound is proved only to 24 cycles from reset |
 | Sorter proved at L = 2 and 4 only | the L = 8 sorter was undecided after 28 minutes and is checked in simulation; the occasion queue is proved at depths 3 and 4, and depth 8 (9 minutes) is outside `make formal` |
-| Mutant equivalence uses Yosys's equivalence passes, not eqy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour; `dv/mutants/equiv.py` runs the same passes directly |
+| Mutant equivalence not proved with eqy or mcy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour, so `dv/mutants/equiv.py` runs Yosys's equivalence passes directly (M16); M28, M29, M30 and M33 are proved by `dv/mutants/nextstate.py`, which compares the next-state logic of the two copies with Yosys's SAT solver or ABC |
 | Platform register-file stubs disagree with their LEF | the Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins; the models in `rtl/macros` follow the LEF and Liberty, and a same-cycle read and write of one row is modelled as returning the old word, which a real macro must be checked for |
 | Reset paths not timed in the whole design | before placement the synchronized reset is one unbuffered net, so the timing step of `make synth` sets the synchronizer's paths false. A unit layout times recovery and removal from the unit's reset port, and the readies gated with the reset, but the three layouts so far ran on the RTL before those readies were gated (and before the CRC remainder table was trimmed), and the synchronizer and the decoder clock gate sit in `plw_top`, which is not laid out whole, so the path from the synchronizer to the clock gate's enable is not timed |
 | `make synth` not rerun as a whole | the whole-design figures come from the flow's synthesis and a rerun of its timing step after the timing script was changed, and they predate the register block's setup-phase decode and the readies gated with the reset; the 40-minute synthesis was not repeated |
@@ -149,4 +173,8 @@ size. The statistical figures, their methods and confidence bounds are in
 | Fast-corner hold missed in two layouts | `plw_pm_sort` (−0.3 ps) and `plw_crc_check` (−7.4 ps), each on a flop that feeds itself through one gate; both ran before hold was repaired to a 20 ps margin, which made `plw_descramble` meet, and neither has been run again |
 | Decoder not laid out | at two list paths, the smallest size, the flow's synthesis gives 94,582 cells, which at the measured router memory needs about 28 GB, more than the build machine's 24 GB; the decoder's timing is the `make synth` figure before placement |
 | Decoder clock tree not measured | the decoder clock gate and the reset synchronizer sit in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks and the path from the synchronizer to the gate's enable are not measured |
+| Decoder clock gate with `test_enable_i` high not checked | the top-level testbench ties `test_enable_i` low, so the term of the gate rule that holds the gate open for scan is not exercised |
+| Some register header fields checked against the specification only | the model holds no field layout for `AXI_ERROR`, for the two fields of `CLK_CTRL` or for the widths of the `CFG_ERROR` fields, so `make test-model` takes those from the interface specification's register table and checks only the model's writable bits of `CLK_CTRL` and positions of the `CFG_ERROR` fields against them |
+| Abort of a tag shared with a younger command | `make test-top-ctrl_bits` (known failing): when the older of two commands with one tag is decoding and the younger has its list built, the abort also removes the younger command's decode, whose summary then shows status OK, no decode and `ABORTED` and whose DCI record is missing; the interface specification aborts the older command only |
+| `AXI_ERROR.HALTED` read right after the clear | `make test-top-ctrl_bits` (known failing): in six of the case's clears, the access right after a `CTRL` write with only `AXI_ERROR_CLEAR` still reads `HALTED` as 1, and twenty cycles later 0; the interface specification clears it with the write |
 | Two mutant proofs rest on stated limits | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction); without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants) |
