@@ -285,13 +285,14 @@ Results
 Whole design
 ~~~~~~~~~~~~
 
-The figures below come from the flow's synthesis of ``plw_top`` with
-``syn/config.mk``, as ``make synth-top`` runs it, followed by the timing step
-of ``syn/sta_top.tcl`` on its netlist. The synthesis took 40 minutes on the
-shared machine. The timing step was run again by hand with the same command
-after two changes to the script, which skip hierarchical instances in the
-timing-model check and set the reset synchronizer's paths false. The whole of
-``make synth`` has not been run since those changes.
+The figures below come from ``make synth``, which runs the flow's synthesis
+of ``plw_top`` with ``syn/config.mk`` and then the timing step of
+``syn/sta_top.tcl`` on its netlist. The run took the RTL as it was before
+the lane valids of the decoder leaf and the candidate valids of the sorter
+got their reset, before the extractor's ready was qualified with its valid,
+and before the abort was keyed to the command rather than the tag. The
+synthesis took 87 minutes on the shared build machine, with two layouts and
+the tests running beside it, and 1.9 GB at its peak.
 
 .. list-table::
    :header-rows: 1
@@ -299,33 +300,31 @@ timing-model check and set the reset synchronizer's paths false. The whole of
    * - Figure
      - Value
    * - cells
-     - 652,420
+     - 656,475
    * - flops
-     - 80,534
+     - 80,558
    * - macros
      - 2 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
    * - clock gates
      - 1 ``ICGx1_ASAP7_75t_R``
    * - area
-     - 85,830 µm², macros included
+     - 86,449 µm², macros included
    * - worst setup slack
-     - 96.8 ps, ``apb_req_i[46]`` to ``apb_rsp_o[0]``, input to output
+     - 413.8 ps, ``apb_req_i[53]`` to ``apb_rsp_o[33]``, input to output
    * - worst register-to-register slack
-     - 518.6 ps, ``u_list_dec/state_q[2]`` to an LLR bank row of path 4
+     - 530.2 ps, ``u_list_dec/state_q[1]`` to an LLR bank row of path 4
        (the f or g step)
    * - worst hold slack
-     - −29.4 ps, ``apb_req_i[10]`` to ``u_regs/axi_error_clear_o``, with ideal
+     - −27.3 ps, ``apb_req_i[53]`` to ``u_regs/decoded_q``, with ideal
        clocks and the 20 ps minimum input delay
 
-The decoder holds most of the design: its eight LLR banks are 20,644 cells
-each and its path state 96,975 cells. The worst setup path is the APB
+The decoder holds most of the design. The worst setup path is still the APB
 response of ``plw_regs``, which gets only 20 % of the cycle as a path from an
-input to an output. These whole-design figures were measured before the APB
-response was decoded in the setup phase (see Units) and have not been measured
-again since. The hold figure is at the slow corner before clock tree
-synthesis, where hold is not yet repaired, and it is not a check of this
-step. The maximum slew of the unbuffered reset net is also reported as
-violated until placement.
+input to an output, but since the transfer is decoded in its setup phase it
+has 413.8 ps of slack, up from 96.8 ps. The hold figure is at the slow corner
+before clock tree synthesis, where hold is not yet repaired, and it is not a
+check of this step. The maximum slew of the unbuffered reset net is also
+reported as violated until placement.
 
 Units
 ~~~~~
