@@ -302,7 +302,7 @@ the tests running beside it, and 1.9 GB at its peak.
    * - cells
      - 656,475
    * - flops
-     - 80,558
+     - 80,546
    * - macros
      - 2 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
    * - clock gates
@@ -329,14 +329,9 @@ reported as violated until placement.
 Units
 ~~~~~
 
-The rows of ``plw_regs``, ``plw_cand_gen``, ``plw_skip_ctrl``,
-``plw_llr_fetch``, ``plw_descramble``, ``plw_rate_recover``,
-``plw_dci_extract`` and ``plw_report_wr`` were measured one unit at a time with
-``make build/synth/<unit>/done``, the step that ``make synth`` runs for each
-unit, with the unit flattened before mapping. The rows of ``plw_list_dec``,
-``plw_pm_sort`` and ``plw_crc_check`` come from the same step after it was
-changed to keep the hierarchy through mapping; the other units have not been
-measured again since that change. The clock is 2,713 ps and slack is in
+Every row comes from the same ``make synth`` run as the whole design, which
+synthesizes each unit on its own with ``make build/synth/<unit>/done`` after
+the top. The clock is 2,713 ps and slack is in
 picoseconds. "Worst path" includes the port budgets of the SDC, and "internal
 path" runs from a register or RAM macro to a register or RAM macro.
 
@@ -360,45 +355,53 @@ path" runs from a register or RAM macro to a register or RAM macro.
      - 1983.4
      - ``u_check.code_o[0]_reg`` to ``u_queue.entries_q[99]_reg``
    * - ``plw_cand_gen``
-     - 31,425
-     - 4,676
+     - 31,612
+     - 4,712
      - 1
      - 492.6
      - ``cfg_i[972]`` to ``occ_o[0]``
-     - 1445.2
-     - ``u_hash.c_rnti_q[1]_reg`` to ``u_hash.product_high[15]_reg``
+     - 1487.5
+     - ``u_hash.c_rnti_q[11]_reg`` to ``u_hash.product_high[7]_reg``
    * - ``plw_skip_ctrl``
-     - 42,886
+     - 46,182
      - 6,740
      - 1
-     - 389.2
+     - 371.3
      - ``item_ready_i`` to ``outcome_ready_o``
-     - 1467.0
-     - ``issue_bank_reg`` to ``gen_bank[0].u_bank.issue_idx_i[6]_reg``
+     - 731.7
+     - ``issue_bank_reg`` to ``issue_idx[0]_reg``
    * - ``plw_llr_fetch``
-     - 25,463
+     - 26,630
      - 3,606
      - 0
-     - 1072.5
-     - ``beat_ready_i`` to ``u_pack.pack_q[143]_reg``
-     - 1546.1
-     - ``u_walk.starts_q[31]_reg`` to ``u_walk.ends_q[189]_reg``
+     - 1124.5
+     - ``beat_ready_i`` to ``u_pack.pack_q[177]_reg``
+     - 1614.3
+     - ``u_walk.starts_q[59]_reg`` to ``u_walk.ends_q[225]_reg``
    * - ``plw_descramble``
-     - 2,202
+     - 2,179
      - 455
      - 0
-     - 330.1
+     - 323.3
      - ``trial_ready_i`` to ``trial_ready_o``
-     - 2240.8
-     - ``trial_valid_o_reg`` to ``x1_q[10]_reg``
+     - 2238.3
+     - ``active_q_reg`` to ``x1_q[10]_reg``
    * - ``plw_rate_recover``
-     - 45,527
-     - 7,156
+     - 45,884
+     - 7,169
      - 3
-     - 973.5
-     - ``ctx_pi_rd_addr_i[0]`` to ``ctx_pi_rd_data_o[0]_reg``
-     - 1728.0
+     - 974.7
+     - ``u_accum.row_q[1]_reg`` to ``beat_ready_o``
+     - 1778.6
      - ``gen_acc_bank[1].u_acc_ram`` to ``gen_acc_bank[0].u_acc_ram``
+   * - ``plw_list_dec``
+     - 417,184
+     - 45,381
+     - 0
+     - 107.0
+     - ``sort_survivor_valid_i[6]`` to ``crc_event_o[166]``
+     - 475.7
+     - ``state_q[2]_reg`` to ``g_path[0].u_bank.g_stage[8].g_rows.upper_q[0][104]_reg``
    * - ``plw_pm_sort``
      - 10,736
      - 590
@@ -408,51 +411,43 @@ path" runs from a register or RAM macro to a register or RAM macro.
      - 1702.7
      - ``before_q[74]_reg`` to ``metric_o[61]_reg``
    * - ``plw_crc_check``
-     - 20,431
+     - 20,274
      - 2,587
      - 0
      - 951.8
      - ``pi_rd_data_i[0]`` to ``entry_index_q[144]_reg``
-     - 1045.7
+     - 1039.8
      - ``read_ptr_q[0]_reg`` to ``syndrome_q[70]_reg``
    * - ``plw_dci_extract``
-     - 12,325
-     - 1,219
+     - 12,072
+     - 1,231
      - 0
-     - 351.4
+     - 385.0
      - ``rec_ready_i`` to ``item_ready_o``
-     - 1560.6
-     - ``u_deint.offset_q[3]_reg`` to ``dci_record[326]_reg``
+     - 1184.6
+     - ``u_deint._2503_.B[1]_reg`` to ``dci_record[321]_reg``
    * - ``plw_report_wr``
-     - 12,747
-     - 2,258
+     - 11,715
+     - 2,259
      - 0
      - 346.3
      - ``ctx_full_i`` to ``dec_clk_en_o``
-     - 1803.6
-     - ``alloc_ptr_q[5]_reg`` to ``ring_wr_ptr_o[14]_reg``
-   * - ``plw_list_dec``
-     - 417,171
-     - 45,381
-     - 0
-     - 104.9
-     - ``abort_tag_i[2]`` to ``sort_valid_o``
-     - 457.3
-     - ``state_q[2]_reg`` to ``g_path[5].u_bank.g_stage[8].g_rows.upper_q[0][104]_reg``
+     - 1867.3
+     - ``alloc_ptr_q[4]_reg`` to ``ring_wr_ptr_o[12]_reg``
 
 Every unit in the table meets 2,713 ps before placement, through the port
 budgets and register to register. The narrowest internal margin is the f or g
-step of ``plw_list_dec`` (457 ps), followed by ``plw_crc_check`` (1,046 ps)
-and ``plw_cand_gen`` (the pipelined hashing multiply). The narrowest overall
-figure is the path of ``plw_list_dec`` from ``abort_tag_i`` to
-``sort_valid_o`` (104.9 ps). The APB response of ``plw_regs`` still goes from
-``apb_req_i`` to ``apb_rsp_o`` in the same cycle for a zero-wait-state access,
-but the transfer is decoded in its setup phase, so only ``PSEL`` and
-``PENABLE`` reach ``PREADY`` and ``PSLVERR``, where they are ANDed with a
-flop. In the row above, ``apb_req_i[53]`` is ``PSEL`` and ``apb_rsp_o[33]``
-is ``PREADY``. The row of ``plw_regs`` was measured with
-``make build/synth/plw_regs/done`` after that change. Before it, the worst
-slack was 39.9 ps, from ``PADDR`` through the access decode to ``PRDATA``.
+step of ``plw_list_dec`` (475.7 ps), followed by the issue path of
+``plw_skip_ctrl`` (731.7 ps) and ``plw_crc_check`` (1,039.8 ps). The
+narrowest overall figure is the path of ``plw_list_dec`` from
+``sort_survivor_valid_i`` to ``crc_event_o`` (107.0 ps), an input-to-output
+path that the port budgets leave 20 % of the cycle. The APB response of
+``plw_regs`` still goes from ``apb_req_i`` to ``apb_rsp_o`` in the same cycle
+for a zero-wait-state access, but the transfer is decoded in its setup phase,
+so only ``PSEL`` and ``PENABLE`` reach ``PREADY`` and ``PSLVERR``, where they
+are ANDed with a flop. In its row, ``apb_req_i[53]`` is ``PSEL`` and
+``apb_rsp_o[33]`` is ``PREADY``. Before that change, the worst slack was
+39.9 ps, from ``PADDR`` through the access decode to ``PRDATA``.
 
 ``plw_report_wr`` had a negative port-to-port path from the ring read pointer
 to the ring-full event and to ``rec_ready_o``, which returns to

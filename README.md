@@ -146,8 +146,8 @@ minutes on two jobs (`doc/formal.rst`).
 | Each decode finishes within a bound | proved with SymbiYosys | proved for all time for N = 32 to 512 and L = 1 to 8: a schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost; composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved; at N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget, so the worst trial's 1,073 cycles are measured; stop bound (outcome within 16 cycles of an abort or early stop) bounded at 24 cycles | `make formal`, `make test-list_dec` |
 | 30 one-line RTL faults, half in control logic | every one killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent, 2 waived (M01, M26), none surviving | `make mutants` |
 | CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | 9.1 and 31 minutes on six cores, 17.4 and about 70 minutes on two | `.ci/run` |
-| Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 652,420 cells, 80,534 flops, 12 register-file macros, 85,830 µm²; worst setup slack 96.8 ps (APB input to output), register to register 518.6 ps (decoder f or g step) | `make synth` |
-| Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 457 ps (decoder f or g step) | `make synth` |
+| Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 656,475 cells, 80,546 flops, 12 register-file macros, 86,449 µm²; worst setup slack 413.8 ps (APB input to output), register to register 530.2 ps (decoder f or g step); run on the RTL before the last three fixes (see known issues) | `make synth` |
+| Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 475.7 ps (decoder f or g step), narrowest port path 107.0 ps (decoder, input to output) | `make synth` |
 | Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | `plw_descramble` meets every check (7,747 cells, WC setup 89.3 ps, BC hold 18.6 ps); `plw_pm_sort` and `plw_crc_check` are routed with no DRC violation and meet setup, but miss BC hold by 0.3 and 7.4 ps; the other units are not laid out yet; the three ran on the RTL before the readies were gated with the reset | `make pnr` |
 | Synthesized netlist in Icarus, started from X | passes one top-level test and leaves reset with every control output known | not measured, the gate-level test is not built | none yet |
 
