@@ -399,11 +399,16 @@ waiting, and it releases the context with a one-cycle pulse on
 must stay valid and unchanged until then. ``busy_o`` is high from the start
 of a trial until its outcome is accepted.
 
-An abort whose tag equals the running trial's tag ends the trial in the next
-cycle with ``ABORTED``. The tag stays armed, so a trial with the same tag
-that starts later ends at once with ``ABORTED``, until a trial with another
-tag starts. Outcomes other than ``HIT`` carry zero metric, RNTI index and
-bits.
+Aborts act on commands, not on tags, because two commands in the block can
+share a tag. Every trial carries the skip controller's bank of its command
+(``occ_bank`` of the trial descriptor), and the skip controller holds
+``aborted_i`` high for a bank from the cycle after the abort until that
+command's summary is made. A running trial whose bank is marked ends in the
+next cycle with ``ABORTED``, and a trial whose bank is marked when it starts
+ends at once with ``ABORTED``. A trial of the other bank runs to its end,
+whatever its tag. Every trial of a command returns its outcome before the
+command's summary, so a bank that is used again starts unmarked. Outcomes
+other than ``HIT`` carry zero metric, RNTI index and bits.
 
 Timing
 ~~~~~~
@@ -464,7 +469,10 @@ checks this in simulation.
 The worst path with port budgets is an abort input that stops the trial and
 withdraws the sorter request in the same cycle. It gets only 20 % of the
 cycle because it runs from a unit input to a unit output, and both ends are
-registers of other units at the top level.
+registers of other units at the top level. The table was measured when the
+abort was an 8-bit tag compared with the running trial's tag. The abort is
+now the bank mark ``aborted_i``, selected by a registered bank bit, and the
+unit has not been synthesized again since that change.
 
 Storage
 ~~~~~~~
@@ -557,8 +565,10 @@ because no DCI size reaches it through rate matching) and N = 128 to 512 in
 all three rate-matching modes, noise-only trials, several RNTIs per
 candidate, an RNTI set that misses the sent RNTI, two paths that pass the
 CRC for different RNTIs, random trials with coarse and saturating LLR
-scales, an abort in the middle of a trial followed by two trials with the
-same tag, a reset in the middle of a trial, and the worst trial at each list
+scales, an abort in the middle of a trial followed by a trial of the same
+command, which ends at once, a trial of the other bank with the same tag,
+which decodes in full also when the first bank is marked during it, and a
+trial of the first bank after its mark is cleared, a reset in the middle of a trial, and the worst trial at each list
 size. N = 32 cannot carry the smallest K of 36 and is not tested. The same
 trials run a second time with a two-entry CRC queue, so that the decoder
 waits on a full queue, which the four-entry queue never fills in these

@@ -164,7 +164,9 @@ Report items, the decision queue space and aborts are free.
 
 The checker follows one chosen occasion and records, per candidate, its kind,
 whether it was issued, whether its outcome returned and whether that outcome
-came before the abort took effect.
+came before the abort took effect. The abort takes effect when the skip
+controller marks the occasion's bank to the decoder, and the checker also
+requires every trial of the occasion to carry that bank.
 
 .. list-table::
    :header-rows: 1
@@ -210,8 +212,9 @@ Decoder stop
 
 The harness (``plw_list_dec_formal``) instantiates ``plw_list_dec`` with two
 paths and constrains every context to N = 32 and a list size of 1 or 2. The
-sorter, the CRC check, the context data and the outcome handshake are free
-inputs, so the proof holds for any behaviour of those units. Each context is
+sorter, the CRC check, the context data, the abort marks of the two banks
+and the outcome handshake are free inputs, so the proof holds for any
+behaviour of those units. Each context is
 held until the decoder releases it.
 
 .. list-table::
@@ -221,8 +224,9 @@ held until the decoder releases it.
      - Meaning
      - Concurrent twin
    * - ``plw_formal_dec_stop_bound``
-     - after an abort of the running trial or an early stop, the outcome is
-       presented within 16 cycles, the bound of the interface specification
+     - after an abort of the running trial (its bank marked) or an early
+       stop, the outcome is presented within 16 cycles, the bound of the
+       interface specification
      - ``plw_dec_stop_bound``
    * - ``plw_formal_dec_busy_tracks``
      - the decoder is busy exactly from taking a context to handing over its

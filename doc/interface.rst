@@ -735,7 +735,8 @@ is running ends within 16 cycles. The summary has status ``ABORTED``, the LLR
 release follows once the reads already issued have returned, and the next
 command starts. An aborted wake-up command completes its window as any other
 command does. If two commands in the block carry tag t, the older one is
-aborted.
+aborted and the younger one is decoded and reported as if no abort had been
+written.
 
 Decoder clock
 -------------

@@ -446,7 +446,9 @@ budgets and register to register. The narrowest internal margin is the f or g
 step of ``plw_list_dec`` (457 ps), followed by ``plw_crc_check`` (1,046 ps)
 and ``plw_cand_gen`` (the pipelined hashing multiply). The narrowest overall
 figure is the path of ``plw_list_dec`` from ``abort_tag_i`` to
-``sort_valid_o`` (104.9 ps). The APB response of ``plw_regs`` still goes from
+``sort_valid_o`` (104.9 ps). That input has since become the per-bank
+abort mark ``aborted_i``, where a two-way select takes the place of the tag
+compare, and ``plw_list_dec`` has not been synthesized again since. The APB response of ``plw_regs`` still goes from
 ``apb_req_i`` to ``apb_rsp_o`` in the same cycle for a zero-wait-state access,
 but the transfer is decoded in its setup phase, so only ``PSEL`` and
 ``PENABLE`` reach ``PREADY`` and ``PSLVERR``, where they are ANDed with a

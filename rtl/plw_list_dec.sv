@@ -20,8 +20,7 @@ module plw_list_dec
   output logic                                    ctx_pi_rd_sel_o,
   output logic                [              7:0] ctx_pi_rd_addr_o,
   input  logic                [              7:0] ctx_pi_rd_data_i,
-  input  logic                                    abort_valid_i,
-  input  occ_tag_t                                abort_tag_i,
+  input  logic                [NUM_OCC_BANKS-1:0] aborted_i,
   output logic                                    outcome_valid_o,
   output plw_outcome_t                            outcome_o,
   input  logic                                    outcome_ready_i,
@@ -80,9 +79,8 @@ module plw_list_dec
   logic           [            3:0] n_log2_q;
   path_count_t                      list_size_q;
   occ_tag_t                         tag_q;
+  occ_bank_t                        bank_q;
   cand_idx_t                        cand_idx_q;
-  logic                             abort_pending_q;
-  occ_tag_t                         abort_tag_q;
   plw_outcome_t                     outcome_q;
   llr_row_t                         hold_q;
 
@@ -98,10 +96,9 @@ module plw_list_dec
   assign ctx = ctx_info_i[ctx_sel_q];
   assign start = (state_q == DEC_IDLE) && ctx_valid_i[ctx_sel_q];
   assign running = (state_q != DEC_IDLE) && (state_q != DEC_OUTCOME);
-  assign abort_hit = (abort_pending_q && abort_tag_q == tag_q)
-                     || (abort_valid_i && abort_tag_i == tag_q);
-  assign abort_start = (abort_pending_q && abort_tag_q == ctx.trial.occ_tag)
-                       || (abort_valid_i && abort_tag_i == ctx.trial.occ_tag);
+  // Stop on the command's bank, never on the tag, because a tag can be shared
+  assign abort_hit = aborted_i[bank_q];
+  assign abort_start = aborted_i[ctx.trial.occ_bank];
   assign stop = running && (abort_hit || crc_early_stop_i);
 
   // Leave the walker idle for a trial that ends at once, so that no walk of
@@ -446,6 +443,7 @@ module plw_list_dec
       n_log2_q <= '0;
       list_size_q <= path_count_t'(1);
       tag_q <= '0;
+      bank_q <= '0;
       cand_idx_q <= '0;
       outcome_q <= '0;
     end else if (stop) begin
@@ -458,6 +456,7 @@ module plw_list_dec
             n_log2_q <= ctx.n_log2;
             list_size_q <= path_count_t'(1) << ctx.trial.list_log2;
             tag_q <= ctx.trial.occ_tag;
+            bank_q <= ctx.trial.occ_bank;
             cand_idx_q <= ctx.trial.cand_idx;
             if (abort_start) begin
               outcome_q <= '0;
@@ -568,19 +567,6 @@ module plw_list_dec
         end
         default: state_q <= DEC_IDLE;
       endcase
-    end
-  end
-
-  // Abort requests stay armed until a trial with another tag starts
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abort_pending_q <= 1'b0;
-      abort_tag_q <= '0;
-    end else if (abort_valid_i) begin
-      abort_pending_q <= 1'b1;
-      abort_tag_q <= abort_tag_i;
-    end else if (start && ctx.trial.occ_tag != abort_tag_q) begin
-      abort_pending_q <= 1'b0;
     end
   end
 

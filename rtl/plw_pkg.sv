@@ -47,8 +47,13 @@ package plw_pkg;
   localparam int unsigned RECORD_BEATS = 8;
   localparam int unsigned RING_PTR_WIDTH = 16;
 
+  // Command banks of the skip controller
+  localparam int unsigned NUM_OCC_BANKS = 2;
+  localparam int unsigned OCC_BANK_WIDTH = $clog2(NUM_OCC_BANKS);
+
   // Scalar fields
   typedef logic [7:0] occ_tag_t;
+  typedef logic [OCC_BANK_WIDTH-1:0] occ_bank_t;
   typedef logic [7:0] epoch_t;
   typedef logic [6:0] slot_t;
   typedef logic [6:0] cand_idx_t;
@@ -284,6 +289,7 @@ package plw_pkg;
   typedef struct packed {
     logic release_only;
     occ_tag_t occ_tag;
+    occ_bank_t occ_bank;
     cand_idx_t cand_idx;
     plw_geom_t geom;
     llr_addr_t llr_base;

@@ -24,12 +24,12 @@ module plw_skip_ctrl
   input  logic                abort_valid_i,
   input  occ_tag_t            abort_tag_i,
   output logic                dec_abort_valid_o,
-  output occ_tag_t            dec_abort_tag_o,
+  output logic [NUM_OCC_BANKS-1:0] dec_aborted_o,
   output logic                trial_done_o,
   output logic                trial_hit_o
 );
 
-  localparam int unsigned NUM_BANKS = 2;
+  localparam int unsigned NUM_BANKS = NUM_OCC_BANKS;
   localparam int unsigned KEY_WIDTH = $bits(ss_idx_t) + $bits(al_log2_t) + 3;
   localparam int unsigned INFLIGHT_DEPTH = 8;
   localparam int unsigned INFLIGHT_COUNT_WIDTH = $clog2(INFLIGHT_DEPTH + 1);
@@ -445,6 +445,7 @@ module plw_skip_ctrl
   always_comb begin
     trial_next.release_only = !read_pending_q;
     trial_next.occ_tag = bank_occ[trial_occ_bank].cmd.tag;
+    trial_next.occ_bank = trial_occ_bank;
     trial_next.cand_idx = trial_cand.raw_idx;
     trial_next.geom = bank_occ[trial_occ_bank].geom;
     trial_next.llr_base = bank_occ[trial_occ_bank].cmd.llr_base;
@@ -593,17 +594,17 @@ module plw_skip_ctrl
 
   assign abort_hit = |bank_abort;
 
+  // Mark aborted banks to the decoder until they retire, so that a trial of the command stops
+  // wherever it is and a reused tag or bank starts clean
+  assign dec_aborted_o = bank_aborted;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dec_abort_valid_o <= 1'b0;
-      dec_abort_tag_o <= '0;
       trial_done_o <= 1'b0;
       trial_hit_o <= 1'b0;
     end else begin
       dec_abort_valid_o <= abort_hit;
-      if (abort_hit) begin
-        dec_abort_tag_o <= abort_tag_i;
-      end
       trial_done_o <= outcome_fire && !outcome_discard && (outcome_i.result != RES_ABORTED);
       trial_hit_o  <= outcome_fire && outcome_hit;
     end
@@ -692,9 +693,17 @@ module plw_skip_ctrl
   plw_skip_abort_from_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_abort_valid_o |-> $past(
       abort_valid_i
-  ) && (dec_abort_tag_o == $past(
-      abort_tag_i
-  )));
+  ) && ((dec_aborted_o & ~$past(
+      dec_aborted_o
+  )) != '0));
+
+  plw_skip_aborted_with_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (dec_aborted_o & ~$past(dec_aborted_o)) != '0 |-> dec_abort_valid_o);
+
+  plw_skip_aborted_until_retire :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ($past(dec_aborted_o) & ~dec_aborted_o) != '0 |-> $past(summary_fire));
 
   // Idle in reset, past the power-up edge
   plw_skip_idle_in_reset :

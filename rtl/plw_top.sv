@@ -114,7 +114,7 @@ module plw_top
   logic         outcome_ready;
   plw_outcome_t outcome;
   logic         dec_abort_valid;
-  occ_tag_t     dec_abort_tag;
+  logic [NUM_OCC_BANKS-1:0] dec_aborted;
   logic         dec_busy;
 
   // Decoder to sorter and CRC check
@@ -237,7 +237,7 @@ module plw_top
     .abort_valid_i    (abort_valid),
     .abort_tag_i      (abort_tag),
     .dec_abort_valid_o(dec_abort_valid),
-    .dec_abort_tag_o  (dec_abort_tag),
+    .dec_aborted_o    (dec_aborted),
     .trial_done_o     (trial_done),
     .trial_hit_o      (trial_hit)
   );
@@ -320,8 +320,7 @@ module plw_top
     .ctx_pi_rd_sel_o  (ctx_pi_rd_sel),
     .ctx_pi_rd_addr_o (ctx_pi_rd_addr),
     .ctx_pi_rd_data_i (ctx_pi_rd_data),
-    .abort_valid_i    (dec_abort_valid),
-    .abort_tag_i      (dec_abort_tag),
+    .aborted_i        (dec_aborted),
     .outcome_valid_o  (outcome_valid),
     .outcome_o        (outcome),
     .outcome_ready_i      (outcome_ready),

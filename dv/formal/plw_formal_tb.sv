@@ -133,8 +133,7 @@ module plw_formal_tb;
   plw_ctx_info_t [             1:0] dec_ctx_info;
   llr_t          [LLRS_PER_BEAT-1:0] dec_llr;
   logic          [             7:0] dec_pi;
-  logic                             dec_abort_valid;
-  occ_tag_t                         dec_abort_tag;
+  logic          [NUM_OCC_BANKS-1:0] dec_aborted;
   logic                             dec_outcome_ready;
   logic                             dec_sort_valid;
   logic          [    DEC_LIST-1:0] dec_survivor_valid;
@@ -154,8 +153,7 @@ module plw_formal_tb;
     .ctx_info_i           (dec_ctx_info),
     .ctx_llr_rd_data_i    (dec_llr),
     .ctx_pi_rd_data_i     (dec_pi),
-    .abort_valid_i        (dec_abort_valid),
-    .abort_tag_i          (dec_abort_tag),
+    .aborted_i            (dec_aborted),
     .outcome_ready_i      (dec_outcome_ready),
     .sort_valid_i         (dec_sort_valid),
     .sort_survivor_valid_i(dec_survivor_valid),
@@ -238,6 +236,7 @@ module plw_formal_tb;
       dec_ctx_info[c].k = 8'(12 + $urandom % 20);
       dec_ctx_info[c].frozen = N_MAX'({$urandom, $urandom}) | ~N_MAX'(64'hFFFF_FFFF);
       dec_ctx_info[c].trial.occ_tag = occ_tag_t'($urandom % 4);
+      dec_ctx_info[c].trial.occ_bank = occ_bank_t'($urandom);
       dec_ctx_info[c].trial.list_log2 = 2'($urandom % 2);
       dec_ctx_info[c].trial.rnti_mask = 8'h01;
     end
@@ -245,8 +244,9 @@ module plw_formal_tb;
       dec_llr[l] = llr_t'($urandom);
     end
     dec_pi            = 8'($urandom);
-    dec_abort_valid   = chance(1);
-    dec_abort_tag     = occ_tag_t'($urandom % 4);
+    for (int b = 0; b < NUM_OCC_BANKS; b++) begin
+      dec_aborted[b] = chance(1);
+    end
     dec_outcome_ready = chance(50);
     dec_event_ready   = chance(70);
     dec_early_stop    = chance(1);

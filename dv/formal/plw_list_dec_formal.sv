@@ -16,8 +16,7 @@ module plw_list_dec_formal
   input plw_ctx_info_t       [             1:0] ctx_info_i,
   input llr_t                [LLRS_PER_BEAT-1:0] ctx_llr_rd_data_i,
   input logic                [             7:0] ctx_pi_rd_data_i,
-  input logic                                   abort_valid_i,
-  input occ_tag_t                               abort_tag_i,
+  input logic                [NUM_OCC_BANKS-1:0] aborted_i,
   input logic                                   outcome_ready_i,
   // Abstract sorter and CRC check
   input logic                                   sort_valid_i,
@@ -95,8 +94,7 @@ module plw_list_dec_formal
     .ctx_pi_rd_sel_o      (ctx_pi_rd_sel),
     .ctx_pi_rd_addr_o     (ctx_pi_rd_addr),
     .ctx_pi_rd_data_i     (ctx_pi_rd_data_i),
-    .abort_valid_i        (abort_valid_i),
-    .abort_tag_i          (abort_tag_i),
+    .aborted_i            (aborted_i),
     .outcome_valid_o      (outcome_valid),
     .outcome_o            (outcome),
     .outcome_ready_i      (outcome_ready_i),
@@ -127,9 +125,10 @@ module plw_list_dec_formal
   );
 
   // Follow the running trial
-  logic     selected_q;
-  logic     running_q;
-  occ_tag_t running_tag_q;
+  logic      selected_q;
+  logic      running_q;
+  occ_tag_t  running_tag_q;
+  occ_bank_t running_bank_q;
   logic     start;
   logic     outcome_fire;
 
@@ -138,13 +137,15 @@ module plw_list_dec_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      selected_q    <= 1'b0;
-      running_q     <= 1'b0;
-      running_tag_q <= '0;
+      selected_q     <= 1'b0;
+      running_q      <= 1'b0;
+      running_tag_q  <= '0;
+      running_bank_q <= '0;
     end else begin
       if (start) begin
-        running_q     <= 1'b1;
-        running_tag_q <= ctx_info_q[selected_q].trial.occ_tag;
+        running_q      <= 1'b1;
+        running_tag_q  <= ctx_info_q[selected_q].trial.occ_tag;
+        running_bank_q <= ctx_info_q[selected_q].trial.occ_bank;
       end
       if (outcome_fire) begin
         running_q  <= 1'b0;
@@ -158,7 +159,7 @@ module plw_list_dec_formal
   logic       stop_request;
 
   assign stop_request = running_q && !outcome_valid
-                        && ((abort_valid_i && abort_tag_i == running_tag_q) || crc_early_stop_i);
+                        && (aborted_i[running_bank_q] || crc_early_stop_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -210,7 +211,7 @@ module plw_list_dec_formal
 
   // Reach a stop of a running trial and a full outcome
   plw_formal_dec_cover_stop :
-  cover property (@(posedge clk_i) rst_ni && stop_request && abort_valid_i);
+  cover property (@(posedge clk_i) rst_ni && stop_request && aborted_i[running_bank_q]);
 
   plw_formal_dec_cover_outcome :
   cover property (@(posedge clk_i) rst_ni && outcome_valid && stop_wait_q != '0);

@@ -43,6 +43,7 @@ module plw_skip_ctrl_formal
 
   // Abstract candidate generator
   occ_tag_t    next_tag_q;
+  occ_bank_t   next_bank_q;
   cand_count_t cand_count_q;
   logic        cand_valid;
   plw_cand_t   cand;
@@ -91,9 +92,11 @@ module plw_skip_ctrl_formal
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_tag_q   <= '0;
+      next_bank_q  <= '0;
       cand_count_q <= '0;
     end else if (occ_fire) begin
       next_tag_q   <= next_tag_q + 1'b1;
+      next_bank_q  <= next_bank_q + 1'b1;
       cand_count_q <= '0;
     end else if (cand_fire) begin
       cand_count_q <= cand_count_q + 1'b1;
@@ -109,7 +112,7 @@ module plw_skip_ctrl_formal
   logic         item_valid;
   plw_item_t    item;
   logic         dec_abort_valid;
-  occ_tag_t     dec_abort_tag;
+  logic [NUM_OCC_BANKS-1:0] dec_aborted;
   logic         trial_done;
   logic         trial_hit;
 
@@ -135,7 +138,7 @@ module plw_skip_ctrl_formal
     .abort_valid_i    (abort_valid_i),
     .abort_tag_i      (occ_tag_t'(abort_tag_i)),
     .dec_abort_valid_o(dec_abort_valid),
-    .dec_abort_tag_o  (dec_abort_tag),
+    .dec_aborted_o    (dec_aborted),
     .trial_done_o     (trial_done),
     .trial_hit_o      (trial_hit)
   );
@@ -208,6 +211,7 @@ module plw_skip_ctrl_formal
   // Track one chosen occasion
   logic                         tracking_q;
   occ_tag_t                     tracked_tag_q;
+  occ_bank_t                    tracked_bank_q;
   plw_occ_status_e              tracked_status_q;
   logic                         tracked_wake_q;
   cand_count_t                  tracked_count_q;
@@ -226,7 +230,7 @@ module plw_skip_ctrl_formal
   plw_disp_e                    outcome_disp;
 
   assign start           = occ_fire && pick_i && !tracking_q;
-  assign tracked_abort   = dec_abort_valid && dec_abort_tag == tracked_tag_q;
+  assign tracked_abort   = dec_aborted[tracked_bank_q];
   assign tracked_trial   = tracking_q && decode_push && trial.occ_tag == tracked_tag_q;
   assign tracked_outcome = tracking_q && outcome_fire && outcome.occ_tag == tracked_tag_q;
   assign tracked_summary = tracking_q && summary_fire && item.occ_tag == tracked_tag_q;
@@ -287,6 +291,7 @@ module plw_skip_ctrl_formal
   always_ff @(posedge clk_i) begin
     if (start) begin
       tracked_tag_q    <= next_tag_q;
+      tracked_bank_q   <= next_bank_q;
       tracked_status_q <= occ_status_i;
       tracked_wake_q   <= occ_wake_i && occ_wake_enable_i;
       tracked_count_q  <= cand_count_q;
@@ -317,6 +322,9 @@ module plw_skip_ctrl_formal
 
     // Only a loaded normal candidate of an accepted command decodes, once
     if (tracked_trial) begin
+      if (trial.occ_bank != tracked_bank_q) begin
+        trial_ok = 1'b0;
+      end
       for (int unsigned c = 0; c < CANDS; c++) begin
         if (trial.cand_idx == cand_idx_t'(c)
             && (issued_q[c] || kind_q[c] != CAND_NORMAL || tracked_status_q != OCC_OK

@@ -21,7 +21,7 @@ module plw_skip_fetch
   input  logic                abort_valid_i,
   input  occ_tag_t            abort_tag_i,
   output logic                dec_abort_valid_o,
-  output occ_tag_t            dec_abort_tag_o,
+  output logic [NUM_OCC_BANKS-1:0] dec_aborted_o,
   output logic                trial_done_o,
   output logic                trial_hit_o,
   output plw_llr_req_t        llr_req_o,
@@ -63,7 +63,7 @@ module plw_skip_fetch
     .abort_valid_i    (abort_valid_i),
     .abort_tag_i      (abort_tag_i),
     .dec_abort_valid_o(dec_abort_valid_o),
-    .dec_abort_tag_o  (dec_abort_tag_o),
+    .dec_aborted_o    (dec_aborted_o),
     .trial_done_o     (trial_done_o),
     .trial_hit_o      (trial_hit_o)
   );

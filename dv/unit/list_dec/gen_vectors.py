@@ -42,7 +42,8 @@ class Writer:
         self.tag = 0
 
     def trial(self, label, A, E, L, rntis, llr_e=None, llr_n=None, tag=None,
-              abort_delay=0, expect_abort=False, mother=None):
+              abort_delay=0, expect_abort=False, mother=None, bank=0, abort_bank=None,
+              retire=True):
         K, N, mode = polar.code_params(A, E)
         if mother is not None:
             N, mode = mother, "direct"
@@ -74,9 +75,11 @@ class Writer:
         frozen_bits = list(frozen) + [1] * (N_MAX - N)
         pi = list(polar.interleaver(K)) + [0] * (K_MAX - K)
         llr = list(llr_n) + [0] * (N_MAX - N)
+        if abort_bank is None:
+            abort_bank = bank
         fields = [label, tag, self.count % 128, A, K, N.bit_length() - 1, L.bit_length() - 1,
-                  mask] + values + [abort_delay, RESULT_CODE[result], rnti_idx, metric,
-                                    selections]
+                  mask] + values + [abort_delay, bank, abort_bank, int(retire),
+                                    RESULT_CODE[result], rnti_idx, metric, selections]
         line = " ".join(str(x) for x in fields)
         self.handle.write(f"T {line}\n")
         self.handle.write(f"F {pack(frozen_bits, 1, N_MAX)}\n")
@@ -211,14 +214,22 @@ def main():
         code = polar.encode(polar.crc_attach(payload, 0x4A21), K, N, 1728)
         writer.trial(label, 140, 1728, L, single, llr_e=channel(rng, code, 0.5),
                      abort_delay=-250 if label == "reset_mid" else 0)
+    # Every trial shares one tag, and the abort marks the command's bank until it retires.
+    # Command 0 is aborted mid-trial, its next trial stops at once, and the younger command
+    # in bank 1 decodes in full, also when bank 0 is marked during its trial.
     payload_tag = 200
-    for label, delay, expect in (("abort_mid", 300, True), ("abort_same_tag", 0, True),
-                                 ("abort_same_tag_again", 0, True)):
+    for label, bank, abort_bank, delay, expect, retire in (
+            ("abort_mid", 0, 0, 300, True, False),
+            ("abort_same_command", 0, 0, 0, True, False),
+            ("abort_shared_tag", 1, 1, 0, False, True),
+            ("abort_other_bank", 1, 0, 300, False, True),
+            ("abort_bank_reused", 0, 0, 0, False, True)):
         K, N, _ = polar.code_params(140, 1728)
         payload = rng.integers(0, 2, 140)
         code = polar.encode(polar.crc_attach(payload, 0x4A21), K, N, 1728)
         writer.trial(label, 140, 1728, L, single, llr_e=channel(rng, code, 0.5),
-                     tag=payload_tag, abort_delay=delay, expect_abort=expect)
+                     tag=payload_tag, abort_delay=delay, expect_abort=expect, bank=bank,
+                     abort_bank=abort_bank, retire=retire)
     coded_trial(writer, rng, "abort_next_tag", 140, 1728, L, 0.5, single, 0)
     writer.close()
     print(f"wrote {writer.count} trials to {args.out}")

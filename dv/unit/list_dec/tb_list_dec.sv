@@ -33,8 +33,7 @@ module tb_list_dec #(
   logic                                    pi_rd_sel;
   logic                [              7:0] pi_rd_addr;
   logic                [              7:0] pi_rd_data;
-  logic                                    abort_valid;
-  occ_tag_t                                abort_tag;
+  logic                [NUM_OCC_BANKS-1:0] aborted;
   logic                                    outcome_valid;
   plw_outcome_t                            outcome;
   logic                                    outcome_ready;
@@ -81,8 +80,7 @@ module tb_list_dec #(
     .ctx_pi_rd_sel_o      (pi_rd_sel),
     .ctx_pi_rd_addr_o     (pi_rd_addr),
     .ctx_pi_rd_data_i     (pi_rd_data),
-    .abort_valid_i        (abort_valid),
-    .abort_tag_i          (abort_tag),
+    .aborted_i            (aborted),
     .outcome_valid_o      (outcome_valid),
     .outcome_o            (outcome),
     .outcome_ready_i      (outcome_ready),
@@ -162,6 +160,9 @@ module tb_list_dec #(
     int                 rnti_mask;
     int                 rnti[NUM_RNTIS];
     int                 abort_delay;
+    int                 bank;
+    int                 abort_bank;
+    int                 retire;
     int                 result;
     int                 rnti_idx;
     int                 metric;
@@ -225,14 +226,17 @@ module tb_list_dec #(
         end
         code += $fscanf(
             fd,
-            "%d %d %d %d %d",
+            "%d %d %d %d %d %d %d %d",
             trial.abort_delay,
+            trial.bank,
+            trial.abort_bank,
+            trial.retire,
             trial.result,
             trial.rnti_idx,
             trial.metric,
             trial.selections
         );
-        if (code != 21) begin
+        if (code != 24) begin
           $display("FAIL unparsed trial line in %s", path);
           failed++;
         end
@@ -257,6 +261,7 @@ module tb_list_dec #(
     plw_ctx_info_t info;
     info = '0;
     info.trial.occ_tag = occ_tag_t'(trial.tag);
+    info.trial.occ_bank = occ_bank_t'(trial.bank);
     info.trial.cand_idx = cand_idx_t'(trial.cand);
     info.trial.payload_size = payload_len_t'(trial.payload);
     info.trial.list_log2 = 2'(trial.list_log2);
@@ -340,6 +345,7 @@ module tb_list_dec #(
     reset_count++;
     @(posedge clk);
     ctx_valid <= '0;
+    aborted   <= '0;
     repeat (3) @(posedge clk);
     check(busy === 1'b0 && outcome_valid === 1'b0 && crc_event_ready === 1'b0, $sformatf(
           "%s idle in reset", trials[index].label));
@@ -381,13 +387,12 @@ module tb_list_dec #(
         if (trial.abort_delay < 0 && elapsed == -trial.abort_delay) begin
           break;
         end
+        // Mark the bank until its command retires, as the skip controller does
         if (trial.abort_delay > 0 && elapsed == trial.abort_delay) begin
-          abort_valid <= 1'b1;
-          abort_tag   <= occ_tag_t'(trial.tag);
-          abort_cycle = cycle;
-          @(posedge clk);
-          abort_valid <= 1'b0;
-          elapsed++;
+          aborted[trial.abort_bank] <= 1'b1;
+          if (trial.abort_bank == trial.bank) begin
+            abort_cycle = cycle;
+          end
         end
         if (elapsed > TRIAL_WATCHDOG) begin
           $display("FAIL %s: no outcome within %0d cycles", trial.label, TRIAL_WATCHDOG);
@@ -432,6 +437,9 @@ module tb_list_dec #(
       while (!(outcome_valid === 1'b1 && outcome_ready === 1'b1)) begin
         @(posedge clk);
       end
+      if (trial.retire != 0) begin
+        aborted <= '0;
+      end
       @(posedge clk);
       index++;
     end
@@ -454,8 +462,7 @@ module tb_list_dec #(
     cycle = 0;
     ctx_valid = '0;
     ctx_info = '0;
-    abort_valid = 1'b0;
-    abort_tag = '0;
+    aborted = '0;
     reset_count = 0;
     queue_stalls = 0;
     for (int l = 0; l < 4; l++) begin
