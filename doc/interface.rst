@@ -717,11 +717,11 @@ record.
 A write response other than OKAY halts the writer: ``AXI_ERROR.HALTED`` is
 set with ``AXI_ERROR.INDEX`` holding the pointer value of the failed slot, and
 ``INT_STATUS.AXI_ERROR`` is set. Bursts already in flight complete. Writing
-``CTRL.AXI_ERROR_CLEAR`` clears ``HALTED``, and the writer writes again, in
-slot order, every record from the failed slot on whose response was not OKAY,
-then goes on. ``RING_BASE`` and ``RING_SIZE`` can be written only while the
-writer is idle (no record pending or in flight); a write to either sets both
-pointers to zero.
+``CTRL.AXI_ERROR_CLEAR`` clears ``HALTED``, so the next APB access reads it as
+0, and the writer writes again, in slot order, every record from the failed
+slot on whose response was not OKAY, then goes on. ``RING_BASE`` and
+``RING_SIZE`` can be written only while the writer is idle (no record pending
+or in flight); a write to either sets both pointers to zero.
 
 Abort
 -----

@@ -281,8 +281,10 @@ module plw_regs
         ctrl_status_rdata[RING_PTR_WIDTH-1:0] = ring_wr_ptr_i;
         read_only                             = 1'b1;
       end
+      // Read HALTED as cleared while the clear strobe is on its way to the writer, because
+      // an access right after the CTRL write decodes in that cycle
       REG_AXI_ERROR: begin
-        ctrl_status_rdata[0]     = axi_error_i;
+        ctrl_status_rdata[0]     = axi_error_i && !axi_error_clear_q;
         ctrl_status_rdata[31:16] = axi_error_index_i;
         read_only                = 1'b1;
       end
