@@ -165,8 +165,10 @@ Report items, the decision queue space and aborts are free.
 The checker follows one chosen occasion and records, per candidate, its kind,
 whether it was issued, whether its outcome returned and whether that outcome
 came before the abort took effect. The abort takes effect when the skip
-controller marks the occasion's bank to the decoder, and the checker also
-requires every trial of the occasion to carry that bank.
+controller marks the occasion's bank to the decoder before the bank is loaded
+with a later command, which can happen before the occasion's summary item
+leaves. The checker also requires every trial of the occasion to carry that
+bank.
 
 .. list-table::
    :header-rows: 1

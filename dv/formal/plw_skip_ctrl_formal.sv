@@ -212,6 +212,7 @@ module plw_skip_ctrl_formal
   logic                         tracking_q;
   occ_tag_t                     tracked_tag_q;
   occ_bank_t                    tracked_bank_q;
+  logic                         reused_q;
   plw_occ_status_e              tracked_status_q;
   logic                         tracked_wake_q;
   cand_count_t                  tracked_count_q;
@@ -230,7 +231,9 @@ module plw_skip_ctrl_formal
   plw_disp_e                    outcome_disp;
 
   assign start           = occ_fire && pick_i && !tracking_q;
-  assign tracked_abort   = dec_aborted[tracked_bank_q];
+  // The bank can be loaded again before the summary item leaves, and its mark is then the
+  // new command's
+  assign tracked_abort   = dec_aborted[tracked_bank_q] && !reused_q;
   assign tracked_trial   = tracking_q && decode_push && trial.occ_tag == tracked_tag_q;
   assign tracked_outcome = tracking_q && outcome_fire && outcome.occ_tag == tracked_tag_q;
   assign tracked_summary = tracking_q && summary_fire && item.occ_tag == tracked_tag_q;
@@ -262,15 +265,20 @@ module plw_skip_ctrl_formal
       returned_q <= '0;
       kept_q     <= '0;
       aborted_q  <= 1'b0;
+      reused_q   <= 1'b0;
     end else if (start) begin
       tracking_q <= 1'b1;
       issued_q   <= '0;
       returned_q <= '0;
       kept_q     <= '0;
       aborted_q  <= 1'b0;
+      reused_q   <= 1'b0;
     end else if (tracking_q) begin
       if (tracked_summary) begin
         tracking_q <= 1'b0;
+      end
+      if (occ_fire && next_bank_q == tracked_bank_q) begin
+        reused_q <= 1'b1;
       end
       if (tracked_abort) begin
         aborted_q <= 1'b1;
