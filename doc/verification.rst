@@ -260,24 +260,13 @@ expiry or assertion.
        command whose first decode hit, after its DCI record was written and
        while the writer was halted; of a decode that would hit; of the last
        wake-up command of an undecided window, of a wake-up command in the
-       middle of its window and of one during its 2_6 tries. This case is on
-       the known-failing list (see below)
+       middle of its window and of one during its 2_6 tries
      -
 
 A case on the known-failing list (``TOP_KNOWN_FAILING`` in
 ``dv/top/test.mk``) runs every time, prints ``known failing case NAME:``
-before its result and does not fail the target. ``ctrl_bits`` is on it
-because the design disagrees with the interface specification in two places,
-which the README lists under known issues:
-
-* an abort of a tag whose older command is decoding, while a younger command
-  with the same tag has its list built, also removes the younger command's
-  decode. Its summary has status OK, no decode and the disposition
-  ``ABORTED``, and its DCI record is missing, so the case then stops on the
-  watchdog;
-* ``AXI_ERROR.HALTED`` still reads 1 in the access right after a ``CTRL``
-  write with only ``AXI_ERROR_CLEAR`` in six of its clears, and 0 twenty
-  cycles later.
+before its result and does not fail the target. Each such case is listed with
+its reason under known issues in the README. The list is empty.
 
 R13 (the statistical targets in CI) is covered by ``make test-stats``, and
 the full measurement by ``make stats``, which the document *Plaster-WUS

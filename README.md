@@ -172,6 +172,4 @@ size. The statistical figures, their methods and confidence bounds are in
 | Decoder clock tree not measured | the decoder clock gate and the reset synchronizer sit in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks and the path from the synchronizer to the gate's enable are not measured |
 | Decoder clock gate with `test_enable_i` high not checked | the top-level testbench ties `test_enable_i` low, so the term of the gate rule that holds the gate open for scan is not exercised |
 | Some register header fields checked against the specification only | the model holds no field layout for `AXI_ERROR`, for the two fields of `CLK_CTRL` or for the widths of the `CFG_ERROR` fields, so `make test-model` takes those from the interface specification's register table and checks only the model's writable bits of `CLK_CTRL` and positions of the `CFG_ERROR` fields against them |
-| Abort of a tag shared with a younger command | `make test-top-ctrl_bits` (known failing): when the older of two commands with one tag is decoding and the younger has its list built, the abort also removes the younger command's decode, whose summary then shows status OK, no decode and `ABORTED` and whose DCI record is missing; the interface specification aborts the older command only |
-| `AXI_ERROR.HALTED` read right after the clear | `make test-top-ctrl_bits` (known failing): in six of the case's clears, the access right after a `CTRL` write with only `AXI_ERROR_CLEAR` still reads `HALTED` as 1, and twenty cycles later 0; the interface specification clears it with the write |
 | Two mutant proofs rest on stated limits | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction); without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants) |
