@@ -441,7 +441,10 @@ step of ``plw_list_dec`` (475.7 ps), followed by the issue path of
 ``plw_skip_ctrl`` (731.7 ps) and ``plw_crc_check`` (1,039.8 ps). The
 narrowest overall figure is the path of ``plw_list_dec`` from
 ``sort_survivor_valid_i`` to ``crc_event_o`` (107.0 ps), an input-to-output
-path that the port budgets leave 20 % of the cycle. The APB response of
+path that the port budgets leave 20 % of the cycle. This run predates the
+per-bank abort mark ``aborted_i`` of the decoder, which replaced the abort tag
+compare with a two-way select, and the decoder has not been synthesized
+again since. The APB response of
 ``plw_regs`` still goes from ``apb_req_i`` to ``apb_rsp_o`` in the same cycle
 for a zero-wait-state access, but the transfer is decoded in its setup phase,
 so only ``PSEL`` and ``PENABLE`` reach ``PREADY`` and ``PSLVERR``, where they
