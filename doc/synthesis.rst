@@ -610,16 +610,20 @@ Layout results
 
 The table below is the output of ``syn/pnr_summary.py`` for the units whose
 ``make pnr UNIT=<unit>`` run has finished, with the corner timing of
-``syn/pnr_sta.tcl``. These runs took the RTL as it was before the readies of
-the descrambler and the other units were gated with the reset and before the
-CRC remainder table was trimmed to 140 rows, so they must be run again on the
-current RTL. Cells are the standard cells of the final layout, hold
-buffers and tap cells included, and area and utilization are those of the
-standard cells. Slack and total negative slack (setup and hold added) are in
-picoseconds. Skew is the worst setup skew over both corners as OpenSTA
-reports it, which includes the 50 ps clock uncertainty. Memory is the largest
-peak of any flow step (always the detailed router), and run time is that of
-the flow on the shared build machine with three threads.
+``syn/pnr_sta.tcl``. The rows of ``plw_report_wr`` and ``plw_descramble`` are
+layouts of the RTL as it is now, except that the trial descriptor that passes
+through ``plw_descramble`` has since gained the one-bit bank of its command.
+The rows of ``plw_crc_check`` and ``plw_pm_sort`` are their first layouts, on
+the RTL before the CRC remainder table was trimmed, before the sorter's
+candidate valids got their reset and before hold was repaired to a margin.
+Cells are the standard cells of the final layout, hold buffers and tap cells
+included, and area and utilization are those of the standard cells. Slack and
+total negative slack (setup and hold added) are in picoseconds. Skew is the
+worst setup skew over both corners as OpenSTA reports it, which includes the
+50 ps clock uncertainty. Memory is the largest peak of any flow step (always
+the detailed router), and run time is that of the flow on the shared build
+machine with three threads, two layouts at a time and the tests running
+beside them.
 
 .. list-table::
    :header-rows: 1
@@ -640,22 +644,38 @@ the flow on the shared build machine with three threads.
      - Skew
      - Memory (GB)
      - Run time
+   * - ``plw_report_wr``
+     - 23,947
+     - 2,580
+     - 59 %
+     - 10,022
+     - 21.7
+     - 60.4
+     - 0.0
+     - 276.7
+     - 14.5
+     - 0.0
+     - 0
+     - 0
+     - 66.9
+     - 5.6
+     - 1:58
    * - ``plw_descramble``
-     - 7,747
-     - 744
+     - 7,713
+     - 741
      - 87 %
-     - 4,452
-     - 89.3
-     - 87.9
-     - 0.0
-     - 303.6
-     - 18.6
+     - 4,471
+     - −0.4
+     - 83.7
+     - −0.4
+     - 260.7
+     - 18.0
      - 0.0
      - 0
      - 0
-     - 73.1
-     - 5.2
-     - 0:34
+     - 73.6
+     - 5.7
+     - 1:45
    * - ``plw_crc_check``
      - 25,474
      - 3,060
@@ -693,27 +713,49 @@ No unit here has a macro. Every one is routed with no DRC violation and no
 unrouted net, and its reset input (``rst_ni``) meets recovery and removal at
 both corners.
 
-``plw_descramble`` meets setup and hold at both corners. Its worst setup path
-is the ready signal that passes through it, from ``trial_ready_i`` to
-``trial_ready_o``, which the port budgets leave 20 % of the cycle. Its row
-is the second layout, which reused the placement of the first and ran from
-clock tree synthesis on with the 20 ps hold margin, so its run time covers
-only those steps (the first layout took 1:35). The first layout, without the
-margin, missed hold at the fast corner by 3.0 ps (total −11.5 ps) on a flop
-that feeds itself through one gate (``x1_q[9]``). The unit has 790 port bits
-and only 455 flops, and almost every input bit goes straight to a flop. Hold
-repair against the 20 ps input budget put about eight buffers on each, which
-more than doubled its area and raised its utilization from 42 % to 87 %.
+``plw_report_wr`` meets every check. Its worst setup path runs from
+``ring_reset_i`` to ``rec_ready_o`` (21.7 ps), an input-to-output path that
+the port budgets leave 20 % of the cycle. Hold repair against the 20 ps
+minimum input delay put 10,022 buffers on the inputs that reach flops, about
+as many cells as the unit itself has.
 
-``plw_crc_check`` and ``plw_pm_sort`` were laid out once, before hold
-repair got its margin. Each meets setup at both corners and hold at the slow
-corner, and misses hold at the fast corner, so ``make pnr`` fails on them.
-The worst hold path of each is again a flop that feeds itself through one
-gate, ``result_o[6]`` of ``plw_crc_check`` (−7.4 ps, total −7.7 ps) and
-``survivor_o[9]`` of ``plw_pm_sort`` (−0.3 ps, total −0.7 ps). The
-global-route estimate had put the worst hold slack of both just above zero.
-Because the 50 ps uncertainty also applies to hold, such a path needs its
-clock-to-output and gate delay to exceed the hold time by 50 ps, and with the
-extracted parasitics it fell just short. A second layout of either with the
-margin has not been run. The worst setup path of ``plw_crc_check`` runs from
-the input ``pi_rd_data_i[0]`` into ``entry_index_q``.
+``plw_descramble`` misses setup at the slow corner by 0.4 ps, on the path
+from ``rst_ni`` to ``trial_ready_o``. Its ready is gated with the reset, so
+the reset input reaches the ready output through one gate, and the path gets
+the 20 % of the cycle that the budgets leave an input-to-output path. Ten hold
+buffers on ``rst_ni``, which the removal checks of its flops need at the fast
+corner, take about 300 ps of that. On the other side of the path, in
+``plw_top``, every unit's ``rst_ni`` is the output of the reset
+synchronizer's flop and its buffer tree, not a path through another unit, so
+the 1,085 ps input budget stands for that flop's clock-to-output and the
+reset tree. No unit layout builds that tree, so whether the path meets in
+``plw_top`` is not measured. The first layout of this unit, on the RTL before
+its ready was gated with the reset, met every check (WC setup 89.3 ps, BC
+hold 18.6 ps). This second layout is the best figure, and the miss is listed
+as a known issue. Gating the ready with a flop that leaves reset one cycle
+after ``rst_ni`` would remove the path. The unit has 790 port bits and only
+455 flops, and almost every input bit goes straight to a flop, so hold
+repair more than doubled its area and raised its utilization from 42 % to
+87 %.
+
+``plw_crc_check`` and ``plw_pm_sort`` meet setup at both corners and hold at
+the slow corner, and miss hold at the fast corner. The worst hold path of
+each is a flop that feeds itself through one gate, ``result_o[6]`` of
+``plw_crc_check`` (−7.4 ps, total −7.7 ps) and ``survivor_o[9]`` of
+``plw_pm_sort`` (−0.3 ps, total −0.7 ps). The global-route estimate had put
+the worst hold slack of both just above zero. Because the 50 ps uncertainty
+also applies to hold, such a path needs its clock-to-output and gate delay to
+exceed the hold time by 50 ps, and with the extracted parasitics it fell
+just short. The 20 ps hold margin was added after these two layouts and made
+``plw_descramble`` and ``plw_report_wr`` meet hold. A second layout of
+``plw_pm_sort`` on the current RTL was started and had not finished when
+these figures were written, and ``plw_crc_check`` has not been laid out
+again. The worst setup path of ``plw_crc_check`` runs from the input
+``pi_rd_data_i[0]`` into ``entry_index_q``.
+
+``plw_regs``, ``plw_cand_gen``, ``plw_skip_ctrl``, ``plw_llr_fetch``,
+``plw_rate_recover`` and ``plw_dci_extract`` have not been laid out. On the
+shared build machine a unit of 10,000 to 25,000 cells took 1.5 to 3 hours,
+and memory allows two layouts at a time. A layout of ``plw_regs`` was started
+and stopped in placement when the time ran out. Their best figures are the
+unit synthesis rows above.
