@@ -106,6 +106,7 @@ installs gcc, ccache and python3-venv with apt where they are missing.
 | `make stats` | BLER, false-detection and wake-up statistics with the compiled model decoders (outside CI) |
 | `make synth` | whole-design synthesis through the stock flow and unit synthesis, timed at the slow corner (outside CI) |
 | `make pnr [UNIT=name]` | layout of each unit with the stock OpenROAD flow, timed at both corners, and its summary (outside CI) |
+| `make gl` | gate-level simulation of the `make synth-top` netlist with the ASAP7 cell models: reset from X in Icarus (`gl-reset`) and one top-level case in Verilator (`gl-top`) (outside CI) |
 | `.ci/run` | installs what is missing and runs lint, test, elab, coverage, formal and the mutants |
 
 The test command is `make lint test elab`. `.ci/run` runs it with half the
@@ -148,7 +149,9 @@ minutes on two jobs (`doc/formal.rst`).
 | CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | 9.1 and 31 minutes on six cores, 17.4 and about 70 minutes on two | `.ci/run` |
 | Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 656,475 cells, 80,546 flops, 12 register-file macros, 86,449 µm²; worst setup slack 413.8 ps (APB input to output), register to register 530.2 ps (decoder f or g step); run on the RTL before the last three fixes (see known issues) | `make synth` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 475.7 ps (decoder f or g step), narrowest port path 107.0 ps (decoder, input to output) | `make synth` |
-| Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | `plw_descramble` meets every check (7,747 cells, WC setup 89.3 ps, BC hold 18.6 ps); `plw_pm_sort` and `plw_crc_check` are routed with no DRC violation and meet setup, but miss BC hold by 0.3 and 7.4 ps; the other units are not laid out yet; the three ran on the RTL before the readies were gated with the reset | `make pnr` |
+| Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | `plw_report_wr` meets every check (23,947 cells, WC setup 21.7 ps, BC hold 14.5 ps); `plw_descramble` misses WC setup by 0.4 ps on `rst_ni` to `trial_ready_o` (BC hold 18.0 ps); `plw_pm_sort` and `plw_crc_check` meet setup but miss BC hold by 0.3 and 7.4 ps in their first layouts on older RTL; six units and the decoder are not laid out; every routed unit has no DRC violation and no unrouted net | `make pnr` |
+| Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | the eight control ports and the decoder clock enable pass; 292 of 562 internal ready and valid nets stay unknown (netlist of the RTL before those flops got their reset); build 2 minutes and 6.5 GB, run 2 to 3 minutes | `make gl-reset` |
+| Top-level test on the netlist | one top-level case bit for bit | not run | `make gl-top` |
 | Synthesized netlist in Icarus, started from X | passes one top-level test and leaves reset with every control output known | not measured, the gate-level test is not built | none yet |
 
 The decoder figures are bit-exact against the reference model at every list
@@ -166,11 +169,13 @@ size. The statistical figures, their methods and confidence bounds are in
 | Sorter proved at L = 2 and 4 only | the L = 8 sorter was undecided after 28 minutes and is checked in simulation; the occasion queue is proved at depths 3 and 4, and depth 8 (9 minutes) is outside `make formal` |
 | Mutant equivalence not proved with eqy or mcy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour, so `dv/mutants/equiv.py` runs Yosys's equivalence passes directly (M16); M28, M29, M30 and M33 are proved by `dv/mutants/nextstate.py`, which compares the next-state logic of the two copies with Yosys's SAT solver or ABC |
 | Platform register-file stubs disagree with their LEF | the Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins; the models in `rtl/macros` follow the LEF and Liberty, and a same-cycle read and write of one row is modelled as returning the old word, which a real macro must be checked for |
-| Reset paths not timed in the whole design | before placement the synchronized reset is one unbuffered net, so the timing step of `make synth` sets the synchronizer's paths false. A unit layout times recovery and removal from the unit's reset port, and the readies gated with the reset, but the three layouts so far ran on the RTL before those readies were gated (and before the CRC remainder table was trimmed), and the synchronizer and the decoder clock gate sit in `plw_top`, which is not laid out whole, so the path from the synchronizer to the clock gate's enable is not timed |
-| `make synth` not rerun as a whole | the whole-design figures come from the flow's synthesis and a rerun of its timing step after the timing script was changed, and they predate the register block's setup-phase decode and the readies gated with the reset; the 40-minute synthesis was not repeated |
-| No gate-level simulation | the synthesized-netlist test in Icarus is not built yet |
-| Layouts not finished | `make pnr` lays out each unit; only `plw_descramble`, `plw_pm_sort` and `plw_crc_check` have finished, and `plw_regs`, `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_rate_recover`, `plw_dci_extract` and `plw_report_wr` have not been laid out yet |
-| Fast-corner hold missed in two layouts | `plw_pm_sort` (−0.3 ps) and `plw_crc_check` (−7.4 ps), each on a flop that feeds itself through one gate; both ran before hold was repaired to a 20 ps margin, which made `plw_descramble` meet, and neither has been run again |
+| Reset paths not timed in the whole design | before placement the synchronized reset is one unbuffered net, so the timing step of `make synth` sets the synchronizer's paths false. The layouts of `plw_report_wr` and `plw_descramble` time recovery and removal from the unit's reset port and meet both at both corners, but the synchronizer, its buffer tree and the decoder clock gate sit in `plw_top`, which is not laid out whole, so the path from the synchronizer to the clock gate's enable is not timed |
+| Synthesis figures predate the last three RTL fixes | the whole-design and unit figures of `make synth` come from the RTL before the decoder leaf's lane valids and the sorter's candidate valids got their reset, before the extractor's ready was qualified with its valid and before the decoder's abort was keyed to the command's bank; the decoder's new abort input has not been timed |
+| Gate-level reset check fails | on the netlist of `make synth`, 292 of 562 internal ready and valid nets stay unknown after reset: the decoder leaf's `lane_valid_q` and the sorter's `compare_cand_valid_q`, which had no reset, and the extractor's `item_ready`, which was decoded from the unreset item kind; the RTL now resets those flops and qualifies the ready with its valid, but that netlist has not been synthesized and checked again |
+| Top-level test not run on the netlist | a Verilator build of the 656,475-cell netlist is beyond this machine (the 94,582-cell decoder netlist took 6 minutes to translate and its C++ did not compile in 5 minutes), Icarus cannot compile the top-level testbench, and no reduced-size `plw_top` exists because `plw_top` fixes the list size |
+| Layouts not finished | `make pnr` lays out each unit, and a unit of 10,000 to 25,000 cells took 1.5 to 3 hours on the shared machine; `plw_report_wr` and `plw_descramble` are laid out on the current RTL, `plw_pm_sort` and `plw_crc_check` only on older RTL, and `plw_regs`, `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_rate_recover` and `plw_dci_extract` have not been laid out; their best figures are the unit synthesis figures |
+| Fast-corner hold missed in two layouts | `plw_pm_sort` (−0.3 ps) and `plw_crc_check` (−7.4 ps), each on a flop that feeds itself through one gate; both ran before hold was repaired to a 20 ps margin, which made `plw_descramble` and `plw_report_wr` meet hold, and neither has finished a layout since |
+| Descrambler layout misses setup by 0.4 ps | the ready is gated with the reset, so `rst_ni` reaches `trial_ready_o` through one gate and gets the 20 % of the cycle that the port budgets leave an input-to-output path, of which ten hold buffers on `rst_ni` take about 300 ps; in `plw_top` that input is the reset synchronizer's output, which no layout builds, so the path is not measured there; gating the ready with a flop that leaves reset one cycle later would remove it |
 | Decoder not laid out | at two list paths, the smallest size, the flow's synthesis gives 94,582 cells, which at the measured router memory needs about 28 GB, more than the build machine's 24 GB; the decoder's timing is the `make synth` figure before placement |
 | Decoder clock tree not measured | the decoder clock gate and the reset synchronizer sit in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks and the path from the synchronizer to the gate's enable are not measured |
 | Decoder clock gate with `test_enable_i` high not checked | the top-level testbench ties `test_enable_i` low, so the term of the gate rule that holds the gate open for scan is not exercised |
