@@ -986,8 +986,9 @@ Figures
 ~~~~~~~
 
 The figures below are from ``make gl-reset`` on the netlist of ``make
-synth-top`` on the current RTL (656,475 cells and macros), on the shared
-8-core machine with other builds running.
+synth-top`` (656,475 cells and macros), on the shared 8-core machine with
+other builds running. That netlist was synthesized from the RTL before the
+flops named below got their reset.
 
 .. list-table::
    :header-rows: 1
@@ -1024,8 +1025,10 @@ after the reset are the following:
   unknown while no item is offered. ``item_valid`` is 0 then, so no transfer
   takes place.
 
-The nets are counted twice where a port and the flop that drives it carry the
-same name. Every control output is known, so none of these unknowns reaches
+The RTL now resets both groups of flops and offers ``item_ready_o`` only
+while ``item_valid_i`` is high, but the netlist has not been synthesized and
+checked again. The nets are counted twice where a port and the flop that
+drives it carry the same name. Every control output is known, so none of these unknowns reaches
 the ports while the block is idle. Whether the unknown flops can reach a
 port or a handshake once the block runs has not been checked at gate level,
 because the top-level case has not run on the netlist.
