@@ -748,8 +748,8 @@ also applies to hold, such a path needs its clock-to-output and gate delay to
 exceed the hold time by 50 ps, and with the extracted parasitics it fell
 just short. The 20 ps hold margin was added after these two layouts and made
 ``plw_descramble`` and ``plw_report_wr`` meet hold. A second layout of
-``plw_pm_sort`` on the current RTL was started and had not finished when
-these figures were written, and ``plw_crc_check`` has not been laid out
+``plw_pm_sort`` on the current RTL was started and stopped in detailed
+routing when the time ran out, and ``plw_crc_check`` has not been laid out
 again. The worst setup path of ``plw_crc_check`` runs from the input
 ``pi_rd_data_i[0]`` into ``entry_index_q``.
 
