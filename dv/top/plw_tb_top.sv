@@ -32,26 +32,14 @@ module plw_tb_top;
   assign bus_if.rst_ni = rst_n;
 
   // Instantiate the synthesized netlist, which has no parameters, or the RTL
-`ifdef PLW_GATE_LEVEL
-  plw_top u_dut (
-      .clk_i(clk),
-      .rst_ni(rst_n),
-      .test_enable_i(1'b0),
-      .apb_req_i(bus_if.apb_req),
-      .apb_rsp_o(bus_if.apb_rsp),
-      .llr_req_o(bus_if.llr_req),
-      .llr_rsp_i(bus_if.llr_rsp),
-      .axi_req_o(bus_if.axi_req),
-      .axi_rsp_i(bus_if.axi_rsp),
-      .pwr_req_o(bus_if.pwr_req),
-      .pwr_rsp_i(bus_if.pwr_rsp),
-      .irq_o(bus_if.irq)
-  );
-`else
-  plw_top #(
+  plw_top
+`ifndef PLW_GATE_LEVEL
+  #(
       .LLR_READ_LATENCY(LLR_READ_LATENCY),
       .AXI_MAX_OUTSTANDING(AXI_MAX_OUTSTANDING)
-  ) u_dut (
+  )
+`endif
+  u_dut (
       .clk_i(clk),
       .rst_ni(rst_n),
       .test_enable_i(1'b0),
@@ -65,7 +53,6 @@ module plw_tb_top;
       .pwr_rsp_i(bus_if.pwr_rsp),
       .irq_o(bus_if.irq)
   );
-`endif
 
   // Cycle count and watchdog
   always @(posedge clk) begin
