@@ -285,14 +285,17 @@ Results
 Whole design
 ~~~~~~~~~~~~
 
-The figures below come from ``make synth``, which runs the flow's synthesis
-of ``plw_top`` with ``syn/config.mk`` and then the timing step of
-``syn/sta_top.tcl`` on its netlist. The run took the RTL as it was before
-the lane valids of the decoder leaf and the candidate valids of the sorter
-got their reset, before the extractor's ready was qualified with its valid,
-and before the abort was keyed to the command rather than the tag. The
-synthesis took 87 minutes on the shared build machine, with two layouts and
-the tests running beside it, and 1.9 GB at its peak.
+The figures below come from ``make synth-top``, the first step of ``make
+synth``, which runs the flow's synthesis of ``plw_top`` with
+``syn/config.mk`` and then the timing step of ``syn/sta_top.tcl`` on its
+netlist. The run took the RTL after the lane valids of the decoder leaf and
+the candidate valids of the sorter got their reset and the extractor's ready
+was qualified with its valid, and before the abort was keyed to the
+command's bank. The synthesis took 70 minutes on the shared build machine,
+with a layout and the tests running beside it, and about 1.9 GB at its peak.
+A whole ``make synth`` run earlier in the same session, on the RTL before
+those reset changes, passed with 656,475 cells and the same worst setup
+slack, and its unit rows are in the table under Units.
 
 .. list-table::
    :header-rows: 1
@@ -300,7 +303,7 @@ the tests running beside it, and 1.9 GB at its peak.
    * - Figure
      - Value
    * - cells
-     - 656,475
+     - 661,427
    * - flops
      - 80,546
    * - macros
@@ -308,11 +311,11 @@ the tests running beside it, and 1.9 GB at its peak.
    * - clock gates
      - 1 ``ICGx1_ASAP7_75t_R``
    * - area
-     - 86,449 µm², macros included
+     - 86,883 µm², macros included
    * - worst setup slack
      - 413.8 ps, ``apb_req_i[53]`` to ``apb_rsp_o[33]``, input to output
    * - worst register-to-register slack
-     - 530.2 ps, ``u_list_dec/state_q[1]`` to an LLR bank row of path 4
+     - 587.6 ps, ``u_list_dec/state_q[1]`` to an LLR bank row of path 2
        (the f or g step)
    * - worst hold slack
      - −27.3 ps, ``apb_req_i[53]`` to ``u_regs/decoded_q``, with ideal
@@ -329,9 +332,9 @@ reported as violated until placement.
 Units
 ~~~~~
 
-Every row comes from the same ``make synth`` run as the whole design, which
+Every row comes from the whole ``make synth`` run named above, which
 synthesizes each unit on its own with ``make build/synth/<unit>/done`` after
-the top. The clock is 2,713 ps and slack is in
+the top, on the RTL before the reset changes and the abort change. The clock is 2,713 ps and slack is in
 picoseconds. "Worst path" includes the port budgets of the SDC, and "internal
 path" runs from a register or RAM macro to a register or RAM macro.
 

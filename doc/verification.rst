@@ -985,53 +985,57 @@ stops at the first target that fails, and ``make -k gl`` runs both.
 Figures
 ~~~~~~~
 
-The figures below are from ``make gl-reset`` on the netlist of ``make
-synth-top`` (656,475 cells and macros), on the shared 8-core machine with
-other builds running. That netlist was synthesized from the RTL before the
-flops named below got their reset.
+The figures below are from ``make gl-reset`` on two netlists of ``make
+synth-top``, on the shared 8-core machine with other builds running. The
+first was synthesized from the RTL before the flops named below got their
+reset, the second after it (and before the abort was keyed to the command's
+bank).
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Value
-     - Make target
+     - First netlist
+     - Second netlist
+   * - cells and macros
+     - 656,475
+     - 661,427
    * - internal ready and valid nets listed
      - 562
-     - ``gl-reset``
+     - 418
    * - Icarus build of the netlist
      - 1 min 53 s to 1 min 55 s, 6.5 GiB peak
-     - ``gl-reset``
-   * - run of 204 cycles from X
+     - 1 min 48 s, 6.9 GB peak
+   * - run of about 200 cycles from X
      - 2 min 11 s to 2 min 57 s, 2.4 GiB peak
-     - ``gl-reset``
+     - 2 min 3 s, 2.5 GB peak
    * - control outputs (eight ports and the decoder clock enable)
      - 0 in reset and known after it in every cycle
-     - ``gl-reset``
+     - 0 in reset and known after it in every cycle
    * - internal nets unknown after the release
      - 292 of 562 in every cycle up to the end of the run
-     - ``gl-reset``
+     - none (86,281 checks passed, 0 failed)
 
-``make gl-reset`` fails. The nets that stay unknown for the 200 idle cycles
-after the reset are the following:
+On the first netlist ``make gl-reset`` failed. The nets that stayed unknown
+for the 200 idle cycles after the reset were the following:
 
 * ``lane_valid_q`` of every decoder path's leaf stage (16 flops per path),
-  which are flops without a reset;
-* ``compare_cand_valid_q`` of the path-metric sorter (16 flops), which are
+  which were flops without a reset;
+* ``compare_cand_valid_q`` of the path-metric sorter (16 flops), which were
   flops without a reset;
 * ``item_ready``, from ``item_ready_o`` of the DCI extractor to the skip
-  controller. In the netlist it is computed from two payload bits of the
-  item (``item_i[753]`` and ``item_i[754]``), which are not reset, so it is
-  unknown while no item is offered. ``item_valid`` is 0 then, so no transfer
-  takes place.
+  controller. In the netlist it was computed from two payload bits of the
+  item (``item_i[753]`` and ``item_i[754]``), which are not reset, so it was
+  unknown while no item was offered. ``item_valid`` is 0 then, so no transfer
+  took place.
 
 The RTL now resets both groups of flops and offers ``item_ready_o`` only
-while ``item_valid_i`` is high, but the netlist has not been synthesized and
-checked again. The nets are counted twice where a port and the flop that
-drives it carry the same name. Every control output is known, so none of these unknowns reaches
-the ports while the block is idle. Whether the unknown flops can reach a
-port or a handshake once the block runs has not been checked at gate level,
-because the top-level case has not run on the netlist.
+while ``item_valid_i`` is high, and ``make gl-reset`` passes on the second
+netlist. The list of the second netlist holds every ``lane_valid_q`` and
+``compare_cand_valid_q`` flop. Why it is shorter than the first list was not
+looked into. The nets are counted twice where a port and the flop that drives it carry the
+same name. The abort change since then has not been synthesized and checked
+at gate level.
 
 ``make gl-top`` has not been run to the end on the whole netlist. Verilator
 builds each cell into the model, so the build grows with the cell count. A

@@ -147,10 +147,10 @@ minutes on two jobs (`doc/formal.rst`).
 | Each decode finishes within a bound | proved with SymbiYosys | proved for all time for N = 32 to 512 and L = 1 to 8: a schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost; composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved; at N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget, so the worst trial's 1,073 cycles are measured; stop bound (outcome within 16 cycles of an abort or early stop) bounded at 24 cycles | `make formal`, `make test-list_dec` |
 | 30 one-line RTL faults, half in control logic | every one killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent, 2 waived (M01, M26), none surviving | `make mutants` |
 | CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | 9.1 and 31 minutes on six cores, 17.4 and about 70 minutes on two | `.ci/run` |
-| Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 656,475 cells, 80,546 flops, 12 register-file macros, 86,449 µm²; worst setup slack 413.8 ps (APB input to output), register to register 530.2 ps (decoder f or g step); run on the RTL before the last three fixes (see known issues) | `make synth` |
+| Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 661,427 cells, 80,546 flops, 12 register-file macros, 86,883 µm²; worst setup slack 413.8 ps (APB input to output), register to register 587.6 ps (decoder f or g step); RTL before the abort fix | `make synth-top` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 475.7 ps (decoder f or g step), narrowest port path 107.0 ps (decoder, input to output) | `make synth` |
 | Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | `plw_report_wr` meets every check (23,947 cells, WC setup 21.7 ps, BC hold 14.5 ps); `plw_descramble` misses WC setup by 0.4 ps on `rst_ni` to `trial_ready_o` (BC hold 18.0 ps); `plw_pm_sort` and `plw_crc_check` meet setup but miss BC hold by 0.3 and 7.4 ps in their first layouts on older RTL; six units and the decoder are not laid out; every routed unit has no DRC violation and no unrouted net | `make pnr` |
-| Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | the eight control ports and the decoder clock enable pass; 292 of 562 internal ready and valid nets stay unknown (netlist of the RTL before those flops got their reset); build 2 minutes and 6.5 GB, run 2 to 3 minutes | `make gl-reset` |
+| Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the netlist of the RTL before the abort fix (661,427 cells and macros): the eight control ports, the decoder clock enable and 418 internal ready and valid nets, 86,281 checks; build 1.8 minutes and 6.9 GB, run 2 minutes; an earlier netlist left 292 nets unknown, which led to the reset fix | `make gl-reset` |
 | Top-level test on the netlist | one top-level case bit for bit | not run | `make gl-top` |
 | Synthesized netlist in Icarus, started from X | passes one top-level test and leaves reset with every control output known | not measured, the gate-level test is not built | none yet |
 
@@ -170,8 +170,8 @@ size. The statistical figures, their methods and confidence bounds are in
 | Mutant equivalence not proved with eqy or mcy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour, so `dv/mutants/equiv.py` runs Yosys's equivalence passes directly (M16); M28, M29, M30 and M33 are proved by `dv/mutants/nextstate.py`, which compares the next-state logic of the two copies with Yosys's SAT solver or ABC |
 | Platform register-file stubs disagree with their LEF | the Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins; the models in `rtl/macros` follow the LEF and Liberty, and a same-cycle read and write of one row is modelled as returning the old word, which a real macro must be checked for |
 | Reset paths not timed in the whole design | before placement the synchronized reset is one unbuffered net, so the timing step of `make synth` sets the synchronizer's paths false. The layouts of `plw_report_wr` and `plw_descramble` time recovery and removal from the unit's reset port and meet both at both corners, but the synchronizer, its buffer tree and the decoder clock gate sit in `plw_top`, which is not laid out whole, so the path from the synchronizer to the clock gate's enable is not timed |
-| Synthesis figures predate the last three RTL fixes | the whole-design and unit figures of `make synth` come from the RTL before the decoder leaf's lane valids and the sorter's candidate valids got their reset, before the extractor's ready was qualified with its valid and before the decoder's abort was keyed to the command's bank; the decoder's new abort input has not been timed |
-| Gate-level reset check fails | on the netlist of `make synth`, 292 of 562 internal ready and valid nets stay unknown after reset: the decoder leaf's `lane_valid_q` and the sorter's `compare_cand_valid_q`, which had no reset, and the extractor's `item_ready`, which was decoded from the unreset item kind; the RTL now resets those flops and qualifies the ready with its valid, but that netlist has not been synthesized and checked again |
+| Synthesis figures predate the abort fix | the whole-design figures come from the RTL before the decoder's abort was keyed to the command's bank, and the unit figures also from the RTL before the decoder leaf's and sorter's valids got their reset and the extractor's ready its valid qualifier; the decoder's new abort input has not been timed |
+| Gate-level reset check not rerun after the abort fix | `make gl-reset` passes on the netlist of the RTL before the abort was keyed to the command's bank; the current RTL has not been synthesized and checked from X |
 | Top-level test not run on the netlist | a Verilator build of the 656,475-cell netlist is beyond this machine (the 94,582-cell decoder netlist took 6 minutes to translate and its C++ did not compile in 5 minutes), Icarus cannot compile the top-level testbench, and no reduced-size `plw_top` exists because `plw_top` fixes the list size |
 | Layouts not finished | `make pnr` lays out each unit, and a unit of 10,000 to 25,000 cells took 1.5 to 3 hours on the shared machine; `plw_report_wr` and `plw_descramble` are laid out on the current RTL, `plw_pm_sort` and `plw_crc_check` only on older RTL, and `plw_regs`, `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_rate_recover` and `plw_dci_extract` have not been laid out; their best figures are the unit synthesis figures |
 | Fast-corner hold missed in two layouts | `plw_pm_sort` (−0.3 ps) and `plw_crc_check` (−7.4 ps), each on a flop that feeds itself through one gate; both ran before hold was repaired to a 20 ps margin, which made `plw_descramble` and `plw_report_wr` meet hold, and neither has finished a layout since |
