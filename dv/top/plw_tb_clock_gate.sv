@@ -72,6 +72,8 @@ module plw_tb_clock_gate
     bit needed;
     bit holding;
     bit expected;
+    bit forced;
+    bit closing;
     logic enable;
     bit requests;
     bit write;
@@ -93,10 +95,10 @@ module plw_tb_clock_gate
     end else begin
       holding  = !needed && need_seen && since_need + 1 <= holdoff_at_need;
       expected = force_clock || needed || holding;
-      count(segment, enable, enable && force_clock && !needed && !holding, was_open && !enable,
-            was_open && !enable && was_holding, was_holding && needed);
-      count(total, enable, enable && force_clock && !needed && !holding, was_open && !enable,
-            was_open && !enable && was_holding, was_holding && needed);
+      forced  = enable && force_clock && !needed && !holding;
+      closing = was_open && !enable;
+      count(segment, enable, forced, closing, closing && was_holding, was_holding && needed);
+      count(total, enable, forced, closing, closing && was_holding, was_holding && needed);
       if (needed) begin
         need_seen       = 1'b1;
         since_need      = 0;
@@ -153,14 +155,20 @@ module plw_tb_clock_gate
     gated_edges = 0;
   end
 
+  // Describe the activity after its open cycles
+  function automatic string describe(activity_t activity);
+    return $sformatf(
+        "%0d closed, %0d forced, %0d closings, %0d after hold-off, %0d reopened in hold-off, %0d HOLDOFF changes in hold-off",
+        activity.closed_cycles, activity.forced_cycles, activity.closings, activity.expiries,
+        activity.reopens, activity.changes);
+  endfunction
+
   // Program check: the gate was seen working since the last one
   function automatic void expect_activity(int unsigned line, int unsigned closings,
                                           int unsigned expiries, int unsigned reopens,
                                           int unsigned forced, int unsigned changes);
-    $display(
-        "[%0d] clock gate: %0d cycles open, %0d closed, %0d forced, %0d closings, %0d after hold-off, %0d reopened in hold-off, %0d HOLDOFF changes in hold-off",
-        cycle, segment.open_cycles, segment.closed_cycles, segment.forced_cycles, segment.closings,
-        segment.expiries, segment.reopens, segment.changes);
+    $display("[%0d] clock gate: %0d cycles open, %s", cycle, segment.open_cycles,
+             describe(segment));
     check(
         segment.closings >= closings && segment.expiries >= expiries &&
             segment.reopens >= reopens && segment.forced_cycles >= forced &&
@@ -178,10 +186,7 @@ module plw_tb_clock_gate
   endfunction
 
   function automatic void report();
-    $display(
-        "clock gate checked every cycle: %0d open, %0d closed, %0d forced, %0d closings, %0d after hold-off, %0d reopened in hold-off, %0d HOLDOFF changes in hold-off",
-        total.open_cycles, total.closed_cycles, total.forced_cycles, total.closings,
-        total.expiries, total.reopens, total.changes);
+    $display("clock gate checked every cycle: %0d open, %s", total.open_cycles, describe(total));
   endfunction
 
 endmodule
