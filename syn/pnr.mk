@@ -30,7 +30,8 @@ pnr-summary:
 	python3 syn/pnr_summary.py --dir $(PNR_DIR) $(PNR_SELECTED)
 
 # Run the flow to the final report, then time the routed design at each corner
-$(PNR_DIR)/%/flow.done: $(RTL_FILES) rtl/plw.f syn/config.mk syn/macros.mk syn/constraint.sdc
+$(PNR_DIR)/%/flow.done: $(RTL_FILES) rtl/plw.f syn/config.mk syn/macros.mk syn/constraint.sdc \
+  syn/pnr_repair.tcl syn/pnr_latency.tcl
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@echo "== pnr $*, stock flow, stopped after $(PNR_TIMEOUT) s"
 	@mkdir -p $(PNR_DIR)/$*
@@ -43,7 +44,7 @@ $(PNR_DIR)/%/flow.done: $(RTL_FILES) rtl/plw.f syn/config.mk syn/macros.mk syn/c
 	  fi
 	@touch $@
 
-$(PNR_DIR)/%/done: $(PNR_DIR)/%/flow.done syn/pnr_sta.tcl
+$(PNR_DIR)/%/done: $(PNR_DIR)/%/flow.done syn/pnr_sta.tcl syn/pnr_latency.tcl
 	@echo "== pnr $*, timing at each corner"
 	timeout 3600 $(PNR_FLOW) RUN_SCRIPT=$(abspath syn/pnr_sta.tcl) RUN_LOG_NAME_STEM=7_corners run \
 	  > $(PNR_DIR)/$*/corners.log 2>&1 || { tail -20 $(PNR_DIR)/$*/corners.log; exit 1; }

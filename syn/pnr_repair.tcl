@@ -1,13 +1,16 @@
-# Timing repair limit for unit layouts
+# Timing repair of unit layouts
+
+source [file join [file dirname [info script]] pnr_latency.tcl]
 
 # Let timing repair add as many buffers as there are instances, and run it again from
-# the larger design when it stops at that limit. Every unit input has a 20 ps minimum
-# delay from the clock root and reaches a flop that the clock tree delays by far more,
-# so hold repair buffers almost every input. A unit with more input bits than flops
-# (plw_descramble) needs more buffers than it has instances.
+# the larger design when it stops at that limit. The flow's default of 20 % is too low
+# for a unit whose inputs mostly go straight to flops (plw_descramble has more input
+# bits than flops), because each such input can need a hold buffer. Set the port clock
+# latency from the current tree before every repair.
 if {[info procs orfs_repair_timing_helper] eq ""} {
   rename repair_timing_helper orfs_repair_timing_helper
   proc repair_timing_helper {args} {
+    plw_set_port_latency
     for {set attempt 1} {1} {incr attempt} {
       if {![catch {orfs_repair_timing_helper -max_buffer_percent 100 {*}$args} message]} {
         return

@@ -10,6 +10,8 @@ if {![file exists $spef]} {
   error "no parasitics in $spef"
 }
 read_spef $spef
+source [file join [file dirname [info script]] pnr_latency.tcl]
+plw_set_port_latency
 
 set reports $::env(REPORTS_DIR)
 set figures [open $reports/7_corners.txt w]
