@@ -216,7 +216,14 @@ Constraints
 ``syn/constraint.sdc`` has one clock of 2,713 ps with 50 ps uncertainty on
 ``clk_i``. Every other input has a maximum delay of 40 % of the cycle and a
 minimum delay of 20 ps, and every output a maximum delay of 40 % of the cycle
-and a minimum delay of 20 ps. In ``plw_top``, ``rst_ni`` is a false path
+and a minimum delay of 20 ps. These port delays are taken from a virtual clock,
+``port_clock``, with the same period and uncertainty. Inside ``plw_top`` the
+flop that drives a unit input, or captures a unit output, sits on the same
+balanced clock tree as the unit's own flops, so in a layout the virtual clock
+is given the insertion delay of the unit's own tree as its source latency
+(see Layout below). Before clock tree synthesis both clocks are ideal and the
+virtual clock has no latency.
+In ``plw_top``, ``rst_ni`` is a false path
 because it is asynchronous at the pin and released through the synchronizer.
 In a unit, ``rst_ni`` is driven by the synchronizer's flop, so it keeps the
 input delays of every other input and recovery and removal are timed at every
@@ -557,16 +564,28 @@ loads the final database with the extracted parasitics of ``6_final.spef``
 and reports the worst setup and hold slack, total negative slack and clock
 skew of each corner, and counts the signal nets that have no wire.
 
-Every unit input has a minimum delay of 20 ps from the clock root, while the
-clock tree delays the unit's flops by much more. The flow's hold repair
-therefore buffers almost every input that reaches a flop. A unit with more
-input bits than flops, such as ``plw_descramble``, needs more buffers than
-the flow's default limit of 20 % of the instances, so ``syn/pnr_repair.tcl``
-raises the limit to 100 % and repeats the repair from the larger design when
-the limit is reached. The summary gives the number of hold buffers of each
-unit. Between two units the budget is pessimistic, because the launching flop
-of the other unit sits on the same clock tree, so most of these buffers would
-not be needed in ``plw_top``.
+Once the clock tree is built, ``syn/pnr_latency.tcl`` reads the shortest and
+longest insertion delay of ``core_clock`` from ``report_clock_latency`` and
+gives them to ``port_clock`` as its early and late source latency. It does so
+before every timing repair and again in ``syn/pnr_sta.tcl`` with the
+extracted parasitics. An SDC latency cannot differ by corner, so setup
+analysis takes the span at the slow corner (WC) and hold analysis the span at
+the fast corner (BC). An input is then launched at the earliest or latest
+edge that any flop of the unit sees, and an output is captured at the earliest
+or latest such edge, whichever is pessimistic for the check. Checking an
+output at the other corner is optimistic on the capturing side, and the unit
+that captures the output checks the same path as an input with the
+pessimistic edge. Before this latency was modelled, the 20 ps minimum input
+delay was counted from the clock root while the flops behind it were clocked
+after the whole insertion delay, and hold repair buffered almost every input
+(10,022 hold buffers in ``plw_report_wr``).
+
+``syn/pnr_repair.tcl`` also lets timing repair add as many buffers as the
+unit has instances, and repeats the repair from the larger design when that
+limit is reached, because a unit whose inputs mostly go straight to flops
+(``plw_descramble`` has more input bits than flops) can need more hold
+buffers than the flow's default limit of 20 % of the instances allows. The
+summary gives the number of hold buffers of each unit.
 
 Hold is repaired to 20 ps of slack (``HOLD_SLACK_MARGIN``) rather than to
 zero. The flow repairs on wires estimated from the global route, and the
