@@ -7,6 +7,7 @@ module plw_tb_clock_gate
     input logic               clk,
     input logic               in_reset,
     input logic               started,
+    input logic               test_enable,
     input plw_apb_req_t       apb_req,
     input plw_apb_rsp_t       apb_rsp,
     input logic               gate_enable,
@@ -27,6 +28,10 @@ module plw_tb_clock_gate
     int unsigned expiries;
     int unsigned reopens;
     int unsigned changes;
+    longint unsigned scan_idle_cycles;
+    longint unsigned scan_busy_cycles;
+    longint unsigned scan_alone_cycles;
+    int unsigned scan_busy_changes;
   } activity_t;
 
   activity_t segment;
@@ -42,6 +47,7 @@ module plw_tb_clock_gate
   logic [7:0] holdoff_at_need;
   bit was_open;
   bit was_holding;
+  bit was_scan;
 
   // Gated edges expected and seen since the last falling edge
   bit edge_expected;
@@ -57,13 +63,19 @@ module plw_tb_clock_gate
   endfunction
 
   function automatic void count(ref activity_t activity, input bit open, input bit forced,
-                                input bit closing, input bit expiry, input bit reopen);
+                                input bit closing, input bit expiry, input bit reopen,
+                                input bit scan, input bit needed, input bit scan_alone,
+                                input bit scan_change);
     if (open) activity.open_cycles++;
     else activity.closed_cycles++;
     if (forced) activity.forced_cycles++;
     if (closing) activity.closings++;
     if (expiry) activity.expiries++;
     if (reopen) activity.reopens++;
+    if (scan && needed) activity.scan_busy_cycles++;
+    if (scan && !needed) activity.scan_idle_cycles++;
+    if (scan_alone) activity.scan_alone_cycles++;
+    if (scan_change && needed) activity.scan_busy_changes++;
   endfunction
 
   // Check the enable of the cycle that ends at this edge against the rule
@@ -71,14 +83,18 @@ module plw_tb_clock_gate
     bit reset;
     bit needed;
     bit holding;
+    bit functional;
     bit expected;
     bit forced;
+    bit scan;
+    bit scan_alone;
     bit closing;
     logic enable;
     bit requests;
     bit write;
     logic [31:0] word;
     reset    = $sampled(in_reset);
+    scan     = $sampled(test_enable);
     needed   = $sampled(|context_valid || decoder_busy || outcome_valid || abort_valid);
     enable   = $sampled(gate_enable);
     requests = $sampled(|decoder_requests);
@@ -86,19 +102,25 @@ module plw_tb_clock_gate
     write    = write && $sampled(!apb_rsp.pslverr && apb_req.paddr == REG_CLK_CTRL);
 
     if (reset) begin
-      force_clock = 1'b0;
-      holdoff     = '0;
-      need_seen   = 1'b0;
-      was_open    = 1'b1;
-      was_holding = 1'b0;
-      expected    = 1'b1;
+      force_clock     = 1'b0;
+      holdoff         = '0;
+      need_seen       = 1'b0;
+      holdoff_at_need = '0;
+      was_open        = 1'b1;
+      was_holding     = 1'b0;
+      functional      = 1'b1;
+      expected        = 1'b1;
     end else begin
-      holding  = !needed && need_seen && since_need + 1 <= holdoff_at_need;
-      expected = force_clock || needed || holding;
-      forced  = enable && force_clock && !needed && !holding;
-      closing = was_open && !enable;
-      count(segment, enable, forced, closing, closing && was_holding, was_holding && needed);
-      count(total, enable, forced, closing, closing && was_holding, was_holding && needed);
+      holding    = !needed && need_seen && since_need + 1 <= holdoff_at_need;
+      functional = force_clock || needed || holding;
+      expected   = functional || scan;
+      forced     = enable && force_clock && !needed && !holding;
+      scan_alone = scan && !functional;
+      closing    = was_open && !(enable || scan);
+      count(segment, enable || scan, forced, closing, closing && was_holding,
+            was_holding && needed, scan, needed, scan_alone, scan != was_scan);
+      count(total, enable || scan, forced, closing, closing && was_holding, was_holding && needed,
+            scan, needed, scan_alone, scan != was_scan);
       if (needed) begin
         need_seen       = 1'b1;
         since_need      = 0;
@@ -106,23 +128,27 @@ module plw_tb_clock_gate
       end else if (since_need < 256) begin
         since_need++;
       end
-      was_open    = enable;
+      was_open    = enable || scan;
       was_holding = holding;
     end
+    was_scan = scan;
 
     if ($sampled(started)) begin
       assure(enable || !requests, $sformatf(
              "decoder clock closed while a decoder unit requests %08b", $sampled(decoder_requests)
              ));
-      assure(enable === expected, $sformatf(
-             "decoder clock enable %b, expected %b (work %b, FORCE_CLOCK %b, HOLDOFF %0d, %0d cycles after the last work, reset %b)",
+      // The probe is the enable pin of the gate cell, and test_enable_i enters at the cell's
+      // own test input, so the scan term is checked on the gated clock below
+      assure(enable === functional, $sformatf(
+             "decoder clock enable %b, expected %b (work %b, FORCE_CLOCK %b, HOLDOFF %0d, %0d cycles after the last work, reset %b, test_enable_i %b)",
              enable,
-             expected,
+             functional,
              needed,
              force_clock,
              holdoff_at_need,
              since_need,
-             reset
+             reset,
+             scan
              ));
     end
 
@@ -138,18 +164,19 @@ module plw_tb_clock_gate
       holdoff     = word[15:8];
     end
 
-    edge_expected = enable;
+    edge_expected = expected;
     edge_checked  = $sampled(started);
   end
 
-  // Check that the gated clock rose at this edge exactly when the enable was high
+  // Check that the gated clock rose at this edge exactly when the rule opened the gate
   always @(posedge gated_clock) gated_edges++;
 
   always @(negedge clk) begin
     if (edge_checked) begin
       assure(
           gated_edges == (edge_expected ? 1 : 0), $sformatf(
-          "decoder clock gave %0d edges in a cycle whose enable was %b", gated_edges, edge_expected
+          "decoder clock gave %0d edges in a cycle in which the rule gives %0d", gated_edges,
+          edge_expected ? 1 : 0
           ));
     end
     gated_edges = 0;
@@ -158,29 +185,38 @@ module plw_tb_clock_gate
   // Describe the activity after its open cycles
   function automatic string describe(activity_t activity);
     return $sformatf(
-        "%0d closed, %0d forced, %0d closings, %0d after hold-off, %0d reopened in hold-off, %0d HOLDOFF changes in hold-off",
+        "%0d closed, %0d forced, %0d closings, %0d after hold-off, %0d reopened in hold-off, %0d HOLDOFF changes in hold-off, test_enable_i high in %0d idle and %0d busy cycles, %0d open for it alone, %0d changes of it in busy cycles",
         activity.closed_cycles, activity.forced_cycles, activity.closings, activity.expiries,
-        activity.reopens, activity.changes);
+        activity.reopens, activity.changes, activity.scan_idle_cycles,
+        activity.scan_busy_cycles, activity.scan_alone_cycles, activity.scan_busy_changes);
   endfunction
 
   // Program check: the gate was seen working since the last one
   function automatic void expect_activity(int unsigned line, int unsigned closings,
                                           int unsigned expiries, int unsigned reopens,
-                                          int unsigned forced, int unsigned changes);
+                                          int unsigned forced, int unsigned changes,
+                                          int unsigned scan_idle, int unsigned scan_busy,
+                                          int unsigned scan_alone, int unsigned scan_changes);
     $display("[%0d] clock gate: %0d cycles open, %s", cycle, segment.open_cycles,
              describe(segment));
     check(
         segment.closings >= closings && segment.expiries >= expiries &&
             segment.reopens >= reopens && segment.forced_cycles >= forced &&
-            segment.changes >= changes,
+            segment.changes >= changes && segment.scan_idle_cycles >= scan_idle &&
+            segment.scan_busy_cycles >= scan_busy && segment.scan_alone_cycles >= scan_alone &&
+            segment.scan_busy_changes >= scan_changes,
         $sformatf(
-        "line %0d: clock gate activity below %0d closings, %0d after hold-off, %0d reopened, %0d forced, %0d changes",
+        "line %0d: clock gate activity below %0d closings, %0d after hold-off, %0d reopened, %0d forced, %0d changes, %0d idle and %0d busy cycles with test_enable_i high, %0d open for it alone, %0d changes of it in busy cycles",
         line,
         closings,
         expiries,
         reopens,
         forced,
-        changes
+        changes,
+        scan_idle,
+        scan_busy,
+        scan_alone,
+        scan_changes
         ));
     segment = '{default: 0};
   endfunction

@@ -12,6 +12,8 @@ module plw_tb_top;
 
   logic clk;
   logic rst_n;
+  logic test_enable;
+  bit scan_used;
   longint unsigned watchdog_limit;
 
   plw_tb_if bus_if (.clk(clk));
@@ -42,7 +44,7 @@ module plw_tb_top;
   u_dut (
       .clk_i(clk),
       .rst_ni(rst_n),
-      .test_enable_i(1'b0),
+      .test_enable_i(test_enable),
       .apb_req_i(bus_if.apb_req),
       .apb_rsp_o(bus_if.apb_rsp),
       .llr_req_o(bus_if.llr_req),
@@ -74,6 +76,10 @@ module plw_tb_top;
     $display("%0d reset cycles checked quiet at the ports and the internal handshakes",
              reset_cycles_checked);
     u_clock_gate.report();
+    if (scan_used) begin
+      check(u_clock_gate.total.scan_idle_cycles != 0 && u_clock_gate.total.scan_busy_cycles != 0,
+            "clock gate: test_enable_i was driven high but not checked in both idle and busy cycles");
+    end
 `endif
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     $finish;
@@ -160,7 +166,7 @@ module plw_tb_top;
     logic [31:0] data;
     logic [31:0] mask;
     logic [31:0] rdata;
-    int unsigned arg[5];
+    int unsigned arg[9];
     bit slverr;
     longint unsigned start_cycle;
     int unsigned start_okay;
@@ -342,12 +348,33 @@ module plw_tb_top;
           check(axi.okay_cycle[start_okay+arg[0]-1] - start_cycle <= arg[1], "throughput target");
         end
         "gate": begin
-          void'($sscanf(line, "gate %d %d %d %d %d", arg[0], arg[1], arg[2], arg[3], arg[4]));
+          arg = '{default: 0};
+          void'($sscanf(
+              line,
+              "gate %d %d %d %d %d %d %d %d %d",
+              arg[0],
+              arg[1],
+              arg[2],
+              arg[3],
+              arg[4],
+              arg[5],
+              arg[6],
+              arg[7],
+              arg[8]
+          ));
 `ifdef PLW_GATE_LEVEL
           check(1'b0, "gate step, which needs the clock gate probes of the RTL");
 `else
-          u_clock_gate.expect_activity(line_number, arg[0], arg[1], arg[2], arg[3], arg[4]);
+          u_clock_gate.expect_activity(line_number, arg[0], arg[1], arg[2], arg[3], arg[4], arg[5],
+                                       arg[6], arg[7], arg[8]);
 `endif
+        end
+        "scan": begin
+          void'($sscanf(line, "scan %d", arg[0]));
+          @(negedge clk);
+          test_enable = arg[0][0];
+          if (test_enable) scan_used = 1'b1;
+          $display("[%0d] test_enable_i %b", cycle, test_enable);
         end
         "statreset": begin
           board.wake_occasions = 0;
@@ -393,6 +420,7 @@ module plw_tb_top;
 
     // Start high and fall at once, so the asynchronous reset sees an edge
     rst_n = 1'b1;
+    test_enable = 1'b0;
     #1;
     rst_n = 1'b0;
     cycle = 0;
@@ -468,6 +496,7 @@ module plw_tb_top;
       .clk          (clk),
       .in_reset     (in_reset),
       .started      (first_edge_done),
+      .test_enable  (test_enable),
       .apb_req      (bus_if.apb_req),
       .apb_rsp      (bus_if.apb_rsp),
       .gate_enable  (u_dut.dec_clk_en),

@@ -261,6 +261,11 @@ class Scenario:
     def wait_records(self, count):
         self.op(f"waitrec {count}")
 
+    def scan(self, enable):
+        """Drive test_enable_i from the next falling edge on. The model has no decoder clock,
+        so its outputs do not depend on it."""
+        self.op(f"scan {int(enable)}")
+
     def watchdog(self, cycles):
         self.op(f"watchdog {cycles}")
 

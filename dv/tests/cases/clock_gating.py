@@ -41,11 +41,14 @@ def clock_ctrl(sc, force, holdoff):
     sc.read(CLK_CTRL)
 
 
-def gate(sc, closings=0, expiries=0, reopens=0, forced=0, changes=0):
+def gate(sc, closings=0, expiries=0, reopens=0, forced=0, changes=0, scan_idle=0, scan_busy=0,
+         scan_alone=0, scan_changes=0):
     """The gate must have closed, closed after a hold-off, reopened within a hold-off, stayed
-    open for FORCE_CLOCK alone and seen HOLDOFF changed during a hold-off at least this often
-    since the last call."""
-    sc.op(f"gate {closings} {expiries} {reopens} {forced} {changes}")
+    open for FORCE_CLOCK alone, seen HOLDOFF changed during a hold-off, been checked with
+    test_enable_i high in idle and in busy cycles, stayed open for test_enable_i alone and seen
+    test_enable_i change while the decoder had work at least this often since the last call."""
+    sc.op(f"gate {closings} {expiries} {reopens} {forced} {changes} {scan_idle} {scan_busy} "
+          f"{scan_alone} {scan_changes}")
 
 
 def occasion(sc, cfg, tag, base, hits=2):
