@@ -83,20 +83,29 @@ A checker (``dv/top/plw_tb_clock_gate.sv``) holds the decoder clock gate to
 the rule of Decoder clock in the *Plaster-WUS interface specification* in
 every cycle of every case. It probes the gate enable, the gated clock, both
 context valids, the decoder's busy flag and outcome valid and the decoder
-abort, and follows ``CLK_CTRL`` from the APB writes at the port. In each cycle
-after the first rising edge the enable must equal the rule: open in reset,
-while ``FORCE_CLOCK`` is set, while the decoder has work and for the
-``HOLDOFF`` cycles sampled in the last cycle with work, and closed otherwise.
-The gated clock must give exactly one rising edge in a cycle whose enable was
-high and none in any other, and while the gate is closed the sorter valids,
-the CRC start and event valids, the context and CRC interleaver read enables
-and the context releases must all be low. The CRC result valid is left out of
+abort, follows ``CLK_CTRL`` from the APB writes at the port, and sees
+``test_enable_i``, which the testbench drives. The gated clock must give
+exactly one rising edge in a cycle in which the rule opens the gate and none
+in any other: open in reset, while ``test_enable_i`` is high, while
+``FORCE_CLOCK`` is set, while the decoder has work and for the ``HOLDOFF``
+cycles sampled in the last cycle with work, and closed otherwise. The probed
+enable is the enable pin of the gate cell, and ``test_enable_i`` reaches the
+cell at its own test input, so the enable must follow the same rule without
+the ``test_enable_i`` term. While the enable is low the sorter valids, the
+CRC start and event valids, the context and CRC interleaver read enables and
+the context releases must all be low. The CRC result valid is left out of
 that list, because it stays high after a decode that ran to its end until the
-next trial starts, and the decoder reads it only while it waits for a result. ``test_enable_i`` is tied
-low, so its term of the rule is not exercised. The checker counts open,
-closed and forced cycles, closings, closings at the end of a hold-off,
-hold-offs cut short by new work and ``HOLDOFF`` writes during a hold-off, and
-each case prints the totals at its end.
+next trial starts, and the decoder reads it only while it waits for a result.
+
+The checker counts open, closed and forced cycles, closings, closings at the
+end of a hold-off, hold-offs cut short by new work and ``HOLDOFF`` writes
+during a hold-off. Out of reset it also counts the cycles with
+``test_enable_i`` high in which the decoder is idle and in which it has work,
+the cycles in which ``test_enable_i`` alone holds the gate open, and the
+changes of ``test_enable_i`` in cycles in which the decoder has work. Each case
+prints the totals at its end. A case that drives ``test_enable_i`` high fails
+when either the idle or the busy count is zero. Every case except
+``clock_scan`` holds ``test_enable_i`` low.
 
 Releases are polled, so when several come between two polls only their count
 and the newest tag are visible. The scoreboard advances over the expected
@@ -245,6 +254,20 @@ expiry or assertion.
        forced on; every record from the model, and after each setting the
        checker's counts must show the gate closing, closing after a
        hold-off, reopening within one, or held open by ``FORCE_CLOCK``
+     -
+   * - ``clock_scan``
+     - ``test_enable_i`` high before any configuration, then through
+       occasions with idle gaps under gating with no hold-off, with hold-offs
+       of 3 and 255 cycles and with ``FORCE_CLOCK`` set. It is then lowered
+       in an idle gap with no hold-off, so that the gate closes at once,
+       raised while the gate is closed and lowered again during a hold-off
+       of 255 cycles, raised and lowered while occasions decode, and held
+       high through a reset with the clock forced on. Three occasions with
+       ``test_enable_i`` low and a hold-off of 3 cycles end the case. Every
+       record and decision comes from the model, and after each stretch the
+       checker's counts must show ``test_enable_i`` high in idle and busy
+       cycles, the gate held open by it alone, and its changes while the
+       decoder has work
      -
    * - ``ctrl_bits``
      - every subset of ``FLUSH``, ``COMMIT``, ``ABORT`` and
@@ -675,12 +698,17 @@ record words, tags and LLR beat data are hexadecimal, and every other number
    * - ``statreset``, ``wakemean T``
      - clear the wake-up statistics, then check the mean decodes per wake-up
        occasion against T / 1,000
-   * - ``gate C E R F H``
+   * - ``gate C E R F H I B S T``
      - since the last ``gate`` step the decoder clock gate closed at least C
        times, at least E of them at the end of a hold-off, new work came
        within a hold-off at least R times, the gate was open for
-       ``FORCE_CLOCK`` alone for at least F cycles, and ``HOLDOFF`` was
-       changed during a hold-off at least H times
+       ``FORCE_CLOCK`` alone for at least F cycles, ``HOLDOFF`` was
+       changed during a hold-off at least H times, and ``test_enable_i`` was
+       high in at least I idle and B busy cycles, holding the gate open
+       alone in at least S of them, and changed at least T times while the
+       decoder had work
+   * - ``scan E``
+     - drive ``test_enable_i`` to E from the next falling clock edge
    * - ``watchdog N``, ``say text``, ``end``
      - watchdog limit, a progress message, the end of the program
 
@@ -1075,8 +1103,6 @@ The following are not checked at the top level:
   because the ports show the pop only through ``QUEUE_STATUS``, so
   ``flush_pop`` accepts either outcome when the head leaves within two cycles
   of the flush;
-* the decoder clock gate with ``test_enable_i`` high, which the testbench
-  ties low;
 * ``RING_RD_PTR`` written more than the ring size behind ``RING_WR_PTR``.
 
 The queue-fill steps take the block as stalled once the queue level has held
