@@ -55,9 +55,10 @@ dormancy decision.
   simulation runs on the models in `rtl/macros`.
 - A decoder clock gate, which is the library's integrated clock-gate cell in
   synthesis and a latch-and-AND model in simulation. It is open while the
-  decoder has work and for `CLK_CTRL.HOLDOFF` idle cycles after, or always
-  with `CLK_CTRL.FORCE_CLOCK`, and every top-level test checks the gate
-  against that rule in every cycle.
+  decoder has work and for `CLK_CTRL.HOLDOFF` idle cycles after, and always
+  with `CLK_CTRL.FORCE_CLOCK` or with `test_enable_i` high. Every top-level
+  test checks the gate against that rule in every cycle, and the case
+  `clock_scan` drives `test_enable_i` high across idle and busy stretches.
 
 The interface, registers and record formats are in `doc/interface.rst`, the
 decoder algorithm and its schedule in `doc/decoder.rst`, the reference model
@@ -178,7 +179,6 @@ size. The statistical figures, their methods and confidence bounds are in
 | Descrambler layout misses setup by 0.4 ps | the ready is gated with the reset, so `rst_ni` reaches `trial_ready_o` through one gate and gets the 20 % of the cycle that the port budgets leave an input-to-output path, of which ten hold buffers on `rst_ni` take about 300 ps; in `plw_top` that input is the reset synchronizer's output, which no layout builds, so the path is not measured there; gating the ready with a flop that leaves reset one cycle later would remove it |
 | Decoder not laid out | at two list paths, the smallest size, the flow's synthesis gives 94,582 cells, which at the measured router memory needs about 28 GB, more than the build machine's 24 GB; the decoder's timing is the `make synth` figure before placement |
 | Decoder clock tree not measured | the decoder clock gate and the reset synchronizer sit in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks and the path from the synchronizer to the gate's enable are not measured |
-| Decoder clock gate with `test_enable_i` high not checked | the top-level testbench ties `test_enable_i` low, so the term of the gate rule that holds the gate open for scan is not exercised |
 | Some register header fields checked against the specification only | the model holds no field layout for `AXI_ERROR`, for the two fields of `CLK_CTRL` or for the widths of the `CFG_ERROR` fields, so `make test-model` takes those from the interface specification's register table and checks only the model's writable bits of `CLK_CTRL` and positions of the `CFG_ERROR` fields against them |
 | CI above the half-hour aim | on six cores `.ci/run` took 39 minutes (lint, test and elab 16.4) with a synthesis and a layout on the same cores, and on two cores 105 minutes with other jobs beside it; an unloaded run was not measured, and the new top-level cases and proofs of this release added to both |
 | Two mutant proofs rest on stated limits | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction); without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants) |
