@@ -16,6 +16,9 @@ K_MAX = 164
 NUM_RNTIS = 8
 LLR_SCALE = 16
 RESULT_CODE = {"HIT": 0, "CRC_FAIL": 1, "EARLY_STOP": 2, "ABORTED": 3}
+STEP_F, STEP_G, END = "F", "G", "END"
+OP_CODE = {STEP_F: 0, STEP_G: 1, decoder.RATE0: 2, decoder.RATE1: 3, decoder.REPETITION: 4,
+           decoder.SPC: 5, END: 6}
 
 
 def quantize(samples, scale=LLR_SCALE):
@@ -40,10 +43,11 @@ class Writer:
         self.handle = open(path, "w", encoding="ascii")
         self.count = 0
         self.tag = 0
+        self.verbose = True
 
     def trial(self, label, A, E, L, rntis, llr_e=None, llr_n=None, tag=None,
               abort_delay=0, expect_abort=False, mother=None, bank=0, abort_bank=None,
-              retire=True):
+              retire=True, outcome=None):
         K, N, mode = polar.code_params(A, E)
         if mother is not None:
             N, mode = mother, "direct"
@@ -59,7 +63,8 @@ class Writer:
         if expect_abort:
             result, rnti_idx, metric, bits = "ABORTED", 0, 0, np.zeros(K, dtype=int)
         else:
-            outcome = decoder.decode(llr_n, frozen, K, A, L, rntis)
+            if outcome is None:
+                outcome = decoder.decode(llr_n, frozen, K, A, L, rntis)
             result = outcome.result
             if result != "EARLY_STOP" and abort_delay == 0:
                 selections = outcome.selections
@@ -85,9 +90,13 @@ class Writer:
         self.handle.write(f"F {pack(frozen_bits, 1, N_MAX)}\n")
         self.handle.write(f"P {pack(pi, 8, K_MAX)}\n")
         self.handle.write(f"L {pack(llr, 8, N_MAX)}\n")
+        stream = instruction_stream(frozen)
+        words = " ".join(" ".join(str(x) for x in instruction) for instruction in stream)
+        self.handle.write(f"S {instruction_cycles(frozen, L)} {len(stream)} {words}\n")
         self.handle.write(f"B {pack(bits, 1, K_MAX)}\n")
         self.count += 1
-        print(f"  {label:28s} A={A:3d} E={E:4d} N={N:3d} {mode:11s} L={L} -> {result}")
+        if self.verbose:
+            print(f"  {label:28s} A={A:3d} E={E:4d} N={N:3d} {mode:11s} L={L} -> {result}")
         return result
 
     def close(self):
@@ -117,6 +126,37 @@ def instruction_cycles(frozen, L):
         node_end = 1 << (up - 4) if following < N and up > 4 else 1
         total += 4 + max(1, size // 16) + 3 * selections + node_end
     return total
+
+
+def instruction_stream(frozen):
+    """Walker instructions of the model's schedule as (op, stage, up stage, last, first bit).
+
+    A field that the decoder does not use is -1 and is not compared: the return
+    stage, last flag and first bit of an f or g step, the return stage of the last
+    node, and all but the last flag of the end instruction.
+    """
+    N = len(frozen)
+    nodes = decoder.schedule(frozen, 1).nodes
+    info_before = np.concatenate([[0], np.cumsum(~np.asarray(frozen, dtype=bool))])
+    stream = []
+
+    def emit(index):
+        kind, offset, size = nodes[index]
+        stage = size.bit_length() - 1
+        if kind == decoder.SPLIT:
+            stream.append((OP_CODE[STEP_F], stage - 1, -1, -1, -1))
+            index = emit(index + 1)
+            stream.append((OP_CODE[STEP_G], stage - 1, -1, -1, -1))
+            return emit(index)
+        following = offset + size
+        last = following == N
+        up = -1 if last else (following & -following).bit_length() - 1
+        stream.append((OP_CODE[kind], stage, up, int(last), int(info_before[offset])))
+        return index + 1
+
+    emit(0)
+    stream.append((OP_CODE[END], -1, -1, 1, -1))
+    return stream
 
 
 def code_table():

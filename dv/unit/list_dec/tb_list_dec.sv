@@ -12,6 +12,8 @@ module tb_list_dec #(
   localparam int unsigned TRIAL_WATCHDOG = 20000;
   localparam int unsigned ABORT_BOUND = 16;
   localparam int unsigned WORST_BUDGET = 1250;
+  localparam int unsigned INSTR_FIELDS = 5;
+  localparam string CODE_PREFIX = "code_";
 
   logic clk;
   logic rst_n;
@@ -167,6 +169,9 @@ module tb_list_dec #(
     int                 rnti_idx;
     int                 metric;
     int                 selections;
+    int                 cost;
+    int                 sched_first;
+    int                 sched_count;
     logic [N_MAX-1:0]   frozen;
     logic [K_MAX*8-1:0] pi;
     logic [N_MAX*8-1:0] llr;
@@ -174,6 +179,7 @@ module tb_list_dec #(
   } trial_t;
 
   trial_t trials        [$];
+  int     sched_fields  [$];
   int     passed;
   int     failed;
   longint cycle;
@@ -195,6 +201,8 @@ module tb_list_dec #(
     int     code;
     string  kind;
     trial_t trial;
+    int     field;
+    bit     has_sched;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("FAIL cannot open %s", path);
@@ -240,6 +248,19 @@ module tb_list_dec #(
           $display("FAIL unparsed trial line in %s", path);
           failed++;
         end
+        has_sched = 1'b0;
+      end else if (kind == "S") begin
+        code = $fscanf(fd, "%d %d", trial.cost, trial.sched_count);
+        trial.sched_first = sched_fields.size();
+        for (int i = 0; i < INSTR_FIELDS * trial.sched_count; i++) begin
+          code += $fscanf(fd, "%d", field);
+          sched_fields.push_back(field);
+        end
+        if (code != 2 + INSTR_FIELDS * trial.sched_count) begin
+          $display("FAIL unparsed schedule of %s", trial.label);
+          failed++;
+        end
+        has_sched = 1'b1;
       end else if (kind == "F") begin
         code = $fscanf(fd, "%h", trial.frozen);
       end else if (kind == "P") begin
@@ -248,6 +269,10 @@ module tb_list_dec #(
         code = $fscanf(fd, "%h", trial.llr);
       end else if (kind == "B") begin
         code = $fscanf(fd, "%h", trial.bits);
+        if (!has_sched) begin
+          $display("FAIL %s has no schedule", trial.label);
+          failed++;
+        end
         trials.push_back(trial);
       end else begin
         $display("FAIL unknown record %s", kind);
@@ -311,6 +336,139 @@ module tb_list_dec #(
     end
   end
 
+  // Record the walker's instructions as the decoder takes them, from each trial start
+  plw_dec_instr_t seen_instr[$];
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1 || u_list_dec.u_sched.start_i === 1'b1) begin
+      seen_instr.delete();
+    end else if (u_list_dec.u_sched.instr_valid_o === 1'b1
+                 && u_list_dec.u_sched.instr_ready_i === 1'b1) begin
+      seen_instr.push_back(u_list_dec.u_sched.instr_o);
+    end
+  end
+
+  // Count the cycles of a trial in which the CRC check holds the decoder
+  int crc_holds;
+  bit finish_sent;
+
+  always @(posedge clk) begin
+    if (busy !== 1'b1) begin
+      crc_holds   <= 0;
+      finish_sent <= 1'b0;
+    end else begin
+      if ((crc_event_valid === 1'b1 && crc_event_ready !== 1'b1)
+          || (finish_sent && crc_result_valid !== 1'b1)) begin
+        crc_holds <= crc_holds + 1;
+      end
+      if (crc_event_valid === 1'b1 && crc_event_ready === 1'b1 && crc_event.kind == EV_FINISH) begin
+        finish_sent <= 1'b1;
+      end
+    end
+  end
+
+  // Model instruction codes: f, g, Rate-0, Rate-1, repetition, SPC, end
+  function automatic int walker_op_code(plw_dec_op_e op);
+    case (op)
+      OP_F: return 0;
+      OP_G: return 1;
+      OP_RATE0: return 2;
+      OP_RATE1: return 3;
+      OP_REP: return 4;
+      OP_SPC: return 5;
+      OP_END: return 6;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic bit field_matches(int expected, int seen);
+    return expected < 0 || expected == seen;
+  endfunction
+
+  function automatic string fields_text(int fields[INSTR_FIELDS]);
+    string text;
+    text = "";
+    foreach (fields[f]) begin
+      text = {text, $sformatf(" %0d", fields[f])};
+    end
+    return text;
+  endfunction
+
+  // Compare the walk with the model's schedule, or with its start when the trial stopped early
+  function automatic void check_walk(trial_t trial, bit whole);
+    int    base;
+    int    seen       [INSTR_FIELDS];
+    int    expected   [INSTR_FIELDS];
+    string difference;
+    difference = "";
+    for (int i = 0; i < seen_instr.size() && i < trial.sched_count && difference == ""; i++) begin
+      base = trial.sched_first + INSTR_FIELDS * i;
+      seen = '{
+          walker_op_code(seen_instr[i].op),
+          int'(seen_instr[i].stage),
+          int'(seen_instr[i].up_stage),
+          int'(seen_instr[i].last),
+          int'(seen_instr[i].k_start)
+      };
+      for (int f = 0; f < INSTR_FIELDS; f++) begin
+        expected[f] = sched_fields[base+f];
+      end
+      for (int f = 0; f < INSTR_FIELDS; f++) begin
+        if (!field_matches(expected[f], seen[f])) begin
+          difference = {
+            $sformatf("instruction %0d (op stage up last k): model", i),
+            fields_text(expected),
+            ", walker",
+            fields_text(seen)
+          };
+          break;
+        end
+      end
+    end
+    if (difference == "" && (seen_instr.size() > trial.sched_count
+                             || (whole && seen_instr.size() != trial.sched_count))) begin
+      difference = $sformatf("its end, %0d instructions against the model's %0d", seen_instr.size(),
+                             trial.sched_count);
+    end
+    if (difference != "") begin
+      $display("  walker differs from the model schedule at %s", difference);
+    end
+    check(difference == "", $sformatf("%s walker stream", trial.label));
+  endfunction
+
+  // Longest code trial, largest model bound and most CRC holds per list size
+  int    code_trials          [4];
+  int    code_longest         [4];
+  string code_longest_label   [4];
+  int    code_longest_cost    [4];
+  int    code_longest_holds   [4];
+  int    code_costliest       [4];
+  string code_costliest_label [4];
+  int    code_most_holds      [4];
+  string code_most_holds_label[4];
+
+  function automatic void record_code(trial_t trial, int elapsed, int holds);
+    int l;
+    l = trial.list_log2;
+    code_trials[l]++;
+    if (elapsed > code_longest[l]) begin
+      code_longest[l] = elapsed;
+      code_longest_label[l] = trial.label;
+      code_longest_cost[l] = trial.cost;
+      code_longest_holds[l] = holds;
+    end
+    if (trial.cost > code_costliest[l]) begin
+      code_costliest[l] = trial.cost;
+      code_costliest_label[l] = trial.label;
+    end
+    if (holds > code_most_holds[l]) begin
+      code_most_holds[l] = holds;
+      code_most_holds_label[l] = trial.label;
+    end
+    check(elapsed <= WORST_BUDGET, $sformatf(
+          "%s took %0d cycles, budget %0d", trial.label, elapsed, WORST_BUDGET));
+  endfunction
+
   // Fill the two contexts alternately, as the rate recovery does
   int feed_index;
   int feed_slot;
@@ -372,6 +530,8 @@ module tb_list_dec #(
     int     elapsed;
     trial_t trial;
     bit     good;
+    bit     whole;
+    int     holds;
     index = 0;
     foreach (trials[i]) begin
       trial = trials[i];
@@ -405,6 +565,8 @@ module tb_list_dec #(
         continue;
       end
       elapsed = int'(cycle - start_cycle) + 1;
+      holds = crc_holds;
+      whole = plw_result_e'(trial.result) inside {RES_HIT, RES_CRC_FAIL};
       good = (outcome.occ_tag == occ_tag_t'(trial.tag))
              && (outcome.cand_idx == cand_idx_t'(trial.cand))
              && (outcome.result == plw_result_e'(trial.result))
@@ -414,8 +576,8 @@ module tb_list_dec #(
       $display("trial %0d %-28s L=%0d cycles=%0d selections=%0d result=%0d/%0d %s", i, trial.label,
                1 << trial.list_log2, elapsed, selections, outcome.result, trial.result,
                good ? "ok" : "MISMATCH");
-      $display("  rnti=%0d/%0d metric=%0d/%0d", outcome.rnti_idx, trial.rnti_idx, outcome.metric,
-               trial.metric);
+      $display("  rnti=%0d/%0d metric=%0d/%0d bound=%0d holds=%0d", outcome.rnti_idx,
+               trial.rnti_idx, outcome.metric, trial.metric, trial.cost, holds);
       if (!good && outcome.bits != trial.bits) begin
         $display("  bits got %h", outcome.bits);
         $display("  bits exp %h", trial.bits);
@@ -424,6 +586,17 @@ module tb_list_dec #(
       if (trial.selections >= 0) begin
         check(selections == trial.selections, $sformatf(
               "%s made %0d selections, model %0d", trial.label, selections, trial.selections));
+      end
+      check_walk(trial, whole);
+      if (whole) begin
+        check(
+            elapsed <= trial.cost + holds, $sformatf(
+            "%s took %0d cycles, bound %0d, %0d CRC holds", trial.label, elapsed, trial.cost, holds
+            ));
+      end
+      if (trial.label.substr(0, CODE_PREFIX.len() - 1) == CODE_PREFIX) begin
+        check(whole, $sformatf("%s does not run to its end", trial.label));
+        record_code(trial, elapsed, holds);
       end
       if (abort_cycle >= 0) begin
         check(cycle - abort_cycle <= ABORT_BOUND, $sformatf(
@@ -467,6 +640,10 @@ module tb_list_dec #(
     queue_stalls = 0;
     for (int l = 0; l < 4; l++) begin
       worst_cycles[l] = -1;
+      code_trials[l] = 0;
+      code_longest[l] = -1;
+      code_costliest[l] = -1;
+      code_most_holds[l] = -1;
     end
     read_vectors(path);
     $display("read %0d trials from %s", trials.size(), path);
@@ -481,6 +658,16 @@ module tb_list_dec #(
     for (int l = 0; l < 4; l++) begin
       if (worst_cycles[l] >= 0) begin
         $display("worst trial L=%0d: %0d cycles", 1 << l, worst_cycles[l]);
+      end
+    end
+    for (int l = 0; l < 4; l++) begin
+      if (code_trials[l] > 0) begin
+        $display("codes L=%0d: %0d trials, longest %s %0d cycles (bound %0d, %0d CRC holds)",
+                 1 << l, code_trials[l], code_longest_label[l], code_longest[l],
+                 code_longest_cost[l], code_longest_holds[l]);
+        $display("codes L=%0d: largest bound %s %0d cycles, most CRC holds %s %0d cycles", 1 << l,
+                 code_costliest_label[l], code_costliest[l], code_most_holds_label[l],
+                 code_most_holds[l]);
       end
     end
     $display("CRC queue full for %0d decoder cycles", queue_stalls);
