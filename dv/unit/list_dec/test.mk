@@ -7,8 +7,9 @@ LIST_DEC_RTL := rtl/plw_pkg.sv rtl/plw_dec_pkg.sv rtl/plw_crc_rom.sv rtl/plw_pm_
   rtl/plw_list_dec_fg.sv rtl/plw_list_dec_leaf.sv rtl/plw_list_dec_psum.sv rtl/plw_list_dec_paths.sv rtl/plw_list_dec.sv
 LIST_DEC_LISTS ?= 1,2,4,8
 LIST_DEC_RANDOM ?= 24
+LIST_DEC_CODE_DEPTHS ?= 4
 
-.PHONY: test-list_dec
+.PHONY: test-list_dec test-list_dec-codes
 
 # Product queue depth, and a two-entry CRC queue that makes the decoder wait on it
 $(LIST_DEC_BUILD)/obj_q%/Vtb_list_dec: $(LIST_DEC_RTL) $(LIST_DEC_TB) dv/unit/list_dec/test.mk
@@ -35,4 +36,26 @@ test-list_dec: $(LIST_DEC_BUILD)/obj_q4/Vtb_list_dec $(LIST_DEC_BUILD)/obj_q2/Vt
 	    { echo "test-list_dec failed at CRC queue depth $$depth"; exit 1; }; \
 	done
 
-UNIT_TESTS += test-list_dec
+# Every legal code at every list size, at the product CRC queue depth unless asked otherwise
+$(LIST_DEC_BUILD)/codes.txt: dv/unit/list_dec/gen_codes.py dv/unit/list_dec/gen_vectors.py \
+  $(wildcard dv/model/plw_model/*.py) $(VENV)/.done
+	@echo "== list decoder vectors, every legal code"
+	mkdir -p $(LIST_DEC_BUILD)
+	$(PYTHON) dv/unit/list_dec/gen_codes.py --out $@ --costs $(LIST_DEC_BUILD)/code_costs.txt \
+	  --seed $(SEED) --lists $(LIST_DEC_LISTS)
+
+test-list_dec-codes: $(LIST_DEC_CODE_DEPTHS:%=$(LIST_DEC_BUILD)/obj_q%/Vtb_list_dec) \
+  $(LIST_DEC_BUILD)/codes.txt
+	@for depth in $(LIST_DEC_CODE_DEPTHS); do \
+	  echo "== list decoder, every legal code, CRC queue depth $$depth"; \
+	  set -o pipefail; $(LIST_DEC_BUILD)/obj_q$$depth/Vtb_list_dec \
+	    +vectors=$(LIST_DEC_BUILD)/codes.txt $(VSIM_RUN_FLAGS) \
+	    > $(LIST_DEC_BUILD)/sim_codes_q$$depth.log 2>&1 || \
+	    { tail -20 $(LIST_DEC_BUILD)/sim_codes_q$$depth.log; exit 1; }; \
+	  grep -E '^(FAIL|  walker differs|codes|CRC queue|[0-9]+ passed)' \
+	    $(LIST_DEC_BUILD)/sim_codes_q$$depth.log; \
+	  grep -Eq '^[0-9]+ passed, 0 failed$$' $(LIST_DEC_BUILD)/sim_codes_q$$depth.log || \
+	    { echo "test-list_dec-codes failed at CRC queue depth $$depth"; exit 1; }; \
+	done
+
+UNIT_TESTS += test-list_dec test-list_dec-codes
