@@ -158,8 +158,10 @@ ahead of the datapath. The node types never sit on the datapath's timing
 path.
 
 For the worst trial (A = 140, aggregation level 16, E = 1,728, N = 512) the
-frozen set gives the following schedule. The counts come from the reference
-model's schedule function and match the walker's instruction stream.
+frozen set gives the following schedule. Aggregation level 8 gives the same
+code, because a repetition code's frozen set does not depend on E. The counts
+come from the reference model's schedule function, and the walker issues
+exactly this schedule (see Legal codes below).
 
 .. list-table:: Worst-trial schedule
    :header-rows: 1
@@ -203,27 +205,90 @@ node in lockstep. The cost of each instruction in cycles is:
 
 With these costs the worst trial needs 151 dispatches, 230 step cycles, 262
 node cycles, the extra node-end cycles of the returns to stages 5 to 8, and
-three cycles per selection. The measured figures below also contain the trial
-start and the final CRC check, which waits for the CRC queue to drain.
+three cycles per selection. A decode also takes two cycles for the trial
+start and the walker's first instruction and three for the end instruction,
+and it waits in every cycle in which the CRC check holds it: an event that
+the CRC queue does not accept, or the final result after the finish event.
+The sum of the costs over a schedule, with the start and the end, is the
+model bound of the code at that list size.
 
-.. list-table:: Worst trial, context hand-over to outcome (``make test-list_dec``)
+Legal codes
+~~~~~~~~~~~
+
+The decoder only ever sees a finite set of codes. A payload size A from 12
+to 140 at aggregation level 1, 2, 4, 8 or 16 is a legal code when K = A + 24
+does not exceed E = 108 × AL, and rate recovery then fixes N, the
+rate-matching mode and the frozen set. There are 589 legal codes, 73 at
+aggregation level 1 (A up to 84) and 129 at each other level. They use N =
+128 (73 codes, puncturing and shortening), 256 (129 codes, puncturing and
+shortening) and 512 (387 codes, puncturing and repetition), and none uses N
+= 32 or 64. They have 391 distinct frozen sets, because a repetition code at
+N = 512 has the same frozen set at aggregation levels 8 and 16.
+
+``make test-list_dec-codes`` decodes every legal code at every list size,
+2,356 trials, each with a codeword that the model encodes from a random
+payload and passes through light noise (σ = 0.2 at 16 LLR steps per unit,
+noise-free where the model would stop early), so that every trial runs to
+its end. For every trial it checks the outcome against the model, the
+walker's instruction stream against the model's schedule instruction by
+instruction, the length from context hand-over to outcome against the model
+bound plus the CRC holds, and the length against the 1,250-cycle budget. A
+walker instruction carries its kind and stage, and a node also carries its
+first decoded bit, whether it is the last node, and the stage that it
+returns to (except for the last node). ``make test-list_dec`` applies the
+same walker and bound checks to its own trials, and to the start of the
+stream in trials that stop early.
+
+In every trial, the length was exactly the model bound plus the CRC holds.
+The worst code at every list size is A = 140 at aggregation level 8 or 16.
+The walker check was shown to fail on a copy of the walker that no longer
+takes a four-position SPC node: 2,312 of the 2,356 trials reported the first
+instruction that differs.
+
+.. list-table:: Legal codes, context hand-over to outcome (``make test-list_dec-codes``)
    :header-rows: 1
 
    * - L
-     - Cycles
+     - Largest model bound
+     - Longest trial
+     - CRC holds in it
+     - Most CRC holds, any code
      - Budget
    * - 1
+     - 732
      - 760
+     - 28
+     - 28
      - 1,250
    * - 2
+     - 801
      - 825
+     - 24
+     - 24
      - 1,250
    * - 4
-     - 947
+     - 927
+     - 944
+     - 17
+     - 17
      - 1,250
    * - 8
-     - 1,073
+     - 1,053
+     - 1,068
+     - 15
+     - 15
      - 1,250
+
+These figures use the product's four-entry CRC queue. With the two-entry
+queue that ``make test-list_dec`` also runs (``make test-list_dec-codes
+LIST_DEC_CODE_DEPTHS=2``), the longest trials take 760, 825, 947 and 1,073
+cycles at L = 1, 2, 4 and 8, with at most 28, 24, 20 and 20 CRC holds.
+
+The CRC holds are measured, not proved. Each code runs once per list size
+with one payload and one RNTI, and the trials of ``make test-list_dec``
+show the same holds for a clean and a noisy trial of one code and for one
+and four RNTIs. An early stop or an abort ends a trial sooner, so neither is
+part of these figures.
 
 Microarchitecture
 -----------------
@@ -559,8 +624,9 @@ trials that the reference model encodes, passes through AWGN, quantizes and
 rate-recovers, with the expected outcome from the model's decoder. The
 testbench plays the rate recovery side of the two contexts, stalls the
 outcome at random, and compares result, RNTI index, metric and decoded bits
-of every trial, and the number of selections of every trial that runs to the
-end. The trials cover every list size, N = 64 (built directly,
+of every trial, the number of selections of every trial that runs to the
+end, and the walker's instructions and the decode length as described under
+Legal codes. The trials cover every list size, N = 64 (built directly,
 because no DCI size reaches it through rate matching) and N = 128 to 512 in
 all three rate-matching modes, noise-only trials, several RNTIs per
 candidate, an RNTI set that misses the sent RNTI, two paths that pass the
@@ -572,4 +638,6 @@ trial of the first bank after its mark is cleared, a reset in the middle of a tr
 size. N = 32 cannot carry the smallest K of 36 and is not tested. The same
 trials run a second time with a two-entry CRC queue, so that the decoder
 waits on a full queue, which the four-entry queue never fills in these
-trials.
+trials. ``make test-list_dec-codes`` then decodes every legal code at every
+list size with the four-entry queue. Both targets are part of ``make
+test``.

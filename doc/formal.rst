@@ -417,23 +417,31 @@ which cost N / 16 + 2 each.
      - 842
      - 1,250
 
-For N = 64, the smallest code that carries a DCI, this leaves 408 cycles of
-the budget for H. H itself is not bounded by a proof, because the CRC check
+For N = 64, the smallest code that can hold K = 36, this leaves 408 cycles
+of the budget for H, although rate recovery never chooses N below 128. H itself is not bounded by a proof, because the CRC check
 is free in these harnesses. Its queue applies one permutation or one decoded
 bit per cycle, and the final check waits for it to drain.
 
 The same argument gives 6,838 cycles at N = 512 for an arbitrary frozen
 mask, far above the 1,250-cycle budget, so it does not bound the worst
-trial. That trial's schedule has 50 splits and 51 nodes, not the all-split
-tree. Summed over the reference model's schedule for it, the proved costs
-come to 732, 801, 927 and 1,053 cycles at L = 1, 2, 4 and 8, printed by the
-vector step of ``make test-list_dec``. That makes the worst trial at most
+trial. The decoder only sees the legal codes of the decoder algorithm
+document (section Legal codes), which use N = 128 to 512 and have far fewer
+splits than the all-split tree. Summed over the reference model's schedule,
+the proved costs of the worst of them (A = 140 at aggregation level 8 or 16,
+50 splits and 51 nodes) come to 732, 801, 927 and 1,053 cycles at L = 1, 2,
+4 and 8, and no legal code sums to more. That makes every legal code at most
 1,053 + H cycles at L = 8, which is below the budget while H stays below 197
-cycles. The measured lengths of 760, 825, 947 and 1,073 cycles are 28, 24,
-20 and 20 cycles above these sums. This figure rests on two things that are not proved:
-that the walker issues exactly the model's schedule for this mask, which the
-decoder test checks only through the number of selections, and the bound on
-H.
+cycles.
+
+This rests on two things that are not proved. The first is that the walker
+issues exactly the model's schedule. ``make test-list_dec-codes`` checks
+this instruction by instruction for every legal code in simulation, and
+because the walker restarts at every trial start and reads nothing but N,
+the frozen mask and the handshake, one walk per code covers it. The second
+is the bound on H. The same target measured H at 15 cycles or fewer at L =
+8 (28 at L = 1) with one payload per code and list size, and every trial
+took exactly the sum of its costs plus its H, so the worst trial takes
+1,068 cycles at L = 8.
 
 Results
 -------
