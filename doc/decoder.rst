@@ -227,17 +227,18 @@ N = 512 has the same frozen set at aggregation levels 8 and 16.
 
 ``make test-list_dec-codes`` decodes every legal code at every list size,
 2,356 trials, each with a codeword that the model encodes from a random
-payload and passes through light noise (σ = 0.2 at 16 LLR steps per unit,
-noise-free where the model would stop early), so that every trial runs to
-its end. For every trial it checks the outcome against the model, the
+payload and passes through light noise (standard deviation 0.2 of the
+signal, which is 16 LLR steps), or sends noise-free where the model would
+stop early, so that every trial runs to its end. For every trial it checks the outcome against the model, the
 walker's instruction stream against the model's schedule instruction by
 instruction, the length from context hand-over to outcome against the model
 bound plus the CRC holds, and the length against the 1,250-cycle budget. A
 walker instruction carries its kind and stage, and a node also carries its
 first decoded bit, whether it is the last node, and the stage that it
 returns to (except for the last node). ``make test-list_dec`` applies the
-same walker and bound checks to its own trials, and to the start of the
-stream in trials that stop early.
+walker and bound checks to its own trials that run to their end, and
+compares the instructions of a trial that stops early with the start of the
+model's schedule.
 
 In every trial, the length was exactly the model bound plus the CRC holds.
 The worst code at every list size is A = 140 at aggregation level 8 or 16.
@@ -286,8 +287,8 @@ cycles at L = 1, 2, 4 and 8, with at most 28, 24, 20 and 20 CRC holds.
 
 The CRC holds are measured, not proved. Each code runs once per list size
 with one payload and one RNTI, and the trials of ``make test-list_dec``
-show the same holds for a clean and a noisy trial of one code and for one
-and four RNTIs. An early stop or an abort ends a trial sooner, so neither is
+show the same holds for a clean and a noisy trial of one code, with one and
+four RNTIs, wherever both run to their end. An early stop or an abort ends a trial sooner, so neither is
 part of these figures.
 
 Microarchitecture
