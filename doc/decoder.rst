@@ -286,7 +286,9 @@ LIST_DEC_CODE_DEPTHS=2``), the longest trials take 760, 825, 947 and 1,073
 cycles at L = 1, 2, 4 and 8, with at most 28, 24, 20 and 20 CRC holds.
 
 The CRC holds are measured, not proved. Each code runs once per list size
-with one payload and one RNTI, and the trials of ``make test-list_dec``
+with one payload and one RNTI. A run with ``SEED=2``, which draws other
+payloads and noise, gave the same figures, and the trials of ``make
+test-list_dec``
 show the same holds for a clean and a noisy trial of one code, with one and
 four RNTIs, wherever both run to their end. An early stop or an abort ends a trial sooner, so neither is
 part of these figures.
