@@ -5,7 +5,7 @@ COVER_BUILD := $(BUILD)/cover
 COVER_DATA := $(COVER_BUILD)/data
 COVER_DIR := dv/cover
 COVER_MIN ?= 90
-COVER_UNIT_TESTS := test-cand_gen test-list_dec test-rate_recover test-formal-sim test-llr_fetch \
+COVER_UNIT_TESTS := test-cand_gen test-list_dec test-list_dec-codes test-rate_recover test-formal-sim test-llr_fetch \
   test-crc_check
 COVER_TESTS = $(COVER_UNIT_TESTS) $(filter-out test-top-random,$(TOP_TESTS)) \
   $(addprefix test-top-random-,$(RANDOM_SEEDS))

@@ -128,7 +128,7 @@ before.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | 32 worst-case decodes (A = 140, AL16, L = 8), from the push to the 32nd OKAY response | at most 46,080 cycles | 34,536 cycles | `make test-top-throughput` |
-| Worst trial in the decoder (A = 140, AL16, N = 512), context hand-over to outcome | at most 1,250 cycles | 760 (L = 1), 825 (L = 2), 947 (L = 4), 1,073 (L = 8) | `make test-list_dec` |
+| Worst trial in the decoder over every legal code (589 codes: A = 12 to 140 at every aggregation level where K ≤ E, N = 128 to 512), context hand-over to outcome, CRC holds included | at most 1,250 cycles at L = 8 | 1,068 cycles at L = 8 (A = 140 at AL8 or AL16, N = 512: model bound 1,053 plus 15 CRC holds); 760, 825 and 944 at L = 1, 2 and 4 for the same code; 760, 825, 947 and 1,073 with the testbench's two-entry CRC queue | `make test-list_dec-codes` |
 | Candidate list of an occasion of 64 decodes, from the pop to the first candidate and to the occasion information after the last one | at most 400 cycles | 90 and 155 cycles with 64 candidates, 122 and 219 cycles with 96 | `make test-cand_gen` |
 | LLR fetch of the worst AL16 candidate, trial to last beat | within the 600-cycle front budget | 126 read beats, 176 cycles | `make test-llr_fetch` |
 | Rate recovery of an AL16, N = 512 trial, first beat to context valid | within the 600-cycle front budget | 144 cycles | `make test-rate_recover` |
@@ -145,7 +145,7 @@ before.
 | Every candidate configured for an occasion decoded or skipped exactly once, with a recorded reason | proved with SymbiYosys | no counterexample in 16 cycles from reset (bounded), up to three candidates per occasion, every kind of occasion reached within the bound | `make formal` |
 | The occasion queue loses and duplicates nothing | proved with SymbiYosys | proved for all time at depths 3 and 4, not at the product depth of 8 | `make formal` |
 | The sorter keeps the L best paths, proved at small L | proved with SymbiYosys | proved by k-induction for L up to 4, in sorters of two, four and eight paths; L = 8 checked in simulation | `make formal` |
-| Each decode finishes within a bound | proved with SymbiYosys | proved for all time for N = 32 to 512 and L = 1 to 8: a schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost; composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved; at N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget, so the worst trial's 1,073 cycles are measured; stop bound (outcome within 16 cycles of an abort or early stop) bounded at 24 cycles | `make formal`, `make test-list_dec` |
+| Each decode finishes within a bound | proved with SymbiYosys | proved for all time for N = 32 to 512 and L = 1 to 8: a schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost; composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved; at N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget; for the 589 legal codes the walker is shown in simulation to issue the model's schedule, whose proved costs sum to at most 1,053 cycles at L = 8, and the worst trial measures 1,068 with CRC holds; stop bound (outcome within 16 cycles of an abort or early stop) bounded at 24 cycles | `make formal`, `make test-list_dec-codes` |
 | 30 one-line RTL faults, half in control logic | every one killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent, 2 waived (M01, M26), none surviving | `make mutants` |
 | CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | 16.4 and 39 minutes on six cores, 40.1 and 105 minutes on two, each with other jobs on the machine; above the aim | `.ci/run` |
 | Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 661,427 cells, 80,546 flops, 12 register-file macros, 86,883 µm²; worst setup slack 413.8 ps (APB input to output), register to register 587.6 ps (decoder f or g step); RTL before the abort fix | `make synth-top` |
@@ -166,7 +166,7 @@ size. The statistical figures, their methods and confidence bounds are in
 | Full-CRC false-detection bound at L = 8 not shown | a run of 2.4 × 10^8 decodes at A = 12, fixed before it started, measured 4.75e-7, which is the law itself (8 × 2^-24 = 4.77e-7), so its 95% upper bound of 5.55e-7 stays above it and more decodes will not bring it below |
 | BLER gap at aggregation level 16 not measured | the BLER runs use A = 12 at AL1 and A = 140 at AL2; the repetition case is checked only bit for bit |
 | N = 32 and 64 never occur through the ports | with K of at least 36 and E = 108 × AL, the mother code is 128 or more; those paths are checked only in the rate-recovery unit's N-selection sweep and the decoder's direct N = 64 trial |
-| Decode length proved in parts, not at N = 512 | the schedule length and every instruction's cost are proved for all time for every N and L, which composes to 421 and 842 cycles at N = 32 and 64; the cycles in which the CRC check holds the decoder are bounded by no proof; at N = 512 the composed bound for an arbitrary frozen mask (6,838 cycles) is above the 1,250-cycle budget, and the worst trial's 1,053 cycles plus CRC holds uses the reference model's schedule, which is not proved to be the walker's, so the worst trial is measured by `make test-list_dec`; the stop bound is proved only to 24 cycles from reset |
+| Decode length proved in parts | the schedule length and every instruction's cost are proved for all time for every N and L; rate recovery uses only N = 128 to 512, so the proved compositions at N = 32 and 64 (421 and 842 cycles) apply to no legal code; for each of the 589 legal codes, `make test-list_dec-codes` shows in simulation, instruction by instruction, that the walker issues the reference model's schedule, whose proved costs then sum to at most 1,053 cycles at L = 8 (A = 140, AL8 or AL16); not proved are the walker's equality with the model (simulated once per code and list size) and the cycles in which the CRC check holds the decoder (measured at 15 or fewer at L = 8 and 28 at L = 1, with one payload and one RNTI per code), so the worst trial's 1,068 cycles are a measurement; an arbitrary frozen mask at N = 512 still composes to 6,838 cycles, and the stop bound is proved only to 24 cycles from reset |
 | Sorter proved at L = 2 and 4 only | the L = 8 sorter was undecided after 28 minutes and is checked in simulation; the occasion queue is proved at depths 3 and 4, and depth 8 (9 minutes) is outside `make formal` |
 | Mutant equivalence not proved with eqy or mcy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour, so `dv/mutants/equiv.py` runs Yosys's equivalence passes directly (M16); M28, M29, M30 and M33 are proved by `dv/mutants/nextstate.py`, which compares the next-state logic of the two copies with Yosys's SAT solver or ABC |
 | Platform register-file stubs disagree with their LEF | the Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins; the models in `rtl/macros` follow the LEF and Liberty, and a same-cycle read and write of one row is modelled as returning the old word, which a real macro must be checked for |
