@@ -14,10 +14,12 @@ import stats_common as sc
 
 from plw_model import stats
 
-# Es/N0 sweep of each (A, L): first point, five points 0.25 dB apart around 1% BLER
+# Es/N0 sweep of each (A, level, L): first point, five points 0.25 dB apart around 1% BLER
 SWEEPS = {
-    (12, 1): 1.5, (12, 2): 0.25, (12, 4): -0.25, (12, 8): -0.75,
-    (140, 1): 5.5, (140, 2): 5.0, (140, 4): 4.5, (140, 8): 4.5,
+    (12, 1, 1): 1.5, (12, 1, 2): 0.25, (12, 1, 4): -0.25, (12, 1, 8): -0.75,
+    (140, 2, 1): 5.5, (140, 2, 2): 5.0, (140, 2, 4): 4.5, (140, 2, 8): 4.5,
+    (12, 16, 1): -11.25, (12, 16, 2): -12.25, (12, 16, 4): -12.75, (12, 16, 8): -13.25,
+    (140, 16, 1): -5.25, (140, 16, 2): -5.75, (140, 16, 4): -6.0, (140, 16, 8): -6.25,
 }
 SWEEP_POINTS = 5
 SWEEP_STEP = 0.25
@@ -42,12 +44,28 @@ WAKE_PLACEMENT = (0, 2, 1)
 WAKE_CHUNK = 1000
 
 # Fixed-point points that the CI check compares against: (A, level, L, Es/N0, trials)
-CI_POINTS = ((12, 1, 8, -1.5, 6000), (12, 1, 8, 0.5, 24000), (140, 2, 8, 4.0, 4000), (140, 2, 8, 5.5, 12000))
+CI_POINTS = ((12, 1, 8, -1.5, 6000), (12, 1, 8, 0.5, 24000), (140, 2, 8, 4.0, 4000), (140, 2, 8, 5.5, 12000),
+             (140, 16, 8, -6.5, 4000), (140, 16, 8, -5.5, 12000))
+
+# Payloads and transmissions per point of each BLER part
+BLER_PARTS = {"bler": (sc.CASES, 40000), "al16": (sc.REPETITION_CASES, 40000)}
 
 
-def sweep(A, L):
-    first = SWEEPS[(A, L)]
+def sweep(A, level, L):
+    first = SWEEPS[(A, level, L)]
     return [round(first + SWEEP_STEP * i, 3) for i in range(SWEEP_POINTS)]
+
+
+def point_rng(seed, stream, A, level, L, esn0, chunk):
+    """Generator of one chunk of an Es/N0 point.
+
+    The AL1 and AL2 points keep the keys of their recorded runs, and every other
+    level adds itself to the key.
+    """
+    esn0_key = int(round((esn0 + 20) * 100))
+    if (A, level) in sc.CASES:
+        return sc.rng_for(seed, stream, A, L, esn0_key, chunk)
+    return sc.rng_for(seed, stream, A, level, L, esn0_key, chunk)
 
 
 def wake_setup():
@@ -62,13 +80,13 @@ def run_job(job):
     start = time.perf_counter()
     if kind == "bler":
         A, level, L, esn0 = key
-        rng = sc.rng_for(seed, 1, A, L, int(round((esn0 + 20) * 100)), chunk)
+        rng = point_rng(seed, 1, A, level, L, esn0, chunk)
         fixed, floating = stats.bler_batch(sc.channel(A, level), L, esn0, n, rng)
         result = [int((~fixed & ~floating).sum()), int((~fixed & floating).sum()),
                   int((fixed & ~floating).sum()), int((fixed & floating).sum())]
     elif kind == "ci":
         A, level, L, esn0 = key
-        rng = sc.rng_for(seed, 2, A, L, int(round((esn0 + 20) * 100)), chunk)
+        rng = point_rng(seed, 2, A, level, L, esn0, chunk)
         fixed, _ = stats.bler_batch(sc.channel(A, level), L, esn0, n, rng, floating=False)
         result = [int(fixed.sum())]
     elif kind == "noise":
@@ -101,11 +119,13 @@ def build_jobs(args):
     if "ci" in parts:
         for A, level, L, esn0, trials in CI_POINTS:
             jobs += chunks("ci", (A, level, L, esn0), trials, BLER_CHUNK, args.seed)
-    if "bler" in parts:
-        for A, level in sc.CASES:
+    for part, (cases, trials) in BLER_PARTS.items():
+        if part not in parts:
+            continue
+        for A, level in cases:
             for L in sc.LIST_SIZES:
-                for esn0 in sweep(A, L):
-                    jobs += chunks("bler", (A, level, L, esn0), args.trials, BLER_CHUNK, args.seed)
+                for esn0 in sweep(A, level, L):
+                    jobs += chunks("bler", (A, level, L, esn0), args.trials or trials, BLER_CHUNK, args.seed)
     if "wake" in parts:
         for esn0 in WAKE_SNRS:
             jobs += chunks("wake", (esn0,), args.windows, WAKE_CHUNK, args.seed)
@@ -123,17 +143,18 @@ def bler_lines(counts, expected):
              "percentiles). The bracket range is where the lower and upper Clopper-Pearson curves cross 1%,",
              "and the bracket gap is the widest difference of the two ranges."]
     verdicts = []
-    for A, level in sc.CASES:
+    for A, level in sc.CASES + sc.REPETITION_CASES:
         E = 108 * level
         K, N, mode = stats.polar.code_params(A, E)
-        lines.append(f"  A={A}: AL{level}, E={E}, K={K}, N={N}, {mode}")
-        for L in sc.LIST_SIZES:
-            x = sweep(A, L)
+        measured = [L for L in sc.LIST_SIZES
+                    if all(("bler", (A, level, L, esn0)) in expected for esn0 in sweep(A, level, L))]
+        if measured:
+            lines.append(f"  A={A}: AL{level}, E={E}, K={K}, N={N}, {mode}")
+        for L in measured:
+            x = sweep(A, level, L)
             keys = [("bler", (A, level, L, esn0)) for esn0 in x]
-            if not all(k in expected for k in keys):
-                continue
             if any(counts.get(k) is None or counts[k][0] != expected[k] for k in keys):
-                lines.append(f"  A={A} L={L}: incomplete")
+                lines.append(f"  A={A} AL{level} L={L}: incomplete")
                 verdicts.append(False)
                 continue
             tables = [counts[k][1] for k in keys]
@@ -142,7 +163,7 @@ def bler_lines(counts, expected):
                 fixed, floating = table[2] + table[3], table[1] + table[3]
                 f_low, f_high = sc.clopper_pearson(fixed, n)
                 g_low, g_high = sc.clopper_pearson(floating, n)
-                lines.append(f"  A={A} L={L} {esn0:5.2f} dB: fixed {fixed}/{n} [{f_low:.5f}, {f_high:.5f}]"
+                lines.append(f"  A={A} AL{level} L={L} {esn0:5.2f} dB: fixed {fixed}/{n} [{f_low:.5f}, {f_high:.5f}]"
                              f"  float {floating}/{n} [{g_low:.5f}, {g_high:.5f}]"
                              f"  fixed only {table[2]}, float only {table[1]}")
             fixed_x, float_x, gap, low, high = sc.paired_gap(x, tables)
@@ -160,7 +181,7 @@ def bler_lines(counts, expected):
             def text(value):
                 return "open" if value is None else f"{value:.2f}"
 
-            lines.append(f"  A={A} L={L}: fixed {fixed_x:.3f} (bracket {text(fixed_range[0])} to "
+            lines.append(f"  A={A} AL{level} L={L}: fixed {fixed_x:.3f} (bracket {text(fixed_range[0])} to "
                          f"{text(fixed_range[1])}, deviance {fixed_dev[0]:.1f} on {fixed_dev[1]}), float "
                          f"{float_x:.3f} (bracket {text(float_range[0])} to {text(float_range[1])}, deviance "
                          f"{float_dev[0]:.1f} on {float_dev[1]}), gap {gap:+.3f} dB, 95% [{low:+.3f}, {high:+.3f}],"
@@ -267,12 +288,13 @@ def noise_run(text):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--trials", type=int, default=40000, help="transmissions per sweep point")
+    parser.add_argument("--trials", type=int, help="transmissions per sweep point in place of the configured counts")
     parser.add_argument("--noise-scale", type=float, default=1.0, help="scale of the noise-only decode counts")
     parser.add_argument("--windows", type=int, default=20000, help="wake-up windows per Es/N0")
     parser.add_argument("--noise-run", dest="noise_runs", action="append", type=noise_run,
                         help="A,level,L,RNTIs,decodes of a noise-only run in place of the default set (repeatable)")
-    parser.add_argument("--parts", default="ci,bler,wake,noise", help="comma list of ci, bler, wake, noise")
+    parser.add_argument("--parts", default="ci,bler,al16,wake,noise",
+                        help="comma list of ci, bler, al16, wake, noise")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--report", type=Path, required=True)

@@ -25,8 +25,9 @@ CRC_BITS = 24
 RNTI = 0x4A1C
 C_INIT = 1
 
-# Payloads measured: (A, aggregation level)
+# Payloads measured: (A, aggregation level), at the highest code rate and with repetition
 CASES = ((12, 1), (140, 2))
+REPETITION_CASES = ((12, 16), (140, 16))
 LIST_SIZES = (1, 2, 4, 8)
 
 _channels = {}
