@@ -18,10 +18,10 @@ LIST_SIZES = (1, 2, 4, 8)
 
 # Codes of the bit-exact check: (A, aggregation level, Es/N0 near 10% BLER), covering puncturing,
 # shortening and repetition. Trials run from 1 dB below that point to 1 dB above it.
-EXACT_CODES = ((12, 1, -0.5), (140, 2, 4.5), (40, 4, -4.0), (24, 8, -7.5))
+EXACT_CODES = ((12, 1, -0.5), (140, 2, 4.5), (40, 4, -4.0), (24, 8, -7.5), (140, 16, -6.0))
 EXACT_TRIALS = 96
 EXACT_OFFSETS = (-1.0, -0.5, 0.0, 0.5, 1.0)
-FLOAT_CODES = ((12, 1), (140, 2))
+FLOAT_CODES = ((12, 1), (140, 2), (140, 16))
 FLOAT_TRIALS = 10
 OTHER_RNTI = 0x2B07
 
@@ -39,6 +39,8 @@ BLER_CASES = (
     (12, 1, 8, 0.5, 12000, "low", 34, 24000),
     (140, 2, 8, 4.0, 2000, "high", 610, 4000),
     (140, 2, 8, 5.5, 6000, "low", 7, 12000),
+    (140, 16, 8, -6.5, 2000, "high", 294, 4000),
+    (140, 16, 8, -5.5, 6000, "low", 10, 12000),
 )
 
 
@@ -109,7 +111,17 @@ def float_job(job):
     problems = []
     esn0 = dict(((A, level), base) for A, level, base in EXACT_CODES)[(A, level)]
     _, _, received = channel.send(rng, FLOAT_TRIALS, esn0)
-    llrs = channel.float_llrs(received, stats.esn0_sigma(esn0))
+    sigma = stats.esn0_sigma(esn0)
+    llrs = channel.float_llrs(received, sigma)
+
+    # Same LLRs through the model's floating-point rate recovery
+    signs = 1.0 - 2.0 * channel.scrambling
+    for trial in range(FLOAT_TRIALS):
+        model_llr = stats.rate_recover_float(2.0 * received[trial] / sigma ** 2 * signs, channel.K, channel.N,
+                                             channel.E)
+        if not np.allclose(model_llr, llrs[trial], rtol=1e-12, atol=0.0):
+            problems.append(f"float A={A} L={L} trial {trial}: batched rate recovery differs from the model")
+
     fast = fastdec.FloatDecoder(channel.frozen, channel.K, A, L, [(0, sc.RNTI)]).decode(llrs)
     for trial in range(FLOAT_TRIALS):
         ref = reference.scl_decode(llrs[trial], channel.frozen, channel.K, A, L, [(0, sc.RNTI)], exact=True)
@@ -144,7 +156,7 @@ def noise_job(job):
 
 def bler_job(job):
     A, level, L, esn0, n = job
-    rng = sc.rng_for(SEED, 12, A, L, int(round((esn0 + 20) * 100)))
+    rng = sc.point_rng(SEED, 12, A, level, L, esn0)
     fixed, _ = stats.bler_batch(sc.channel(A, level), L, esn0, n, rng, floating=False)
     return int(fixed.sum())
 

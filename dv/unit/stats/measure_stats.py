@@ -56,18 +56,6 @@ def sweep(A, level, L):
     return [round(first + SWEEP_STEP * i, 3) for i in range(SWEEP_POINTS)]
 
 
-def point_rng(seed, stream, A, level, L, esn0, chunk):
-    """Generator of one chunk of an Es/N0 point.
-
-    The AL1 and AL2 points keep the keys of their recorded runs, and every other
-    level adds itself to the key.
-    """
-    esn0_key = int(round((esn0 + 20) * 100))
-    if (A, level) in sc.CASES:
-        return sc.rng_for(seed, stream, A, L, esn0_key, chunk)
-    return sc.rng_for(seed, stream, A, level, L, esn0_key, chunk)
-
-
 def wake_setup():
     sys.path.insert(0, str(sc.ROOT / "dv" / "tests" / "cases"))
     sys.path.insert(0, str(sc.ROOT / "dv" / "top"))
@@ -80,13 +68,13 @@ def run_job(job):
     start = time.perf_counter()
     if kind == "bler":
         A, level, L, esn0 = key
-        rng = point_rng(seed, 1, A, level, L, esn0, chunk)
+        rng = sc.point_rng(seed, 1, A, level, L, esn0, chunk)
         fixed, floating = stats.bler_batch(sc.channel(A, level), L, esn0, n, rng)
         result = [int((~fixed & ~floating).sum()), int((~fixed & floating).sum()),
                   int((fixed & ~floating).sum()), int((fixed & floating).sum())]
     elif kind == "ci":
         A, level, L, esn0 = key
-        rng = point_rng(seed, 2, A, level, L, esn0, chunk)
+        rng = sc.point_rng(seed, 2, A, level, L, esn0, chunk)
         fixed, _ = stats.bler_batch(sc.channel(A, level), L, esn0, n, rng, floating=False)
         result = [int(fixed.sum())]
     elif kind == "noise":

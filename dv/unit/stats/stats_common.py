@@ -46,6 +46,17 @@ def rng_for(*key):
     return np.random.default_rng(np.random.SeedSequence([int(k) for k in key]))
 
 
+def point_rng(seed, stream, A, level, L, esn0, *extra):
+    """Generator of one Es/N0 point of a payload, level and list size.
+
+    The AL1 and AL2 points keep the keys of their recorded runs, and every other
+    level adds itself to the key.
+    """
+    esn0_key = int(round((esn0 + 20) * 100))
+    levels = [] if (A, level) in CASES else [level]
+    return rng_for(seed, stream, A, *levels, L, esn0_key, *extra)
+
+
 def split(total, size):
     """Chunk sizes of at most size that add up to total."""
     chunks = max(1, -(-total // size))
