@@ -66,6 +66,7 @@ def wake_setup():
 def run_job(job):
     kind, key, n, seed, chunk = job
     start = time.perf_counter()
+    cpu_start = time.process_time()
     if kind == "bler":
         A, level, L, esn0 = key
         rng = sc.point_rng(seed, 1, A, level, L, esn0, chunk)
@@ -94,7 +95,7 @@ def run_job(job):
         result = [wake.misses, full.misses, sum(1 for w, f, _ in pairs if w and not f),
                   sum(1 for w, f, _ in pairs if f and not w), wake.decodes, sum(d * d for d in decodes),
                   full.decodes, wake.false_decisions, full.false_decisions]
-    return kind, key, n, result, time.perf_counter() - start
+    return kind, key, n, result, time.perf_counter() - start, time.process_time() - cpu_start
 
 
 def chunks(kind, key, total, size, seed):
@@ -297,6 +298,7 @@ def main():
         expected[(job[0], tuple(job[1]))] += job[2]
     counts = {}
     elapsed = 0.0
+    job_time = 0.0
     cpu = 0.0
 
     def add(kind, key, n, result):
@@ -310,18 +312,22 @@ def main():
             entry = json.loads(line)
             if entry["seed"] == args.seed and (entry["kind"], tuple(entry["key"])) in expected:
                 add(entry["kind"], entry["key"], entry["n"], entry["result"])
-                cpu += entry["seconds"]
-        header = [f"Decoder statistics from {results_path.name}, seed {args.seed}, {cpu:.0f} CPU seconds"]
+                job_time += entry["seconds"]
+                cpu = None if cpu is None or "cpu" not in entry else cpu + entry["cpu"]
+        cpu_text = "CPU time not recorded" if cpu is None else f"{cpu:.0f} CPU seconds"
+        header = [f"Decoder statistics from {results_path.name}, seed {args.seed}, {job_time:.0f} s of job time, "
+                  f"{cpu_text}"]
     else:
         print(f"== {len(jobs)} jobs on {args.jobs} processes", flush=True)
         results_path.parent.mkdir(parents=True, exist_ok=True)
         done = defaultdict(int)
         start = time.perf_counter()
         with Pool(args.jobs) as pool, results_path.open("w") as log:
-            for kind, key, n, result, seconds in pool.imap_unordered(run_job, jobs):
-                cpu += seconds
+            for kind, key, n, result, seconds, cpu_seconds in pool.imap_unordered(run_job, jobs):
+                job_time += seconds
+                cpu += cpu_seconds
                 log.write(json.dumps(dict(kind=kind, key=list(key), n=n, result=result, seconds=seconds,
-                                          seed=args.seed)) + "\n")
+                                          cpu=cpu_seconds, seed=args.seed)) + "\n")
                 log.flush()
                 add(kind, key, n, result)
                 slot = (kind, tuple(key))
@@ -331,7 +337,7 @@ def main():
                           f"({time.perf_counter() - start:.0f} s)", flush=True)
         elapsed = time.perf_counter() - start
         header = [f"Decoder statistics, seed {args.seed}, {args.jobs} processes, run time {elapsed:.0f} s, "
-                  f"{cpu:.0f} CPU seconds"]
+                  f"{job_time:.0f} s of job time, {cpu:.0f} CPU seconds"]
     header += [f"Soft bits round({stats.DEFAULT_SCALE:g} y / sigma) clipped to 8 bits, Es/N0 per QPSK symbol",
                "Floating-point reference: CA-SCL, box-plus, exact channel LLRs, compiled decoder"]
 
