@@ -19,23 +19,31 @@ bit.
    * - ``make test-stats``
      - the CI check: the compiled decoders against the model, the wake-up
        block model with either decoder, false detections with 8 CRC bits
-       checked, and the fixed-point block error rate at four points of a
-       measured curve
-     - 16 to 22 s with ``JOBS=2`` on a lightly loaded machine, 85 to 91 s at
-       load average 15
+       checked, and the fixed-point block error rate at six points of
+       measured curves
+     - 50 s with ``JOBS=2`` at load average 14 to 16
    * - ``make stats``
      - the full measurement outside CI: block error rate gap at L = 1, 2, 4
-       and 8, false detections with the full CRC, and wake-up mode against
-       full search, written to ``build/stats/report.txt``
-     - 5,109 s with ``JOBS=3`` (15,304 CPU seconds, load average 15 to 20)
+       and 8 on aggregation levels 1, 2 and 16, false detections with the
+       full CRC, and wake-up mode against full search, written to
+       ``build/stats/report.txt``
+     - 5,109 s with ``JOBS=3`` (15,304 s of job time, load average 15 to 20)
+       without the aggregation level 16 points, and 1,753 s (5,249 s of job
+       time, about 2,300 CPU seconds, load average 17 to 21) for those points
+       and the CI reference points
 
 Both take the process count from ``JOBS``. The run times were taken on a
 machine shared with other jobs and are upper bounds. ``make stats`` was run
-with ``JOBS=3`` only. Its 15,304 CPU seconds come to about 32 minutes on 8
-free cores. ``make stats`` takes
-further options in ``STATS_ARGS``: ``--trials`` per sweep point,
-``--noise-scale`` for the noise-only decode counts, ``--windows`` per wake-up
-Es/N0, ``--parts`` to run only some of ``ci``, ``bler``, ``wake`` and
+with ``JOBS=3`` only. The script adds up the run time of every job and, since
+the aggregation level 16 run, its CPU time as well. The CPU seconds that this
+document gives for the earlier runs are such sums of job run times, which
+include the time a job waits for a core on a loaded machine. In the
+aggregation level 16 run the jobs took 5,249 s, while the worker processes
+used about 2,300 CPU seconds by the operating system's count. ``make stats``
+takes further options in ``STATS_ARGS``: ``--trials`` per sweep point in
+place of the configured 40,000, ``--noise-scale`` for the noise-only decode
+counts, ``--windows`` per wake-up Es/N0, ``--parts`` to run only some of
+``ci``, ``bler`` (aggregation levels 1 and 2), ``al16``, ``wake`` and
 ``noise``, and ``--seed``. It prints every point as it completes, writes
 every finished job to ``build/stats/results.jsonl`` (a new run starts the
 file afresh), and ends with ``N passed, N failed``, where a target counts as
@@ -62,10 +70,10 @@ statistics target fails.
   decoder with box-plus f, metric increments ln(1 + exp(∓λ)), no clipping,
   and the CRC checked on the final list only.
 
-``make test-stats`` decodes 1,536 trials with the compiled and the model
+``make test-stats`` decodes 1,920 trials with the compiled and the model
 fixed-point decoder and requires the same outcome, selection count and, on a
 ``HIT``, list index, RNTI entry, metric and decoded bits. The trials cover
-four codes and every list size:
+five codes and every list size:
 
 .. list-table::
    :header-rows: 1
@@ -80,21 +88,30 @@ four codes and every list size:
      - 432, 512, puncturing
    * - A = 24, aggregation level 8
      - 864, 512, repetition
+   * - A = 140, aggregation level 16
+     - 1,728, 512, repetition
 
 Each code runs 96 trials per list size, from 1 dB below to 1 dB above its
 10% block error point, one in six of them noise only. They alternate
 between four RNTI sets (the sent RNTI alone, the sent RNTI with another one,
 another RNTI alone, and two RNTIs that differ in all 16 masked bits), and
-one in three runs without early stop. 128 noise-only trials check 8 CRC
-bits only. In the last run the trials gave 574 ``HIT``, 228 ``CRC_FAIL`` and
-734 ``EARLY_STOP`` outcomes (338 of them stopped before the last bit) and
-used 100 Rate-0, 44 Rate-1, 124 repetition and 100 SPC nodes across the
+one in three runs without early stop. 160 noise-only trials check 8 CRC
+bits only. In the last run the trials gave 708 ``HIT``, 277 ``CRC_FAIL`` and
+935 ``EARLY_STOP`` outcomes (437 of them stopped before the last bit) and
+used 164 Rate-0, 88 Rate-1, 172 repetition and 148 SPC nodes across the
 codes' schedules. The same check also compares every transmission of the
 batched channel with the model's own CRC, encoder, descrambler and rate
-recovery, and 80 trials of the compiled floating-point decoder with
-``scl_decode`` (same outcome and bits, metric within 10^−9 relative). When
-the SPC metric rule of the compiled decoder was altered for one trial run,
-the comparison reported mismatches at A = 12 and L = 8.
+recovery, and 120 trials of the compiled floating-point decoder with
+``scl_decode`` (same outcome and bits, metric within 10^−9 relative), ten per
+list size on each of A = 12 at aggregation level 1, A = 140 at aggregation
+level 2 and A = 140 at aggregation level 16. For those trials the
+floating-point LLRs of the batched channel are also compared with
+``plw_model.stats.rate_recover_float`` (within 10^−12 relative). When the
+last partial copy was left out of the batched floating-point repetition sum
+for one trial run, that comparison reported all ten trials of A = 140 at
+aggregation level 16 and L = 1. When the SPC metric rule of the compiled
+decoder was altered for one trial run, the comparison reported mismatches at
+A = 12 and L = 8.
 
 In ``make stats`` a noise-only candidate, made and decoded, takes about 9 µs
 at L = 1 (A = 12) and about 70 µs (A = 12) or 190 µs (A = 140) at L = 8. The
@@ -130,44 +147,63 @@ Block error rate
 ----------------
 
 The smallest payload is measured at aggregation level 1 and the largest at
-aggregation level 2, the smallest level that carries it:
+aggregation level 2, the smallest level that carries it. Both are measured
+again at aggregation level 16, where E is more than three times N, so rate
+recovery adds three or four copies of every code bit before it clips the sum
+to the 8-bit range:
 
 .. list-table::
    :header-rows: 1
 
    * - Payload
+     - Aggregation level
      - K
      - E
      - N
      - Rate matching
    * - A = 12
+     - 1
      - 36
      - 108
      - 128
      - puncturing
    * - A = 140
+     - 2
      - 164
      - 216
      - 256
      - shortening
+   * - A = 12
+     - 16
+     - 36
+     - 1,728
+     - 512
+     - repetition
+   * - A = 140
+     - 16
+     - 164
+     - 1,728
+     - 512
+     - repetition
 
-Each of the 16 curves (two payloads, four list sizes, two decoders) has five
-points 0.25 dB apart around 1%, with 40,000 transmissions per point, and
-both decoders decode the same transmissions. The Es/N0 at 1% comes from a
+Each curve (one code, one list size, one decoder) has five points 0.25 dB
+apart around 1%, with 40,000 transmissions per point, and both decoders
+decode the same transmissions. The Es/N0 at 1% comes from a
 maximum-likelihood logistic fit, logit(BLER) linear in Es/N0, over the five
 points. The 95% interval of the gap comes from a paired bootstrap: each of
 4,000 replicates redraws the transmissions of every point with their
 fixed-point and floating-point outcomes kept together, refits both curves,
 and takes the difference. The interval is the 2.5% to 97.5% percentile
 range. The fit does not follow every curve within its counts (the deviance
-on 3 degrees of freedom reaches 16 to 18 for A = 140 at L = 4), so the table
-also gives a range that assumes no curve shape. The bracket range of each
+on 3 degrees of freedom reaches 16 to 18 for A = 140 at L = 4 on aggregation
+level 2, and 22 to 30 on aggregation level 16), so the tables also give a
+range that assumes no curve shape. The bracket range of each
 curve is where the curves of the lower and upper 95% Clopper-Pearson bounds
 of the points cross 1% (log-linear between the bracketing points), and the
 bracket gap is the widest difference between the two ranges. Two 95% ranges
 combined this way hold jointly with at least 90% confidence.
 
-.. list-table:: Es/N0 at 1% BLER in dB, ``make stats``, seed 1, 200,000 transmissions per curve
+.. list-table:: Es/N0 at 1% BLER in dB, aggregation levels 1 and 2, ``make stats``, seed 1, 200,000 transmissions per curve
    :header-rows: 1
 
    * - Payload
@@ -247,9 +283,108 @@ Every gap is shown within 0.25 dB at 95% confidence by both methods. The
 fixed-point decoder loses 0.03 to 0.06 dB. The 1.6 million transmissions,
 each decoded by both decoders, took 2,325 CPU seconds of ``make stats``.
 The point counts, with the transmissions that only one decoder got wrong,
-are in ``build/stats/report.txt``. Only the aggregation level where each payload has
-its highest code rate is measured. The repetition case (aggregation level
-16), where most channel values are summed and clipped, is not measured.
+are in ``build/stats/report.txt``.
+
+Aggregation level 16
+~~~~~~~~~~~~~~~~~~~~
+
+The repetition case is measured on the same channel and by the same method,
+with seed 1. Its points draw from random streams that include the
+aggregation level in their key, so they share no noise with the lower
+levels. Both payloads use N = 512, and the first 192 buffer entries sum four
+copies and the other 320 sum three.
+
+.. list-table:: Es/N0 at 1% BLER in dB, aggregation level 16, ``make stats``, seed 1, 200,000 transmissions per curve
+   :header-rows: 1
+
+   * - Payload
+     - L
+     - Fixed point
+     - Floating point
+     - Gap
+     - Gap, 95% bootstrap
+     - Bracket gap
+     - Target (gap within ±0.25 dB)
+   * - A = 12
+     - 1
+     - −10.93
+     - −10.98
+     - +0.06
+     - +0.042 to +0.072
+     - −0.03 to +0.13
+     - met
+   * - A = 12
+     - 2
+     - −11.85
+     - −11.91
+     - +0.06
+     - +0.048 to +0.077
+     - −0.03 to +0.17
+     - met
+   * - A = 12
+     - 4
+     - −12.47
+     - −12.52
+     - +0.05
+     - +0.037 to +0.061
+     - −0.02 to +0.13
+     - met
+   * - A = 12
+     - 8
+     - −12.85
+     - −12.90
+     - +0.05
+     - +0.036 to +0.059
+     - −0.05 to +0.12
+     - met
+   * - A = 140
+     - 1
+     - −4.69
+     - −4.76
+     - +0.07
+     - +0.054 to +0.079
+     - 0.00 to +0.11
+     - met
+   * - A = 140
+     - 2
+     - −5.33
+     - −5.37
+     - +0.04
+     - +0.030 to +0.052
+     - −0.02 to +0.09
+     - met
+   * - A = 140
+     - 4
+     - −5.71
+     - −5.75
+     - +0.05
+     - +0.037 to +0.056
+     - 0.00 to +0.08
+     - met
+   * - A = 140
+     - 8
+     - −5.95
+     - −5.99
+     - +0.04
+     - +0.031 to +0.049
+     - −0.01 to +0.08
+     - met
+
+Every gap is shown within 0.25 dB at 95% confidence by both methods. The
+fixed-point decoder loses 0.04 to 0.07 dB, close to its loss at the highest
+code rates. The widest bracket gap, +0.17 dB for A = 12 at L = 2, still
+leaves 0.08 dB to the limit. The points were measured in a run of their own,
+together with the CI reference points:
+
+.. code-block:: console
+
+   make stats JOBS=3 STATS_ARGS="--parts al16,ci"
+
+The run, 1.6 million transmissions decoded by both decoders and the 58,000
+fixed-point decodes of the CI reference points, took 1,753 s on three
+processes at load average 17 to 21, with 5,249 s of job time and about 2,300
+CPU seconds. The CI reference points of that run repeated the recorded
+counts of the lower levels exactly.
 
 False detections
 ----------------
@@ -496,6 +631,10 @@ Results
      - gaps of +0.03 to +0.06 dB, every 95% bootstrap interval within
        +0.021 to +0.075 dB, every bracket gap within −0.04 to +0.14 dB
      - met, shown at 95%
+   * - the same at aggregation level 16 (repetition)
+     - gaps of +0.04 to +0.07 dB, every 95% bootstrap interval within
+       +0.030 to +0.079 dB, every bracket gap within −0.05 to +0.17 dB
+     - met, shown at 95%
    * - false detections no higher than L × (number of RNTIs) × 2^−24
      - L = 8, one RNTI: 3.75 × 10^−7 (A = 12) and 3.9 × 10^−7 (A = 140)
        against 4.77 × 10^−7, upper bounds 5.77 × 10^−7 and 1.01 × 10^−6. No
@@ -508,14 +647,13 @@ Results
        (McNemar p = 1.0 at both)
      - met
 
-The block error rate gap of the repetition case (aggregation level 16) is
-not measured, and the false-detection bound at L = 8 needs about 10^8
-noise-only decodes at a rate close to the law.
+The false-detection bound at L = 8 needs about 10^8 noise-only decodes at a
+rate close to the law.
 
 CI check
 --------
 
-``make test-stats`` runs ten checks with a fixed seed. The block error rate
+``make test-stats`` runs twelve checks with a fixed seed. The block error rate
 points were measured by ``make stats`` with another seed (its CI reference
 points). At a point where the rate must be high, the check fails when fewer
 errors are seen than the 0.1% quantile of a binomial at the lower 95% bound
@@ -530,11 +668,11 @@ seen than the 99.9% quantile at the upper bound.
      - Result
      - Limit
    * - compiled fixed-point decoder against the model
-     - 1,536
+     - 1,920
      - 0 mismatches
      - none, and every outcome and node type seen
    * - compiled floating-point decoder against the model
-     - 80
+     - 120
      - 0 mismatches
      - none
    * - wake-up block model, compiled decoder against model decoder, −5.5 dB
@@ -569,7 +707,15 @@ seen than the 99.9% quantile at the upper bound.
      - 6,000
      - 1
      - at most 17 (measured 7 of 12,000)
+   * - BLER high, A = 140, aggregation level 16, L = 8, −6.5 dB
+     - 2,000
+     - 179
+     - at least 98 (measured 294 of 4,000)
+   * - BLER low, A = 140, aggregation level 16, L = 8, −5.5 dB
+     - 6,000
+     - 5
+     - at most 20 (measured 10 of 12,000)
 
-All ten checks pass. With 8 CRC bits the measured false-detection rates are
+All twelve checks pass. With 8 CRC bits the measured false-detection rates are
 0.74 to 0.90 of the bound. The run is deterministic for a given seed,
 whatever ``JOBS`` is.
