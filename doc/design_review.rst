@@ -109,7 +109,7 @@ is incomplete is also in the README's known-issues list.
      - medium
      - CI checks the laws cheaply; a target outside CI states trial counts and
        bounds
-     - ``make test-stats`` (8-bit false-detection law, block error rate at two points for each of A = 12 and A = 140) in CI; ``make stats`` outside CI states trial counts and bounds; passes in CI, the full bounds are not yet shown
+     - ``make test-stats`` (8-bit false-detection law, block error rate at two points for each of A = 12 and A = 140, and at two more for A = 140 at aggregation level 16) in CI; ``make stats`` outside CI states trial counts and bounds; passes in CI, the full bounds are not yet shown
    * - R14
      - A sequential divider in the candidate generator took about 820 cycles
        for a 64-candidate list
