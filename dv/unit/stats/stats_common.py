@@ -25,8 +25,9 @@ CRC_BITS = 24
 RNTI = 0x4A1C
 C_INIT = 1
 
-# Payloads measured: (A, aggregation level)
+# Payloads measured: (A, aggregation level), at the highest code rate and with repetition
 CASES = ((12, 1), (140, 2))
+REPETITION_CASES = ((12, 16), (140, 16))
 LIST_SIZES = (1, 2, 4, 8)
 
 _channels = {}
@@ -43,6 +44,17 @@ def channel(A, level):
 def rng_for(*key):
     """Independent generator per job, from integer keys."""
     return np.random.default_rng(np.random.SeedSequence([int(k) for k in key]))
+
+
+def point_rng(seed, stream, A, level, L, esn0, *extra):
+    """Generator of one Es/N0 point of a payload, level and list size.
+
+    The AL1 and AL2 points keep the keys of their recorded runs, and every other
+    level adds itself to the key.
+    """
+    esn0_key = int(round((esn0 + 20) * 100))
+    levels = [] if (A, level) in CASES else [level]
+    return rng_for(seed, stream, A, *levels, L, esn0_key, *extra)
 
 
 def split(total, size):
