@@ -133,7 +133,7 @@ before.
 | LLR fetch of the worst AL16 candidate, trial to last beat | within the 600-cycle front budget | 126 read beats, 176 cycles | `make test-llr_fetch` |
 | Rate recovery of an AL16, N = 512 trial, first beat to context valid | within the 600-cycle front budget | 144 cycles | `make test-rate_recover` |
 | Decodes per wake-up occasion, steady pattern | at most 1.3 | 1.125 (27 in 24 occasions) | `make test-top-wake_steady` |
-| Fixed point against a floating-point list decoder at 1% BLER, A = 12 and 140, L = 1, 2, 4, 8 | within 0.25 dB | +0.03 to +0.06 dB, every 95% interval within +0.021 to +0.075 dB | `make stats` |
+| Fixed point against a floating-point list decoder at 1% BLER, A = 12 and 140, L = 1, 2, 4, 8, at AL1 and AL2 and at AL16 (repetition) | within 0.25 dB | AL1 and AL2: +0.03 to +0.06 dB, every 95% interval within +0.021 to +0.075 dB; AL16: +0.04 to +0.07 dB, every 95% interval within +0.030 to +0.079 dB | `make stats` |
 | False detection with the full CRC, L = 8, one RNTI | at most 8 × 2^-24 (4.77e-7) per candidate | A = 12, fixed run of 2.4 × 10^8 decodes (seed 2): 114 (4.75e-7, 95% upper bound 5.55e-7); earlier run (seed 1): 15 in 40 million at A = 12, 3 in 7.7 million at A = 140; not shown | `make stats` |
 | False detection, L = 1, 2, 4 and L = 8 with 2 and 8 RNTIs | at most L × RNTIs × 2^-24 | 0.21 to 1.02 of the law, none significantly above it | `make stats` |
 | False detection with 8 of the 24 CRC bits checked, L = 2 and 8 | about L × 2^-8 per candidate | 0.74 to 0.90 of the law, none above it | `make test-stats` |
@@ -164,7 +164,6 @@ size. The statistical figures, their methods and confidence bounds are in
 | Item | Reason |
 |---|---|
 | Full-CRC false-detection bound at L = 8 not shown | a run of 2.4 × 10^8 decodes at A = 12, fixed before it started, measured 4.75e-7, which is the law itself (8 × 2^-24 = 4.77e-7), so its 95% upper bound of 5.55e-7 stays above it and more decodes will not bring it below |
-| BLER gap at aggregation level 16 not measured | the BLER runs use A = 12 at AL1 and A = 140 at AL2; the repetition case is checked only bit for bit |
 | N = 32 and 64 never occur through the ports | with K of at least 36 and E = 108 × AL, the mother code is 128 or more; those paths are checked only in the rate-recovery unit's N-selection sweep and the decoder's direct N = 64 trial |
 | Decode length proved in parts | the schedule length and every instruction's cost are proved for all time for every N and L; rate recovery uses only N = 128 to 512, so the proved compositions at N = 32 and 64 (421 and 842 cycles) apply to no legal code; for each of the 589 legal codes, `make test-list_dec-codes` shows in simulation, instruction by instruction, that the walker issues the reference model's schedule, whose proved costs then sum to at most 1,053 cycles at L = 8 (A = 140, AL8 or AL16); not proved are the walker's equality with the model (simulated once per code and list size) and the cycles in which the CRC check holds the decoder (measured at 15 or fewer at L = 8 and 28 at L = 1, with one payload and one RNTI per code), so the worst trial's 1,068 cycles are a measurement; an arbitrary frozen mask at N = 512 still composes to 6,838 cycles, and the stop bound is proved only to 24 cycles from reset |
 | Sorter proved at L = 2 and 4 only | the L = 8 sorter was undecided after 28 minutes and is checked in simulation; the occasion queue is proved at depths 3 and 4, and depth 8 (9 minutes) is outside `make formal` |
