@@ -230,8 +230,9 @@ differ in the fields that it takes from a candidate (candidate index, first
 CCE, aggregation level, scrambling initializer, payload size and RNTI mask),
 both in the skip controller's trial and side registers and in the trial
 register of the fetch's bundle map. The map's bundle position and count may
-differ while the map holds or waits after a release-only trial, because the
-next trial loads them again before it marks a bundle. The fetch queues only
+differ while the map holds, waits or is in its reset state after a
+release-only trial, because the next trial loads them again before it marks a
+bundle. The fetch queues only
 trials that are not release-only and passes a release-only trial's tag,
 duration, base and stride to its walk, which are the same in both copies.
 

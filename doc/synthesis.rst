@@ -99,12 +99,10 @@ The paths launched by the reset synchronizer are set false in this step only.
 Until placement builds its tree, the synchronized reset reaches about 10,000
 flops and the decoder clock enable through one unbuffered inverter, whose
 slew of about 99 ns makes every such path meaningless. A unit layout times
-the unit's reset port at every flop and through every ready that the unit
-gates with the reset (the candidate generator, skip controller, LLR fetch,
-descrambler, rate recovery, DCI extractor and report writer have one). Only
-the units listed under Layout have been laid out. The path from the
-synchronizer to the clock gate's enable exists only in ``plw_top``, which is
-not laid out whole, so it is not timed after placement.
+the unit's reset port at every flop. Only the units listed under Layout have
+been laid out. The path from the synchronizer to the clock gate's enable
+exists only in ``plw_top``, which is not laid out whole, so it is not timed
+after placement.
 
 RAM macros
 ----------
@@ -735,11 +733,11 @@ reset tree. No unit layout builds that tree, so whether the path meets in
 ``plw_top`` is not measured. The first layout of this unit, on the RTL before
 its ready was gated with the reset, met every check (WC setup 89.3 ps, BC
 hold 18.6 ps). This second layout is the best figure, and the miss is listed
-as a known issue. Gating the ready with a flop that leaves reset one cycle
-after ``rst_ni`` would remove the path. The unit has 790 port bits and only
-455 flops, and almost every input bit goes straight to a flop, so hold
-repair more than doubled its area and raised its utilization from 42 % to
-87 %.
+as a known issue. The ready now takes its reset term from a flop that rises
+one edge after the reset ends, which removes the path, but the unit has not
+been laid out again since. The unit has 790 port bits and only 455 flops, and
+almost every input bit goes straight to a flop, so hold repair more than
+doubled its area and raised its utilization from 42 % to 87 %.
 
 ``plw_crc_check`` and ``plw_pm_sort`` meet setup at both corners and hold at
 the slow corner, and miss hold at the fast corner. The worst hold path of

@@ -857,7 +857,9 @@ Candidate generator unit test
 ``make test-cand_gen`` runs ``plw_cand_gen`` alone on three seeds against
 vectors that ``dv/unit/cand_gen/gen_vectors.py`` writes from the model: the
 candidate list and occasion information of every command, with commit
-markers, resets in the middle of a command and random ready patterns. A
+markers, resets in the middle of a command and random ready patterns. The
+generator's queue ready rises one edge after a reset ends, so a queue entry
+offered in the first cycle after a reset must be taken by the second cycle. A
 second bench checks the remainder of every value from 0 to 65,536 by every
 CCE count from 1 to 135, the first CCE of every candidate position, and 1,440
 hashing cases from the model.

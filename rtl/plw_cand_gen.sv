@@ -34,7 +34,8 @@ module plw_cand_gen
     ST_SETUP,
     ST_BUILD,
     ST_STREAM,
-    ST_INFO
+    ST_INFO,
+    ST_RESET
   } state_e;
 
   typedef logic [SET_RAW_WIDTH-1:0] set_raw_t;
@@ -107,8 +108,7 @@ module plw_cand_gen
   cand_idx_t sent_count_q;
 
   // Pop queue entries
-  // Gate ready with the reset, so it is low in reset and can rise in the first cycle after
-  assign queue_ready_o = rst_ni && state_q == ST_IDLE;
+  assign queue_ready_o = state_q == ST_IDLE;
   assign pop = queue_valid_i && queue_ready_o;
   assign pop_command = pop && !queue_entry_i.marker;
 
@@ -302,7 +302,7 @@ module plw_cand_gen
   // Sequence the occasion
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= ST_IDLE;
+      state_q <= ST_RESET;
       setup_count_q <= '0;
       status_q <= OCC_OK;
       error_q <= CMD_ERR_NONE;
@@ -310,6 +310,10 @@ module plw_cand_gen
       distinct_count_q <= '0;
     end else begin
       case (state_q)
+        // Hold the queue ready low until one edge after release, with no reset net in logic
+        ST_RESET: begin
+          state_q <= ST_IDLE;
+        end
         ST_IDLE: begin
           setup_count_q <= '0;
           if (pop_command) begin

@@ -25,11 +25,12 @@ module plw_dci_extract
   localparam int unsigned COUNT_WIDTH = $clog2(WAKE_FIFO_DEPTH + 1);
   localparam int unsigned STEP_WAKE = NUM_FIELDS;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     EXTRACT_IDLE,
     EXTRACT_DEINT,
     EXTRACT_FIELDS,
-    EXTRACT_EMIT
+    EXTRACT_EMIT,
+    EXTRACT_RESET
   } extract_state_e;
 
   typedef struct packed {
@@ -128,11 +129,10 @@ module plw_dci_extract
   // Accept an item when its destination has room
   assign rec_free = !rec_valid_q || rec_ready_i;
 
-  // Gate ready with the reset, so it is low in reset and can rise in the first cycle after.
-  // Qualify it with the valid too, because the item's kind is not reset.
+  // Qualify the ready with the valid, because the item's kind is not reset
   always_comb begin
     item_ready_o = 1'b0;
-    if (rst_ni && item_valid_i && state_q == EXTRACT_IDLE) begin
+    if (item_valid_i && state_q == EXTRACT_IDLE) begin
       case (item_i.kind)
         ITEM_SUMMARY: item_ready_o = rec_free;
         ITEM_DEFAULT: item_ready_o = !decision_full;
@@ -178,11 +178,15 @@ module plw_dci_extract
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= EXTRACT_IDLE;
+      state_q <= EXTRACT_RESET;
       step_q <= '0;
       wake_hit_q <= 1'b0;
     end else begin
       case (state_q)
+        // Hold the item ready low until one edge after release, with no reset net in logic
+        EXTRACT_RESET: begin
+          state_q <= EXTRACT_IDLE;
+        end
         EXTRACT_IDLE: begin
           if (deint_start) begin
             state_q <= EXTRACT_DEINT;

@@ -61,6 +61,7 @@ module plw_descramble
   localparam llr_t LLR_MIN = llr_t'(-128);
   localparam llr_t LLR_FLOOR = llr_t'(-127);
 
+  logic        reset_done_q;
   logic        active_q;
   logic        trial_take;
   logic        beat_take;
@@ -71,9 +72,17 @@ module plw_descramble
   gold_state_t x2_next;
   plw_llr_beat_t beat_flipped;
 
+  // Rise one edge after reset release, so the trial ready needs no reset net in logic
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_done_q <= 1'b0;
+    end else begin
+      reset_done_q <= 1'b1;
+    end
+  end
+
   // Handshakes
-  // Gate ready with the reset, so it is low in reset and can rise in the first cycle after
-  assign trial_ready_o = rst_ni && !active_q && (!trial_valid_o || trial_ready_i);
+  assign trial_ready_o = reset_done_q && !active_q && (!trial_valid_o || trial_ready_i);
   assign trial_take = trial_valid_i && trial_ready_o;
 
   // Hold beats until the trial has left, so it always goes out first

@@ -32,7 +32,8 @@ module plw_llr_fetch_map
     MAP_MODULO,
     MAP_MARK,
     MAP_FLUSH,
-    MAP_HOLD
+    MAP_HOLD,
+    MAP_RESET
   } map_state_e;
 
   // Quotient by an interleaver size of 1, 2, 3 or 6, exact below 512
@@ -111,8 +112,8 @@ module plw_llr_fetch_map
     endcase
   end
 
-  // Gate ready with the reset, so it is low in reset and can rise in the first cycle after
-  assign trial_ready_o = rst_ni && (state_q == MAP_IDLE);
+  // Accept a trial in idle
+  assign trial_ready_o = (state_q == MAP_IDLE);
   assign trial_take = trial_valid_i && trial_ready_o;
 
   // Reduce the shift index one quotient bit per cycle
@@ -150,7 +151,7 @@ module plw_llr_fetch_map
   // Setup and walk of the candidate bundles
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= MAP_IDLE;
+      state_q <= MAP_RESET;
       prbs_q <= '0;
       mark_valid_q <= 1'b0;
     end else begin
@@ -160,6 +161,11 @@ module plw_llr_fetch_map
       end
 
       case (state_q)
+        // Hold the trial ready low until one edge after release, with no reset net in logic
+        MAP_RESET: begin
+          state_q <= MAP_IDLE;
+        end
+
         MAP_IDLE: begin
           if (trial_take) begin
             if (trial_i.release_only) begin

@@ -59,6 +59,7 @@ module plw_llr_fetch_walk
   } read_meta_t;
 
   // Walk state
+  logic reset_done_q;
   logic walk_active_q;
   logic walk_release_q;
   occ_tag_t walk_tag_q;
@@ -173,8 +174,17 @@ module plw_llr_fetch_walk
     walk_run.trial_last = row_done && (row_q == final_row_q);
   end
 
-  // Gate ready with the reset, so it is low in reset and can rise in the first cycle after
-  assign map_ready_o = rst_ni && !walk_active_q;
+  // Rise one edge after reset release, so the map ready needs no reset net in logic
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_done_q <= 1'b0;
+    end else begin
+      reset_done_q <= 1'b1;
+    end
+  end
+
+  // Accept a mapped trial when the walk is idle
+  assign map_ready_o = reset_done_q && !walk_active_q;
   assign walk_step = walk_active_q && !run_full;
   assign run_push = walk_step;
 

@@ -43,6 +43,7 @@ module plw_rate_recover
   ctx_state_e [1:0] ctx_state_q;
   plw_rr_code_t [1:0] bank_code_q;
   logic intake_ptr_q;
+  logic reset_done_q;
   logic accum_ptr_q;
   logic finish_ptr_q;
 
@@ -52,8 +53,17 @@ module plw_rate_recover
   logic params_bank;
   plw_rr_code_t params_code;
 
-  // Gate ready with the reset, so it is low in reset and can rise in the first cycle after
-  assign trial_ready_o = rst_ni && bank_state_q[intake_ptr_q] == BANK_FREE;
+  // Rise one edge after reset release, so the trial ready needs no reset net in logic
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_done_q <= 1'b0;
+    end else begin
+      reset_done_q <= 1'b1;
+    end
+  end
+
+  // Accept a trial into a free bank
+  assign trial_ready_o = reset_done_q && bank_state_q[intake_ptr_q] == BANK_FREE;
   assign trial_accept  = trial_valid_i && trial_ready_o;
 
   plw_rate_recover_params u_params (

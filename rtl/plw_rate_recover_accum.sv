@@ -32,6 +32,7 @@ module plw_rate_recover_accum
   typedef llr_t [2*LLRS_PER_BEAT-1:0] window_t;
 
   // Trial state
+  logic reset_done_q;
   logic running_q;
   logic bank_q;
   logic shortening_q;
@@ -106,6 +107,15 @@ module plw_rate_recover_accum
 
   assign beat_ready_o = needs_beat;
 
+  // Rise one edge after reset release, so the ready needs no reset net in logic
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_done_q <= 1'b0;
+    end else begin
+      reset_done_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q <= 1'b0;
@@ -170,8 +180,7 @@ module plw_rate_recover_accum
   assign ram_write_addr_o = pending_addr_q;
   assign done_o = pending_q && pending_last_q;
   assign done_bank_o = bank_q;
-  // Gate ready with the reset, so it is low in reset and can rise in the first cycle after
-  assign ready_o = rst_ni && !running_q;
+  assign ready_o = reset_done_q && !running_q;
 
   // Assertions
   logic beat_has_minimum;

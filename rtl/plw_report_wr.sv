@@ -80,6 +80,7 @@ module plw_report_wr
   ring_ptr_t ring_mask;
   ring_ptr_t slots_used;
   ring_ptr_t entries_used;
+  logic reset_done_q;
   logic ring_full_q;
   logic entries_full;
   logic accept;
@@ -125,9 +126,17 @@ module plw_report_wr
     end
   end
 
+  // Rise one edge after reset release, so the record ready needs no reset net in logic
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_done_q <= 1'b0;
+    end else begin
+      reset_done_q <= 1'b1;
+    end
+  end
+
   // Accept a record into a free entry
-  // Gate ready with the reset, so it is low in reset and can rise in the first cycle after
-  assign rec_ready_o = rst_ni && !ring_full_q && !entries_full && !halted_q &&
+  assign rec_ready_o = reset_done_q && !ring_full_q && !entries_full && !halted_q &&
       !replay_needed_q && (issue_state_q == ISSUE_IDLE) && !ring_reset_i;
   assign accept = rec_valid_i && rec_ready_o;
   assign alloc_slot = alloc_ptr_q[SLOT_BITS-1:0];

@@ -151,9 +151,18 @@ module plw_skip_ctrl
   logic cand_fire;
   logic occ_fire;
   logic load_open;
+  logic reset_done_q;
 
-  // Gate ready with the reset, so it is low in reset and can rise in the first cycle after
-  assign load_open = rst_ni && (bank_state_q[load_ptr_q] inside {BANK_FREE, BANK_LOADING});
+  // Rise one edge after reset release, so the load readies need no reset net in logic
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_done_q <= 1'b0;
+    end else begin
+      reset_done_q <= 1'b1;
+    end
+  end
+
+  assign load_open = reset_done_q && (bank_state_q[load_ptr_q] inside {BANK_FREE, BANK_LOADING});
   assign cand_ready_o = load_open;
   assign occ_ready_o = load_open && !cand_valid_i;
   assign cand_fire = cand_valid_i && cand_ready_o;

@@ -23,6 +23,7 @@ module plw_skip_fetch_relax
   // Map states that never read the bundle counters
   localparam logic [2:0] MAP_IDLE = 3'd0;
   localparam logic [2:0] MAP_HOLD = 3'd4;
+  localparam logic [2:0] MAP_RESET = 3'd5;
 
   // Trial side record, bank and wake flags above the candidate
   typedef struct packed {
@@ -69,7 +70,8 @@ module plw_skip_fetch_relax
   // Bundle counters of a release-only trial are reloaded before the next mark
   assign counters_idle = gold__u_llr_fetch__u_map__trial_q.release_only
                          && ((both__u_llr_fetch__u_map__state_q == MAP_IDLE)
-                             || (both__u_llr_fetch__u_map__state_q == MAP_HOLD));
+                             || (both__u_llr_fetch__u_map__state_q == MAP_HOLD)
+                             || (both__u_llr_fetch__u_map__state_q == MAP_RESET));
   assign counters_same = ((gold__u_llr_fetch__u_map__position_q === gate__u_llr_fetch__u_map__position_q)
                           && (gold__u_llr_fetch__u_map__remaining_q === gate__u_llr_fetch__u_map__remaining_q))
                          || counters_idle;

@@ -66,7 +66,10 @@ module tb_cand_gen;
   int discarded;
   int reset_violations;
   int first_cycle_pops;
+  int second_cycle_pops;
+  int late_pops;
   bit first_cycle;
+  bit second_cycle;
   int gap_left;
   int expect_idx;
   int cand_pos;
@@ -410,9 +413,20 @@ module tb_cand_gen;
   always @(posedge clk) begin
     bit popped;
     popped = rst_n && queue_valid && queue_ready;
+
+    // Follow the entry offered in the first cycle after reset, which the queue ready takes
+    // by the second cycle because it rises one edge after release
     if (popped && first_cycle) begin
       first_cycle_pops++;
     end
+    if (second_cycle && popped) begin
+      second_cycle_pops++;
+    end else if (second_cycle && queue_valid) begin
+      $display("[%0d] entry offered in the first cycle after reset not taken in the second",
+               cycle);
+      late_pops++;
+    end
+    second_cycle = first_cycle && queue_valid && !popped;
     first_cycle = 1'b0;
     if (popped) begin
       last_progress <= cycle;
@@ -549,9 +563,13 @@ module tb_cand_gen;
         failed++;
       end
       $display("%0d resets, %0d commands discarded by them", resets, discarded);
-      $display("%0d entries taken in the first cycle after reset", first_cycle_pops);
-      if (first_cycle_pops == 0) begin
-        $display("no entry was taken in the first cycle after reset");
+      $display("%0d entries taken in the first cycle after reset, %0d in the second",
+               first_cycle_pops, second_cycle_pops);
+      if (first_cycle_pops + second_cycle_pops == 0) begin
+        $display("no entry offered in the first cycle after reset was taken");
+        failed++;
+      end
+      if (late_pops != 0) begin
         failed++;
       end
       if (reset_violations != 0) begin
