@@ -2,17 +2,25 @@
 
 module plw_clock_gate (
   input  logic clk_i,
+  input  logic rst_ni,
   input  logic enable_i,
   input  logic test_enable_i,
   output logic clk_o
 );
+
+  logic gate_enable;
+
+  // Open the gate while the reset is asserted. In simulation a reset that starts low has no
+  // falling edge, so the gated flops clear only on a clock edge, and no flop can hold the gate
+  // open before the first edge. This is the one use of the reset outside a flop's reset pin.
+  assign gate_enable = enable_i || !rst_ni;
 
 `ifdef PLW_ASAP7_ICG
 
   // Map to the library clock gate, whose latch and AND are timed as one cell
   ICGx1_ASAP7_75t_R u_icg (
     .CLK (clk_i),
-    .ENA (enable_i),
+    .ENA (gate_enable),
     .SE  (test_enable_i),
     .GCLK(clk_o)
   );
@@ -25,7 +33,7 @@ module plw_clock_gate (
   // the one intended latch of the design.
   always_latch begin
     if (!clk_i) begin
-      enable_latch = enable_i | test_enable_i;
+      enable_latch = gate_enable | test_enable_i;
     end
   end
 

@@ -372,9 +372,7 @@ module plw_report_wr
     end
   end
 
-  // Keep the decoder clock running during reset, so every decoder flop is
-  // clocked while its reset is asserted even when the reset has no edge.
-  assign dec_clk_en_o = !rst_ni || clock_ctrl_i.force_clock || clock_needed || (holdoff_q != '0);
+  assign dec_clk_en_o = clock_ctrl_i.force_clock || clock_needed || (holdoff_q != '0);
 
   // Assertions
   initial begin
@@ -420,11 +418,10 @@ module plw_report_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       retire |-> entry_state_q[retire_slot] == ENTRY_OKAY);
 
-  // Idle in reset, past the power-up edge. The decoder clock enable is left out, because it
-  // stays high in reset to clock the decoder flops while their reset is asserted.
+  // Idle in reset, past the power-up edge
   plw_report_wr_idle_in_reset :
   assert property (@(posedge clk_i)
       ##1 !rst_ni |-> !rec_ready_o && !axi_req_o.aw_valid && !axi_req_o.w_valid
-      && !axi_req_o.b_ready && !ring_full_event_o && !occ_done_o);
+      && !axi_req_o.b_ready && !ring_full_event_o && !occ_done_o && !dec_clk_en_o);
 
 endmodule

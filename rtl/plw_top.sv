@@ -49,6 +49,7 @@ module plw_top
   // Decoder clock
   plw_clock_gate u_dec_clock_gate (
     .clk_i        (clk_i),
+    .rst_ni       (rst_n),
     .enable_i     (dec_clk_en),
     .test_enable_i(test_enable_i),
     .clk_o        (dec_clk)

@@ -470,7 +470,7 @@ module plw_tb_top;
       .started      (first_edge_done),
       .apb_req      (bus_if.apb_req),
       .apb_rsp      (bus_if.apb_rsp),
-      .gate_enable  (u_dut.dec_clk_en),
+      .gate_enable  (u_dut.u_dec_clock_gate.gate_enable),
       .gated_clock  (u_dut.dec_clk),
       .context_valid(u_dut.ctx_valid),
       .decoder_busy (u_dut.dec_busy),
