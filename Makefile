@@ -47,8 +47,9 @@ ELAB_LATCH_COUNT = tee -o $(BUILD)/elab/latch_count.txt select -count $(ELAB_LAT
 elab:
 	@echo "== yosys elaboration checks"
 	mkdir -p $(BUILD)/elab
-	yosys -q -d -l $(BUILD)/elab/yosys.log -p '$(ELAB_READ); hierarchy -check -top plw_top; $(ELAB_PROC); opt_clean; $(ELAB_LATCH_LIST); $(ELAB_LATCH_COUNT); check -assert -noinit'
+	yosys -q -d -l $(BUILD)/elab/yosys.log -p '$(ELAB_READ); hierarchy -check -top plw_top; $(ELAB_PROC); opt_clean; $(ELAB_LATCH_LIST); $(ELAB_LATCH_COUNT); write_json $(BUILD)/elab/netlist.json; check -assert -noinit'
 	syn/check_latches.sh $(BUILD)/elab/latches.txt $(BUILD)/elab/latch_count.txt
+	python3 syn/check_reset.py $(BUILD)/elab/netlist.json
 
 -include dv/unit/*/test.mk
 -include dv/top/test.mk

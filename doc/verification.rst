@@ -1054,6 +1054,32 @@ on a small stand-in netlist, on which the case fails by its watchdog as it
 must. Icarus cannot compile the top-level testbench, whose classes use
 mailboxes and semaphores.
 
+Elaboration checks
+------------------
+
+``make elab`` reads the whole design into Yosys through the slang front end,
+lowers its processes and fails on a latch other than the model of the decoder
+clock gate (see Clock gate in *Plaster-WUS synthesis*), on a combinational
+loop and on an undriven or multiply driven net.
+
+It also fails when the reset drives anything but the asynchronous reset of a
+flop. ``syn/check_reset.py`` reads the flat netlist that Yosys writes to
+``build/elab/netlist.json`` and follows every load of the block's ``rst_ni``,
+of the ``rst_ni`` port of every module below ``plw_top`` and of every net that
+drives an asynchronous reset. Any other load is reported with its module, cell,
+pin and source line, for example::
+
+   reset check: plw_descramble: the reset drives cell $10705 ($logic_and, pin A) at rtl/plw_descramble.sv:85, not a flop's asynchronous reset
+
+The check also fails when it finds no ``rst_ni`` port, no module reset port or
+no asynchronous reset pin. A ready that must be low in reset therefore takes
+its reset term from state that the reset clears, either a reset state of the
+unit's state machine or a flop that rises at the first edge after release. The
+reset synchronizer is checked like a unit. The one use allowed is in
+``plw_clock_gate``, which holds the decoder clock open while the reset is
+asserted, and the check prints it. Assertions are not read, so their use of the
+reset is not checked.
+
 Limitations
 -----------
 
