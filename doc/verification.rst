@@ -1067,7 +1067,8 @@ flop. ``syn/check_reset.py`` reads the flat netlist that Yosys writes to
 ``build/elab/netlist.json`` and follows every load of the block's ``rst_ni``,
 of the ``rst_ni`` port of every module below ``plw_top`` and of every net that
 drives an asynchronous reset. Any other load is reported with its module, cell,
-pin and source line, for example::
+pin and source line. A copy of the design whose descrambler gates its trial
+ready with the reset fails with::
 
    reset check: plw_descramble: the reset drives cell $10705 ($logic_and, pin A) at rtl/plw_descramble.sv:85, not a flop's asynchronous reset
 
