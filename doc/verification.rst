@@ -885,7 +885,9 @@ Candidate generator unit test
 ``make test-cand_gen`` runs ``plw_cand_gen`` alone on three seeds against
 vectors that ``dv/unit/cand_gen/gen_vectors.py`` writes from the model: the
 candidate list and occasion information of every command, with commit
-markers, resets in the middle of a command and random ready patterns. A
+markers, resets in the middle of a command and random ready patterns. The
+generator's queue ready rises one edge after a reset ends, so a queue entry
+offered in the first cycle after a reset must be taken by the second cycle. A
 second bench checks the remainder of every value from 0 to 65,536 by every
 CCE count from 1 to 135, the first CCE of every candidate position, and 1,440
 hashing cases from the model.
@@ -1079,6 +1081,33 @@ The top-level case ``e2e_list1`` lasts 70,316 cycles in
 on a small stand-in netlist, on which the case fails by its watchdog as it
 must. Icarus cannot compile the top-level testbench, whose classes use
 mailboxes and semaphores.
+
+Elaboration checks
+------------------
+
+``make elab`` reads the whole design into Yosys through the slang front end,
+lowers its processes and fails on a latch other than the model of the decoder
+clock gate (see Clock gate in *Plaster-WUS synthesis*), on a combinational
+loop and on an undriven or multiply driven net.
+
+It also fails when the reset drives anything but the asynchronous reset of a
+flop. ``syn/check_reset.py`` reads the flat netlist that Yosys writes to
+``build/elab/netlist.json`` and follows every load of the block's ``rst_ni``,
+of the ``rst_ni`` port of every module below ``plw_top`` and of every net that
+drives an asynchronous reset. Any other load is reported with its module, cell,
+pin and source line. A copy of the design whose descrambler gates its trial
+ready with the reset fails with::
+
+   reset check: plw_descramble: the reset drives cell $10705 ($logic_and, pin A) at rtl/plw_descramble.sv:85, not a flop's asynchronous reset
+
+The check also fails when it finds no ``rst_ni`` port, no module reset port or
+no asynchronous reset pin. A ready that must be low in reset therefore takes
+its reset term from state that the reset clears, either a reset state of the
+unit's state machine or a flop that rises at the first edge after release. The
+reset synchronizer is checked like a unit. The one use allowed is in
+``plw_clock_gate``, which holds the decoder clock open while the reset is
+asserted, and the check prints it. Assertions are not read, so their use of the
+reset is not checked.
 
 Limitations
 -----------
