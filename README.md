@@ -59,6 +59,8 @@ dormancy decision.
   with `CLK_CTRL.FORCE_CLOCK` or with `test_enable_i` high. Every top-level
   test checks the gate against that rule in every cycle, and the case
   `clock_scan` drives `test_enable_i` high across idle and busy stretches.
+  The gate is also held open while the internal reset is asserted, which is
+  the one use of the reset as logic that `make elab` allows.
 
 The interface, registers and record formats are in `doc/interface.rst`, the
 decoder algorithm and its schedule in `doc/decoder.rst`, the reference model
@@ -99,7 +101,7 @@ installs gcc, ccache and python3-venv with apt where they are missing.
 
 | Command | What it does |
 |---|---|
-| `make lint test elab` | Verilator `-Wall` and slang lint, unit and top-level tests (directed, random on fixed seeds), Yosys elaboration checks |
+| `make lint test elab` | Verilator `-Wall` and slang lint, unit and top-level tests (directed, random on fixed seeds), Yosys elaboration checks (latches, loops, drivers, and the reset reaching only asynchronous reset pins) |
 | `make coverage` | merges the line, branch and cover-point coverage that `make test` records and checks it |
 | `make formal` | SymbiYosys proofs of the occasion queue, sorter, dispositions, decoder stop bound, decoder schedule length and decoder instruction costs |
 | `make mutants` | 30 one-line RTL faults, each on a copy of the tree against its test or an equivalence proof |
@@ -170,12 +172,12 @@ size. The statistical figures, their methods and confidence bounds are in
 | Mutant equivalence not proved with eqy or mcy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour, so `dv/mutants/equiv.py` runs Yosys's equivalence passes directly (M16); M28, M29, M30 and M33 are proved by `dv/mutants/nextstate.py`, which compares the next-state logic of the two copies with Yosys's SAT solver or ABC |
 | Platform register-file stubs disagree with their LEF | the Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins; the models in `rtl/macros` follow the LEF and Liberty, and a same-cycle read and write of one row is modelled as returning the old word, which a real macro must be checked for |
 | Reset paths not timed in the whole design | before placement the synchronized reset is one unbuffered net, so the timing step of `make synth` sets the synchronizer's paths false. The layouts of `plw_report_wr` and `plw_descramble` time recovery and removal from the unit's reset port and meet both at both corners, but the synchronizer, its buffer tree and the decoder clock gate sit in `plw_top`, which is not laid out whole, so the path from the synchronizer to the clock gate's enable is not timed |
-| Synthesis figures predate the abort fix | the whole-design figures come from the RTL before the decoder's abort was keyed to the command's bank, and the unit figures also from the RTL before the decoder leaf's and sorter's valids got their reset and the extractor's ready its valid qualifier; the decoder's new abort input has not been timed |
-| Gate-level reset check not rerun after the abort fix | `make gl-reset` passes on the netlist of the RTL before the abort was keyed to the command's bank; the current RTL has not been synthesized and checked from X |
+| Synthesis figures predate the abort fix and the reset change | the whole-design figures come from the RTL before the decoder's abort was keyed to the command's bank, and the unit figures also from the RTL before the decoder leaf's and sorter's valids got their reset and the extractor's ready its valid qualifier; both predate the unit readies taking their reset term from state and the reset term moving into the clock gate wrapper; the decoder's new abort input has not been timed |
+| Gate-level reset check not rerun on the current RTL | `make gl-reset` passes on the netlist of the RTL before the abort was keyed to the command's bank and before the unit readies took their reset term from state; neither change has been synthesized and checked from X |
 | Top-level test not run on the netlist | a Verilator build of the 656,475-cell netlist is beyond this machine (the 94,582-cell decoder netlist took 6 minutes to translate and its C++ did not compile in 5 minutes), Icarus cannot compile the top-level testbench, and no reduced-size `plw_top` exists because `plw_top` fixes the list size |
 | Layouts not finished | `make pnr` lays out each unit, and a unit of 10,000 to 25,000 cells took 1.5 to 3 hours on the shared machine; `plw_report_wr` and `plw_descramble` are laid out on the current RTL, `plw_pm_sort` and `plw_crc_check` only on older RTL, and `plw_regs`, `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_rate_recover` and `plw_dci_extract` have not been laid out; their best figures are the unit synthesis figures |
 | Fast-corner hold missed in two layouts | `plw_pm_sort` (−0.3 ps) and `plw_crc_check` (−7.4 ps), each on a flop that feeds itself through one gate; both ran before hold was repaired to a 20 ps margin, which made `plw_descramble` and `plw_report_wr` meet hold, and neither has finished a layout since |
-| Descrambler layout misses setup by 0.4 ps | the ready is gated with the reset, so `rst_ni` reaches `trial_ready_o` through one gate and gets the 20 % of the cycle that the port budgets leave an input-to-output path, of which ten hold buffers on `rst_ni` take about 300 ps; in `plw_top` that input is the reset synchronizer's output, which no layout builds, so the path is not measured there; gating the ready with a flop that leaves reset one cycle later would remove it |
+| Descrambler layout misses setup by 0.4 ps | the layout ran on RTL whose trial ready was gated with `rst_ni`, so the reset reached `trial_ready_o` through one gate within the 20 % of the cycle that the port budgets leave an input-to-output path, and ten hold buffers on `rst_ni` took about 300 ps of it; the ready now takes its reset term from a flop that rises one edge after release, which `make elab` enforces, and the unit has not been laid out again |
 | Decoder not laid out | at two list paths, the smallest size, the flow's synthesis gives 94,582 cells, which at the measured router memory needs about 28 GB, more than the build machine's 24 GB; the decoder's timing is the `make synth` figure before placement |
 | Decoder clock tree not measured | the decoder clock gate and the reset synchronizer sit in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks and the path from the synchronizer to the gate's enable are not measured |
 | Some register header fields checked against the specification only | the model holds no field layout for `AXI_ERROR`, for the two fields of `CLK_CTRL` or for the widths of the `CFG_ERROR` fields, so `make test-model` takes those from the interface specification's register table and checks only the model's writable bits of `CLK_CTRL` and positions of the `CFG_ERROR` fields against them |
