@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Apply each mutant of the enabled units to a copy of the tree and run its test."""
 import argparse
+import collections
 import concurrent.futures
 import csv
 import os
@@ -18,8 +19,25 @@ PROOFS = {"equiv": "equiv.py", "nextstate": "nextstate.py"}
 PROOF_OPTIONS = {"equiv": "--depth", "nextstate": "--relation"}
 
 # Mutant builds keep each module in its own C++ files and share a compiler cache, so a copy
-# recompiles little more than the module that carries its fault
-MUTANT_MAKE_ARGS = ["COVER=0", "VSIM_EXTRA=-fno-inline --output-split 3000"]
+# recompiles little more than the module that carries its fault. The group count is fixed,
+# because Verilator otherwise groups the files by its job count, and a group with any change in
+# it is compiled again.
+MUTANT_MAKE_ARGS = ["COVER=0", "VSIM_EXTRA=-fno-inline --output-split 3000 --output-groups 16"]
+
+# Testbenches and vector files of the unmodified tree, by test. A testbench is built there only
+# when two or more rows run its test, to fill the compiler cache. Vectors come from the model
+# alone, so each mutant copy gets those of the unmodified tree instead of writing its own.
+BINARIES = {
+    "test-top-": ["top-bin"],
+    "test-list_dec": ["build/list_dec/obj_q4/Vtb_list_dec", "build/list_dec/obj_q2/Vtb_list_dec"],
+    "test-cand_gen": ["build/cand_gen/list/Vtb_cand_gen", "build/cand_gen/arith/Vtb_cand_gen_arith"],
+    "test-crc_check": ["build/crc_check/obj/Vtb_crc_check"],
+    "test-llr_fetch": ["build/llr_fetch/obj/Vtb_llr_fetch"],
+}
+VECTORS = {
+    "test-list_dec": ["build/list_dec/vectors.txt"],
+    "test-llr_fetch": ["build/llr_fetch/vectors_full.txt", "build/llr_fetch/vectors_sample.txt"],
+}
 
 
 def build_env(args):
@@ -62,15 +80,52 @@ def copy_tree(args, name):
     return root
 
 
-def warm_cache(args):
+def lookup(table, test):
+    if test.startswith("test-top-"):
+        return table.get("test-top-", [])
+    return table.get(test, [])
+
+
+def vectors(test):
+    if test.startswith("test-top-"):
+        return ["build/top/" + test[len("test-top-"):]]
+    return VECTORS.get(test, [])
+
+
+def link_venv(args, root):
+    venv = os.path.abspath(os.path.join(args.repo, "build", "venv"))
+    os.makedirs(os.path.join(root, "build"), exist_ok=True)
+    if os.path.isdir(venv):
+        os.symlink(venv, os.path.join(root, "build", "venv"))
+
+
+def warm_cache(args, rows):
     root = copy_tree(args, "base")
-    targets = ["top-bin", "build/list_dec/obj_q4/Vtb_list_dec", "build/list_dec/obj_q2/Vtb_list_dec"]
-    print(f"mutants: building the unmodified testbenches to fill the compiler cache", flush=True)
-    build = subprocess.run(["make", "-s", f"JOBS={2 * args.jobs}"] + MUTANT_MAKE_ARGS + targets, cwd=root,
+    link_venv(args, root)
+    tests = [row["test"] for row in rows if row["test"].partition(":")[0] not in PROOFS]
+    users = collections.Counter(tuple(lookup(BINARIES, test)) for test in tests)
+    targets = sorted({target for binaries, count in users.items() if count > 1 for target in binaries})
+    for test in sorted(set(tests)):
+        for path in vectors(test):
+            targets.append(path + "/program.txt" if path.startswith("build/top/") else path)
+    print(f"mutants: building the unmodified testbenches and vectors: {' '.join(targets)}", flush=True)
+    build = subprocess.run(["make", "-s", f"-j{args.jobs}", "JOBS=2"] + MUTANT_MAKE_ARGS + targets, cwd=root,
                            env=build_env(args), capture_output=True, text=True)
     if build.returncode != 0:
         print(build.stdout[-400:] + build.stderr[-400:])
     return build.returncode == 0
+
+
+def copy_vectors(args, test, root):
+    base = os.path.join(os.path.abspath(args.workdir), "base")
+    for path in vectors(test):
+        source = os.path.join(base, path)
+        target = os.path.join(root, path)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        if os.path.isdir(source):
+            shutil.copytree(source, target)
+        elif os.path.exists(source):
+            shutil.copy2(source, target)
 
 
 def timed_run(row, args):
@@ -83,10 +138,8 @@ def run_one(row, args):
     root = copy_tree(args, row["id"])
     if not apply(row, root):
         return row["id"], "line gone", ""
-    venv = os.path.abspath(os.path.join(args.repo, "build", "venv"))
-    os.makedirs(os.path.join(root, "build"), exist_ok=True)
-    if os.path.isdir(venv):
-        os.symlink(venv, os.path.join(root, "build", "venv"))
+    link_venv(args, root)
+    copy_vectors(args, row["test"], root)
     files = [line.split("#")[0].strip() for list_file in ("plw.f", "plw_macros.f")
              for line in open(os.path.join(root, "rtl", list_file))]
     lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
@@ -156,7 +209,7 @@ def main():
 
     # Proof rows build no testbench
     needs_build = any(row["test"].partition(":")[0] not in PROOFS for row in selected)
-    if needs_build and not warm_cache(args):
+    if needs_build and not warm_cache(args, selected):
         print("mutants: the unmodified testbenches do not build")
         print("0 passed, 1 failed")
         return 1
