@@ -12,6 +12,15 @@ VENV := $(BUILD)/venv
 PYTHON := $(abspath $(VENV))/bin/python
 
 VERILATOR ?= verilator
+
+# Compile the generated C++ through ccache where it is installed, with the cache in the build
+# folder, so that the Verilator runtime is compiled once for all testbenches
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
 VLINT_FLAGS := --lint-only -Wall --top-module plw_top rtl/lint_waivers.vlt
 VSIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 --no-assert-case $(VSIM_EXTRA)
@@ -61,7 +70,7 @@ elab:
 
 test-units: $(UNIT_TESTS)
 
-test: test-units $(TOP_TESTS)
+test: top-bin test-units $(TOP_TESTS)
 	@echo "== all tests done"
 
 mutants: venv
