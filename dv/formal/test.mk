@@ -30,7 +30,7 @@ formal:
 $(FORMAL_SIM_BIN): $(FORMAL_SIM_RTL) $(FORMAL_SIM_TB) $(FORMAL_DIR)/test.mk
 	@echo "== build formal harness simulation"
 	mkdir -p $(FORMAL_BUILD)/sim
-	$(VERILATOR) $(VSIM_FLAGS) --top-module plw_formal_tb -Mdir $(FORMAL_BUILD)/sim \
+	$(VERILATOR) $(VSIM_FLAGS) $(VSIM_QUICK_BUILD) --top-module plw_formal_tb -Mdir $(FORMAL_BUILD)/sim \
 	  -o Vplw_formal_tb $(FORMAL_SIM_RTL) $(FORMAL_SIM_TB) \
 	  > $(FORMAL_BUILD)/sim/build.log 2>&1 || { tail -40 $(FORMAL_BUILD)/sim/build.log; exit 1; }
 

@@ -14,7 +14,7 @@ LIST_DEC_RANDOM ?= 24
 $(LIST_DEC_BUILD)/obj_q%/Vtb_list_dec: $(LIST_DEC_RTL) $(LIST_DEC_TB) dv/unit/list_dec/test.mk
 	@echo "== build list decoder testbench, CRC queue depth $*"
 	mkdir -p $(LIST_DEC_BUILD)
-	$(VERILATOR) $(VSIM_FLAGS) --timescale 1ns/1ps --top-module tb_list_dec -GCRC_QUEUE_DEPTH=$* \
+	$(VERILATOR) $(VSIM_FLAGS) $(VSIM_QUICK_BUILD) --timescale 1ns/1ps --top-module tb_list_dec -GCRC_QUEUE_DEPTH=$* \
 	  -Mdir $(LIST_DEC_BUILD)/obj_q$* -o Vtb_list_dec $(LIST_DEC_RTL) $(LIST_DEC_TB) \
 	  > $(LIST_DEC_BUILD)/build_q$*.log 2>&1 || { tail -40 $(LIST_DEC_BUILD)/build_q$*.log; exit 1; }
 
