@@ -46,6 +46,17 @@ proved equivalent. A survivor fails the run unless it carries a waiver (at
 most two) or is listed in ``dv/mutants/known_survivors.txt``, which makes it
 a known issue.
 
+Before the rows run, ``run.py`` builds in ``build/mutants/base`` the
+unmodified testbench of every test that two or more rows name, which fills a
+compiler cache in ``build/mutants/ccache``, and the vector files of every
+row's test. Each copy gets those vector files, because they come from the
+model and do not depend on the RTL, and builds its own testbench from its
+mutated RTL. Mutant builds keep every module in its own C++ files and
+concatenate them into a fixed 16 groups, so a copy recompiles only the groups
+that holds the mutated module. Without a fixed count Verilator groups the
+files by its job count, and a cache filled by a build with more jobs than
+the copies use gives them no hits.
+
 The equivalence check (``dv/mutants/equiv.py``) reads the original and the
 mutated module with the whole file list, flattens both and matches their
 signals by name. It then proves every matched signal of the mutant equal to
@@ -112,9 +123,7 @@ line had only moved keep their text with the new line number. M12's line, an
 against ``test-top-registers``, which never aborts, so its row now names
 ``test-top-abort``.
 
-``make mutants`` builds each mutant's testbench without module inlining and
-through a compiler cache that a build of the unmodified tree fills first, so
-a mutant recompiles little more than its own module. It ran all 30 rows in
+``make mutants`` ran all 30 rows in
 12 minutes 47 seconds with four jobs on the eight-core machine, most of it
 the equivalence check of M16. The run ended with 22 mutants killed, M16
 proved equivalent, M01 and M26 waived, and M28, M29, M30 and M33 listed as

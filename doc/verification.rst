@@ -1052,6 +1052,125 @@ on a small stand-in netlist, on which the case fails by its watchdog as it
 must. Icarus cannot compile the top-level testbench, whose classes use
 mailboxes and semaphores.
 
+Continuous integration
+----------------------
+
+``.ci/run`` installs the packages that are missing, creates the Python
+environment and then runs four stages, each one make command, on a clean
+clone with an empty ``HOME``. It stops at the first stage that fails, writes
+everything to ``build/ci.log`` and ends with the sum of the ``N passed, N
+failed`` lines. Each stage prints its wall-clock and processor time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Command
+     - Parallel work on N cores
+   * - lint, tests and elaboration
+     - ``make -jN JOBS=M lint test elab``
+     - N make jobs, each Verilator build with M = N / 2 jobs (at least 2)
+   * - coverage
+     - ``make coverage``
+     - one process
+   * - proofs
+     - ``make formal FORMAL_JOBS=N``
+     - N proof tasks
+   * - mutants
+     - ``make mutants MUTANT_JOBS=N``
+     - N mutants
+
+Most steps are single-threaded simulations, proofs and vector writers, so
+every stage runs one job per core. The generated C++ of every testbench is
+compiled through ccache with its cache in ``build/ccache``, so the Verilator
+runtime is compiled once for all testbenches. The Makefile sets this up
+whenever ``ccache`` is on the ``PATH``, and ``.ci/run`` installs it. The
+formal harness simulation and the list decoder testbench build for minutes
+and run for seconds, so their model code is compiled at ``-O0``
+(``VSIM_QUICK_BUILD``). Every other testbench is compiled at the Verilator
+default of ``-Os``. The mutant builds are described in the document
+*Plaster-WUS mutants*.
+
+The requirements aim at ten minutes for lint, tests and elaboration and half
+an hour for the whole run. The figures below come from clean clones run
+with an empty ``HOME`` and limited with ``taskset`` to two of the eight
+cores of the shared machine, while layouts and other builds ran on the
+rest. Wall-clock times on that machine vary by tens of percent between runs,
+so the processor time (user and system) is the better measure of the work.
+
+.. list-table:: CI stages on two cores (``.ci/run``)
+   :header-rows: 1
+
+   * - Stage
+     - Before, wall
+     - Before, processor
+     - After, wall
+     - After, processor
+   * - ``make lint test elab``
+     - 45 min 9 s
+     - 32 min 43 s
+     - 11 min 50 s
+     - 22 min 47 s
+   * - ``make coverage``
+     - 3 s
+     - 2 s
+     - 2 s
+     - 1 s
+   * - ``make formal``
+     - 11 min 24 s
+     - 11 min 18 s
+     - 5 min 45 s
+     - 11 min 18 s
+   * - ``make mutants``
+     - 49 min 12 s
+     - not measured
+     - 23 min 17 s
+     - 43 min 24 s
+   * - whole run
+     - 105 min
+     - not measured
+     - 40 min 56 s
+     - 77 min 30 s
+
+The "after" column is one run of ``.ci/run`` at a load average of 10 to 14,
+with the times that it printed for each stage. It passed with 55,871 checks
+passed and 0 failed, with the same mutant verdicts as before (23 killed,
+five proved equivalent, two waived). The "before" column comes from the
+previous ``.ci/run``, which ran one make job, one proof and one mutant at a
+time on two cores. Its first stage was measured target by target in that
+order with ``make -j1 JOBS=2`` at a load average of 15 to 22. Its proof time
+is the sum of the 14 task times of the "after" run, because one job runs
+them one after another, and its processor time is that of the same tasks.
+Neither was measured on its own. Its mutant and
+whole-run times are those of an earlier revision with the same tests, which
+was measured once and not target by target.
+
+On a table of seven rows (M02, M03, M05, M09, M10, M29 and M31), the
+previous ``dv/mutants/run.py`` with one job took 14 minutes 56 seconds of
+processor time and the current one with two jobs 13 minutes 11 seconds, with
+the same verdicts. The two ran at the same time on the same two cores, so
+their wall-clock times (18 minutes 14 seconds and 9 minutes 59 seconds) say
+little. With one job the previous script filled its compiler cache with the
+same grouping as its copies, so the cache already worked on two cores. With
+more jobs it did not, as the document *Plaster-WUS mutants* describes.
+
+In the first stage, the builds of the testbenches took most of the
+processor time. Before the change, ``make test-formal-sim`` took 6 minutes
+31 seconds of processor time and ``make test-list_dec`` 4 minutes 57
+seconds, nearly all of it in the builds. Built at ``-O0`` with two jobs,
+the formal harness took 1 minute 36 seconds instead, and the run of seed 1
+12 seconds instead of 3. One list decoder build took 1 minute 9 seconds, and
+its run 19 seconds instead of 3. ccache found 40 of the 109 compiler runs of
+the stage in its cache. The top-level cases and the random seeds are short
+runs of one binary that write their vectors in 1 to 15 seconds each, so they
+were left as they are.
+
+Both aims are still missed on two cores. The first stage is above ten
+minutes, and the whole run is above half an hour, with the mutants as the
+longest stage. Two of its rows are proofs that run for 5 to 8 minutes each
+(M16 and M28), and a decoder proof of ``make formal`` runs for 4 minutes
+with ``smtbmc yices``.
+
 Limitations
 -----------
 
