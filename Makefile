@@ -12,10 +12,23 @@ VENV := $(BUILD)/venv
 PYTHON := $(abspath $(VENV))/bin/python
 
 VERILATOR ?= verilator
+
+# Compile the generated C++ through ccache where it is installed, with the cache in the build
+# folder, so that the Verilator runtime is compiled once for all testbenches
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
 VLINT_FLAGS := --lint-only -Wall --top-module plw_top rtl/lint_waivers.vlt
 VSIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 --no-assert-case $(VSIM_EXTRA)
 VSIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# Compile the C++ of a testbench that builds for minutes and runs for seconds without
+# optimization, because -Os takes two to four times as long on it
+VSIM_QUICK_BUILD := -MAKEFLAGS OPT_FAST=-O0
 
 UNIT_TESTS :=
 ELAB_LATCHES := t:$$dlatch t:$$adlatch %u t:$$dlatchsr %u t:$$sr %u
@@ -62,7 +75,7 @@ elab:
 
 test-units: $(UNIT_TESTS)
 
-test: test-units $(TOP_TESTS)
+test: top-bin test-units $(TOP_TESTS)
 	@echo "== all tests done"
 
 mutants: venv
