@@ -112,18 +112,11 @@ installs gcc, ccache and python3-venv with apt where they are missing.
 | `make gl` | gate-level simulation of the `make synth-top` netlist with the ASAP7 cell models: reset from X in Icarus (`gl-reset`) and one top-level case in Verilator (`gl-top`) (outside CI) |
 | `.ci/run` | installs what is missing and runs lint, test, elab, coverage, formal and the mutants |
 
-The test command is `make lint test elab`. `.ci/run` runs it with half the
-machine's cores as make jobs, then `make coverage`, `make formal` and
-`make mutants`. On a clean clone with an empty HOME, limited to six of this
-machine's eight cores, `.ci/run` passed in 39 minutes (55,871 checks passed,
-0 failed): lint, test and elab 16.4 minutes, coverage 3 seconds, formal 5.8
-minutes and the mutants 15.6 minutes, with a synthesis and a layout running
-on the same cores for part of that time. Limited to the other two cores, an
-earlier revision (before the abort fix, with the same tests) passed in 105
-minutes: lint, test and elab 40.1 minutes, coverage 5 seconds, formal 15.1
-minutes and the mutants 49.2 minutes, with the other jobs of the machine
-running beside it. That is within two hours, but with less margin than
-before.
+The test command is `make lint test elab`. `.ci/run` runs it with one make
+job per core, then `make coverage`, `make formal` and `make mutants` with one
+proof or mutant per core, and prints each stage's wall-clock and processor
+time. The CI figures are in the results table below and in
+`doc/verification.rst` (Continuous integration).
 
 ## Measured results
 
@@ -149,7 +142,7 @@ before.
 | The sorter keeps the L best paths, proved at small L | proved with SymbiYosys | proved by k-induction for L up to 4, in sorters of two, four and eight paths; L = 8 checked in simulation | `make formal` |
 | Each decode finishes within a bound | proved with SymbiYosys | proved for all time for N = 32 to 512 and L = 1 to 8: a schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost; composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved; at N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget; for the 589 legal codes the walker is shown in simulation to issue the model's schedule, whose proved costs sum to at most 1,053 cycles at L = 8, and the worst trial measures 1,068 with CRC holds; stop bound (outcome within 16 cycles of an abort or early stop) bounded at 24 cycles | `make formal`, `make test-list_dec-codes` |
 | 30 one-line RTL faults, half in control logic | every one killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent, 2 waived (M01, M26), none surviving | `make mutants` |
-| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | 16.4 and 39 minutes on six cores, 40.1 and 105 minutes on two, each with other jobs on the machine; above the aim | `.ci/run` |
+| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | 11.8 and 41 minutes on two cores (77.5 minutes of processor time) before the new cases of this release, with other jobs on the machine; above the aim | `.ci/run` |
 | Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 661,427 cells, 80,546 flops, 12 register-file macros, 86,883 µm²; worst setup slack 413.8 ps (APB input to output), register to register 587.6 ps (decoder f or g step); RTL before the abort fix | `make synth-top` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 475.7 ps (decoder f or g step), narrowest port path 107.0 ps (decoder, input to output) | `make synth` |
 | Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | `plw_report_wr` meets every check (23,947 cells, WC setup 21.7 ps, BC hold 14.5 ps); `plw_descramble` misses WC setup by 0.4 ps on `rst_ni` to `trial_ready_o` (BC hold 18.0 ps); `plw_pm_sort` and `plw_crc_check` meet setup but miss BC hold by 0.3 and 7.4 ps in their first layouts on older RTL; six units and the decoder are not laid out; every routed unit has no DRC violation and no unrouted net | `make pnr` |
@@ -181,5 +174,5 @@ size. The statistical figures, their methods and confidence bounds are in
 | Decoder not laid out | at two list paths, the smallest size, the flow's synthesis gives 94,582 cells, which at the measured router memory needs about 28 GB, more than the build machine's 24 GB; the decoder's timing is the `make synth` figure before placement |
 | Decoder clock tree not measured | the decoder clock gate and the reset synchronizer sit in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks and the path from the synchronizer to the gate's enable are not measured |
 | Some register header fields checked against the specification only | the model holds no field layout for `AXI_ERROR`, for the two fields of `CLK_CTRL` or for the widths of the `CFG_ERROR` fields, so `make test-model` takes those from the interface specification's register table and checks only the model's writable bits of `CLK_CTRL` and positions of the `CFG_ERROR` fields against them |
-| CI above the half-hour aim | on six cores `.ci/run` took 39 minutes (lint, test and elab 16.4) with a synthesis and a layout on the same cores, and on two cores 105 minutes with other jobs beside it; an unloaded run was not measured, and the new top-level cases and proofs of this release added to both |
+| CI above the ten-minute and half-hour aims | on two cores `.ci/run` took 41 minutes (lint, test and elab 11.8); the mutants stage is the longest at 23 minutes, with proofs of 5 to 8 minutes for M16 and M28; a run on every core of an otherwise idle machine was not measured |
 | Two mutant proofs rest on stated limits | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction); without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants) |
