@@ -1142,10 +1142,12 @@ every stage runs one job per core. The generated C++ of every testbench is
 compiled through ccache with its cache in ``build/ccache``, so the Verilator
 runtime is compiled once for all testbenches. The Makefile sets this up
 whenever ``ccache`` is on the ``PATH``, and ``.ci/run`` installs it. The
-formal harness simulation and the list decoder testbench build for minutes
-and run for seconds, so their model code is compiled at ``-O0``
-(``VSIM_QUICK_BUILD``). Every other testbench is compiled at the Verilator
-default of ``-Os``. The mutant builds are described in the document
+formal harness simulation and the list decoder testbench with the two-entry
+CRC queue build for minutes and run for seconds, so their model code is
+compiled at ``-O0`` (``VSIM_QUICK_BUILD``). Every other testbench is compiled
+at the Verilator default of ``-Os``, including the list decoder testbench at
+the product queue depth, which also runs the sweep of every legal code (over
+four minutes at ``-O0`` against about 40 seconds at ``-Os``). The mutant builds are described in the document
 *Plaster-WUS mutants*.
 
 The requirements aim at ten minutes for lint, tests and elaboration and half

@@ -11,11 +11,12 @@ LIST_DEC_CODE_DEPTHS ?= 4
 
 .PHONY: test-list_dec test-list_dec-codes
 
-# Product queue depth, and a two-entry CRC queue that makes the decoder wait on it
+# Product queue depth, and a two-entry CRC queue that makes the decoder wait on it. The
+# product depth also runs the sweep of every legal code, so only the other build is quick.
 $(LIST_DEC_BUILD)/obj_q%/Vtb_list_dec: $(LIST_DEC_RTL) $(LIST_DEC_TB) dv/unit/list_dec/test.mk
 	@echo "== build list decoder testbench, CRC queue depth $*"
 	mkdir -p $(LIST_DEC_BUILD)
-	$(VERILATOR) $(VSIM_FLAGS) $(VSIM_QUICK_BUILD) --timescale 1ns/1ps --top-module tb_list_dec -GCRC_QUEUE_DEPTH=$* \
+	$(VERILATOR) $(VSIM_FLAGS) $(if $(filter 2,$*),$(VSIM_QUICK_BUILD)) --timescale 1ns/1ps --top-module tb_list_dec -GCRC_QUEUE_DEPTH=$* \
 	  -Mdir $(LIST_DEC_BUILD)/obj_q$* -o Vtb_list_dec $(LIST_DEC_RTL) $(LIST_DEC_TB) \
 	  > $(LIST_DEC_BUILD)/build_q$*.log 2>&1 || { tail -40 $(LIST_DEC_BUILD)/build_q$*.log; exit 1; }
 
