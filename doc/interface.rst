@@ -91,7 +91,9 @@ interface are type parameters whose defaults are in ``plw_pkg``.
      - decodes per occasion after duplicate merging
    * - ``LIST_MAX``
      - 8
-     - largest list size
+     - largest list size, 2, 4 or 8; the decoder, the path-metric sorter and
+       the CRC check hold this many paths, and a commit of a larger
+       ``GLOBAL.LIST_SIZE`` is refused with code 1
 
 Reset
 -----
@@ -192,7 +194,7 @@ size classes that an enabled set monitors, are checked.
      - Fails when
    * - 1
      - ``LIST_SIZE``
-     - ``GLOBAL.LIST_SIZE`` is not 1, 2, 4 or 8
+     - ``GLOBAL.LIST_SIZE`` is not 1, 2, 4 or 8, or is above ``LIST_MAX``
    * - 2
      - ``CORESET_EMPTY``
      - an enabled CORESET has ``NUM_GROUPS`` of 0 or more than 45

@@ -5,7 +5,8 @@ module plw_regs
 #(
   parameter type apb_req_t = plw_apb_req_t,
   parameter type apb_rsp_t = plw_apb_rsp_t,
-  parameter int unsigned OCC_QUEUE_DEPTH = 8
+  parameter int unsigned OCC_QUEUE_DEPTH = 8,
+  parameter int unsigned LIST_MAX = LIST_SIZE_MAX
 ) (
   input  logic             clk_i,
   input  logic             rst_ni,
@@ -418,7 +419,9 @@ module plw_regs
   );
 
   // Configuration check
-  plw_regs_check u_check (
+  plw_regs_check #(
+    .LIST_MAX(LIST_MAX)
+  ) u_check (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .start_i       (check_start_q),
@@ -735,6 +738,9 @@ module plw_regs
   ) && epoch_q == $past(
       epoch_q
   ));
+
+  plw_regs_active_list_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_o.list_size <= 4'(LIST_MAX));
 
   plw_regs_pulse_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_valid_o |=> !abort_valid_o);

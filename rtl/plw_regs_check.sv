@@ -3,6 +3,7 @@
 module plw_regs_check
   import plw_pkg::*;
 #(
+  parameter  int unsigned LIST_MAX    = LIST_SIZE_MAX,
   localparam int unsigned INDEX_WIDTH = 4
 ) (
   input  logic                             clk_i,
@@ -95,7 +96,8 @@ module plw_regs_check
 
     entry_fail_d = '0;
 
-    entry_fail_d.list_size = !(shadow_i.list_size inside {4'd1, 4'd2, 4'd4, 4'd8});
+    entry_fail_d.list_size = !(shadow_i.list_size inside {4'd1, 4'd2, 4'd4, 4'd8}) ||
+        shadow_i.list_size > 4'(LIST_MAX);
 
     // CORESET geometry
     for (int unsigned p = 0; p < NUM_CORESETS; p++) begin
@@ -311,6 +313,10 @@ module plw_regs_check
   assign wake_changed_o = result_wake_changed_q;
 
   // Assertions
+  if (!(LIST_MAX inside {2, 4, 8}) || LIST_MAX > LIST_SIZE_MAX) begin : g_list_max_check
+    $error("LIST_MAX must be 2, 4 or 8 and at most LIST_SIZE_MAX");
+  end
+
   // verible-verilog-format: off
   plw_regs_check_one_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> stage_valid_q == '0);

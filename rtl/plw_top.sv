@@ -168,7 +168,8 @@ module plw_top
   plw_regs #(
     .apb_req_t      (apb_req_t),
     .apb_rsp_t      (apb_rsp_t),
-    .OCC_QUEUE_DEPTH(OCC_QUEUE_DEPTH)
+    .OCC_QUEUE_DEPTH(OCC_QUEUE_DEPTH),
+    .LIST_MAX       (LIST_MAX)
   ) u_regs (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
@@ -444,8 +445,8 @@ module plw_top
     else $fatal(1, "AXI_ID_WIDTH must match plw_pkg");
     assert (MAX_CANDIDATES == plw_pkg::MAX_DECODES)
     else $fatal(1, "MAX_CANDIDATES must match plw_pkg");
-    assert (LIST_MAX == plw_pkg::LIST_SIZE_MAX)
-    else $fatal(1, "LIST_MAX must match plw_pkg");
+    assert (LIST_MAX inside {2, 4, 8} && LIST_MAX <= plw_pkg::LIST_SIZE_MAX)
+    else $fatal(1, "LIST_MAX must be 2, 4 or 8");
   end
 
 endmodule
