@@ -3,6 +3,7 @@
 Usage from a testbench::
 
     block = Block()                      # state after reset
+    block = Block(list_max=2)            # the same for a build with LIST_MAX = 2
     block.llr_buffer = image             # (1024, 16) int8, snapshot at each push
     result = block.apb_write(address, data, strb=0xF)
     result = block.apb_read(address)     # result.data, result.mask, result.pslverr
@@ -66,6 +67,7 @@ from . import decoder, fetch, polar, scramble
 from .config import Command, Config
 
 OCC_QUEUE_DEPTH = 8
+LIST_MAX = 8
 DECODE_CACHE_SIZE = 4096
 HISTORY_DEPTH = 4
 BLOCK_ID = 0x504C5701
@@ -220,15 +222,16 @@ class _Window:
     previous_by_hit: bool = False
 
 
-def check_config(cfg):
-    """(code, index) of the first failing configuration check, or (0, 0)."""
+def check_config(cfg, list_max=LIST_MAX):
+    """(code, index) of the first failing configuration check, or (0, 0), for a build whose
+    largest list size is list_max."""
     coresets = [(p, cs) for p, cs in enumerate(cfg.coresets) if cs.enable]
     sets = [(s, ss) for s, ss in enumerate(cfg.search_spaces) if ss.enable]
     monitored = sorted({c for _, ss in sets for c in range(4) if ss.class_mask >> c & 1})
     wake_classes = sorted({c for _, ss in sets if ss.wake_up for c in range(4) if ss.class_mask >> c & 1})
     enabled = cfg.enabled_rnti_mask()
 
-    if cfg.list_size not in (1, 2, 4, 8):
+    if cfg.list_size not in (1, 2, 4, 8) or cfg.list_size > list_max:
         return 1, 0
     for p, cs in coresets:
         if cs.num_groups == 0 or cs.num_groups > 45:
@@ -306,8 +309,11 @@ def field_value(payload, offset, width):
 class Block:
     """Transaction-level model of plw_top; see the module docstring."""
 
-    def __init__(self, queue_depth=OCC_QUEUE_DEPTH):
+    def __init__(self, queue_depth=OCC_QUEUE_DEPTH, list_max=LIST_MAX):
+        if list_max not in (2, 4, 8):
+            raise ValueError(f"largest list size {list_max} is not 2, 4 or 8")
         self.queue_depth = queue_depth
+        self.list_max = list_max
         self.llr_buffer = fetch.new_buffer()
         self.reset()
 
@@ -562,7 +568,7 @@ class Block:
             self.int_status |= 1 << INT_QUEUE_OVERFLOW
             return True
         candidate = self.shadow_config()
-        code, index = check_config(candidate)
+        code, index = check_config(candidate, self.list_max)
         if code:
             self.cfg_error = (code, index)
             self.int_status |= 1 << INT_CFG_ERROR

@@ -504,6 +504,25 @@ def block_queue_flush_and_errors():
 
 
 @check
+def block_list_max():
+    cfg = _base_config()
+    model = block.Block(list_max=2)
+    _program(model, cfg)
+    model.apb_write(block.REG_CTRL, 1)
+    expect(model.apb_read(block.REG_CFG_ERROR).data == 1, "list size 4 above LIST_MAX 2 accepted")
+    expect(model.apb_read(block.REG_INT_STATUS).data >> block.INT_CFG_ERROR & 1, "no CFG_ERROR interrupt")
+    expect(model.apb_read(block.REG_STATUS).data & 1 == 0, "refused commit left pending")
+    for size, code in ((8, 1), (1, 0), (2, 0)):
+        other = cfg.copy()
+        other.list_size = size
+        expect(block.check_config(other, 2)[0] == code, f"list size {size} with LIST_MAX 2")
+    model.apb_write(0x100, (model.apb_read(0x100).data & ~0xF0) | 2 << 4)
+    model.apb_write(block.REG_CTRL, 1)
+    expect(model.apb_read(block.REG_CFG_ERROR).data == 0, "list size 2 refused with LIST_MAX 2")
+    expect(block.check_config(cfg) == (0, 0), "list size 4 refused at the full size")
+
+
+@check
 def block_abort():
     rng = np.random.default_rng(SEED + 11)
     cfg = _base_config()
