@@ -116,7 +116,9 @@ Block model
 keeps accepted commands and commit markers in its own queue until you call
 ``drain()``, which runs them in order as the block would with all the time it
 needs. Set ``block.llr_buffer`` (a 1,024 × 16 ``int8`` array) before each push
-because the model takes a copy of it at the push. After a drain you read:
+because the model takes a copy of it at the push. ``Block(list_max=2)`` models
+a build of ``plw_top`` with ``LIST_MAX`` = 2, whose commit check also refuses
+list sizes above it; the default is 8. After a drain you read:
 
 .. list-table::
    :header-rows: 1
