@@ -18,7 +18,10 @@ Testbench
 
 The testbench is plain SystemVerilog with classes, built by Verilator with
 ``--binary --timing --assert`` once into ``build/top/obj`` and reused for every
-case. All models drive the block on the falling clock edge and sample its
+case. A second build into ``build/top_list2/obj`` sets the testbench parameter
+``LIST_MAX`` to 2, which it passes to ``plw_top``, for the cases that need a
+build with fewer list paths (``TOP_SMALL_CASES`` in ``dv/top/test.mk``). All
+models drive the block on the falling clock edge and sample its
 outputs just before the next rising edge, so combinational ready signals are
 handled and there are no races with the design.
 
@@ -261,6 +264,12 @@ expiry or assertion.
        while the writer was halted; of a decode that would hit; of the last
        wake-up command of an undecided window, of a wake-up command in the
        middle of its window and of one during its 2_6 tries
+     -
+   * - ``list_max``
+     - on the build with ``LIST_MAX`` = 2: commits of list sizes 4 and 8
+       refused with code 1 in ``CFG_ERROR`` and its interrupt, the second
+       while list size 2 is in force, and list size 2 accepted and decoded at
+       high and low SNR before and after the refused commit
      -
 
 A case on the known-failing list (``TOP_KNOWN_FAILING`` in
@@ -681,6 +690,9 @@ record words, tags and LLR beat data are hexadecimal, and every other number
        within a hold-off at least R times, the gate was open for
        ``FORCE_CLOCK`` alone for at least F cycles, and ``HOLDOFF`` was
        changed during a hold-off at least H times
+   * - ``listmax N``
+     - the model wrote the vectors for a build with ``LIST_MAX`` = N, which
+       must be the testbench's own; every program states it once
    * - ``watchdog N``, ``say text``, ``end``
      - watchdog limit, a progress message, the end of the program
 

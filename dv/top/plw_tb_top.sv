@@ -1,8 +1,11 @@
 // Top-level testbench
 
-module plw_tb_top;
+module plw_tb_top
   import plw_pkg::*;
   import plw_tb_pkg::*;
+#(
+  parameter int unsigned LIST_MAX = plw_pkg::LIST_SIZE_MAX
+);
 
   localparam int unsigned HALF_PERIOD = 1356;
   localparam int unsigned LLR_READ_LATENCY = 2;
@@ -31,12 +34,14 @@ module plw_tb_top;
 
   assign bus_if.rst_ni = rst_n;
 
-  // Instantiate the synthesized netlist, which has no parameters, or the RTL
+  // Instantiate the synthesized netlist, which has no parameters, or the RTL. A netlist must
+  // have been synthesized with the LIST_MAX of this build.
   plw_top
 `ifndef PLW_GATE_LEVEL
   #(
       .LLR_READ_LATENCY(LLR_READ_LATENCY),
-      .AXI_MAX_OUTSTANDING(AXI_MAX_OUTSTANDING)
+      .AXI_MAX_OUTSTANDING(AXI_MAX_OUTSTANDING),
+      .LIST_MAX(LIST_MAX)
   )
 `endif
   u_dut (
@@ -169,6 +174,7 @@ module plw_tb_top;
     longint unsigned mark_cycle;
     logic [31:0] allowed[4];
     real mean;
+    bit list_max_stated;
 
     fd = $fopen({dir, "/program.txt"}, "r");
     if (fd == 0) begin
@@ -179,6 +185,7 @@ module plw_tb_top;
     start_okay  = 0;
     mark_cycle  = 0;
     line_number = 0;
+    list_max_stated = 0;
     while ($fgets(
         line, fd
     )) begin
@@ -379,12 +386,20 @@ module plw_tb_top;
           void'($sscanf(line, "watchdog %d", arg[0]));
           watchdog_limit = arg[0];
         end
+        "listmax": begin
+          void'($sscanf(line, "listmax %d", arg[0]));
+          list_max_stated = 1;
+          check(arg[0] == LIST_MAX, $sformatf(
+                "line %0d: vectors for LIST_MAX %0d on a build with LIST_MAX %0d", line_number,
+                arg[0], LIST_MAX));
+        end
         "end":   break;
         default: check(0, $sformatf("line %0d: cannot parse '%s'", line_number, op));
       endcase
       progress();
     end
     $fclose(fd);
+    check(list_max_stated, "the program does not state its LIST_MAX");
   endtask
 
   // Main sequence
@@ -402,7 +417,7 @@ module plw_tb_top;
       check(0, "no +vectors=<directory> given");
       finish_test();
     end
-    $display("vectors: %s", dir);
+    $display("vectors: %s, LIST_MAX %0d", dir, LIST_MAX);
 
     board = new();
     apb   = new(bus_if);

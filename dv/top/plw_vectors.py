@@ -60,6 +60,9 @@ STATUS_ABORTED = 3
 AXI_SLVERR = 2
 AXI_DECERR = 3
 
+# Largest list size of the build that runs the vectors, unless a case sets its own
+BUILD_LIST_MAX = 8
+
 # Channel model: unit-amplitude BPSK, LLR = 96 x received value, clipped to 8 bits
 LLR_SCALE = 96.0
 NOISE_SIGMA = 0.35
@@ -125,8 +128,9 @@ class Segment:
 class Scenario:
     """A program for the testbench and the outputs it must produce."""
 
-    def __init__(self, name, seed=1, model=True):
+    def __init__(self, name, seed=1, model=True, list_max=None):
         self.name = name
+        self.list_max = BUILD_LIST_MAX if list_max is None else list_max
         self.rng = np.random.default_rng(seed)
         self.lines = []
         self.images = {}
@@ -138,7 +142,8 @@ class Scenario:
         self.model = None
         if model:
             from plw_model_adapter import ModelBlock
-            self.model = ModelBlock()
+            self.model = ModelBlock(self.list_max)
+        self.op(f"listmax {self.list_max}")
 
     # Program operations
     def op(self, text):

@@ -19,14 +19,37 @@ TOP_RUN_FLAGS ?=
 
 top-bin: $(TOP_BIN)
 
+# A second build with fewer list paths, for the cases that need a list size above the build's
+# LIST_MAX. Each such case sets the same LIST_MAX in its scenario.
+TOP_SMALL_LIST_MAX := 2
+TOP_SMALL_CASES := list_max
+TOP_SMALL_TESTS := $(addprefix test-top-,$(TOP_SMALL_CASES))
+TOP_SMALL_BUILD := $(BUILD)/top_list$(TOP_SMALL_LIST_MAX)
+TOP_SMALL_BIN := $(TOP_SMALL_BUILD)/obj/Vplw_tb_top
+TOP_TIME := /usr/bin/time -f "%e s, %M kB peak"
+
+.PHONY: $(TOP_SMALL_TESTS) top-small-bin
+
+top-small-bin: $(TOP_SMALL_BIN)
+
+# Build the testbench into folder $(1) with extra flags $(2)
+define TOP_BUILD_TB
+	@mkdir -p $(1)
+	@$(TOP_TIME) -o $(1)/build_time.txt $(VERILATOR) $(VSIM_FLAGS) --timescale 1ps/1ps \
+	  --top-module plw_tb_top $(2) -Mdir $(1)/obj -o Vplw_tb_top $(RTL_FILES) \
+	  $(MACRO_MODEL_FILES) $(TOP_TB_FILES) > $(1)/build.log 2>&1 || \
+	  { tail -40 $(1)/build.log; echo "0 passed, 1 failed"; exit 1; }
+	@echo "build: $$(cat $(1)/build_time.txt)"
+endef
+
 # Compile once, every case reuses the binary
 $(TOP_BIN): $(RTL_FILES) $(MACRO_MODEL_FILES) $(TOP_TB_FILES) dv/top/test.mk
 	@echo "== build top-level testbench"
-	mkdir -p $(TOP_BUILD)
-	@$(VERILATOR) $(VSIM_FLAGS) --timescale 1ps/1ps --top-module plw_tb_top \
-	  -Mdir $(TOP_BUILD)/obj -o Vplw_tb_top $(RTL_FILES) $(MACRO_MODEL_FILES) $(TOP_TB_FILES) \
-	  > $(TOP_BUILD)/build.log 2>&1 || \
-	  { tail -40 $(TOP_BUILD)/build.log; echo "0 passed, 1 failed"; exit 1; }
+	$(call TOP_BUILD_TB,$(TOP_BUILD))
+
+$(TOP_SMALL_BIN): $(RTL_FILES) $(MACRO_MODEL_FILES) $(TOP_TB_FILES) dv/top/test.mk
+	@echo "== build top-level testbench with LIST_MAX $(TOP_SMALL_LIST_MAX)"
+	$(call TOP_BUILD_TB,$(TOP_SMALL_BUILD),-GLIST_MAX=$(TOP_SMALL_LIST_MAX))
 
 $(TOP_BUILD)/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES) $(VENV)/.done
 	@echo "== vectors for $*"
@@ -39,9 +62,9 @@ $(TOP_BUILD)/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES) $(VENV)/.done
 # known failing case prints its summary with a prefix instead, so that it is not counted.
 TOP_KNOWN = $(filter $*,$(TOP_KNOWN_FAILING))
 TOP_HIDE_SUMMARY := -e '/^[0-9]* passed, [0-9]* failed$$/d'
-$(TOP_TESTS): test-top-%: $(TOP_BIN) $(TOP_BUILD)/%/program.txt
+define TOP_RUN_CASE
 	@echo "== top-level test $*"
-	@$(TOP_BIN) +vectors=$(TOP_BUILD)/$* $(VSIM_RUN_FLAGS) $(TOP_RUN_FLAGS) 2>&1 | tee $(TOP_BUILD)/$*/sim.log | \
+	@$(1) +vectors=$(TOP_BUILD)/$* $(VSIM_RUN_FLAGS) $(TOP_RUN_FLAGS) 2>&1 | tee $(TOP_BUILD)/$*/sim.log | \
 	  sed -e '/^- /d' $(if $(TOP_KNOWN),$(TOP_HIDE_SUMMARY)); \
 	  status=$${PIPESTATUS[0]}; \
 	  summary=$$(grep -E $(TOP_SUMMARY) $(TOP_BUILD)/$*/sim.log | tail -1); \
@@ -52,3 +75,12 @@ $(TOP_TESTS): test-top-%: $(TOP_BIN) $(TOP_BUILD)/%/program.txt
 	  if [ -n "$(TOP_KNOWN)" ]; then echo "known failing case $*: $$summary"; exit 0; fi; \
 	  grep -Eq $(TOP_SUMMARY) $(TOP_BUILD)/$*/sim.log || echo "$$summary"; \
 	  [ "$$result" = pass ]
+endef
+
+$(TOP_TESTS): test-top-%: $(TOP_BIN) $(TOP_BUILD)/%/program.txt
+	$(call TOP_RUN_CASE,$(TOP_BIN))
+
+$(TOP_SMALL_TESTS): test-top-%: $(TOP_SMALL_BIN) $(TOP_BUILD)/%/program.txt
+	$(call TOP_RUN_CASE,$(TOP_SMALL_BIN))
+
+TOP_TESTS += $(TOP_SMALL_TESTS)

@@ -15,7 +15,12 @@ def main():
     parser.add_argument("--case", required=True, help="case name in dv/tests/cases")
     parser.add_argument("--out", required=True, help="vector directory")
     parser.add_argument("--seed", type=int, help="seed of a case that draws its scenario")
+    parser.add_argument("--list-max", type=int, default=8,
+                        help="LIST_MAX of the build, for a case that does not set its own")
     args = parser.parse_args()
+
+    import plw_vectors
+    plw_vectors.BUILD_LIST_MAX = args.list_max
 
     cases = os.path.join(HERE, "..", "tests", "cases")
     sys.path.insert(0, cases)
