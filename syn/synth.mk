@@ -20,8 +20,12 @@ SYNTH_ENV = SYNTH_OUT=$(abspath $(SYNTH_DIR))/$* SYNTH_UNIT=$* SYNTH_PERIOD=$(SY
 
 .PHONY: synth synth-top synth-units synth-libs
 
-# The whole design through the stock flow's synthesis, then timed with OpenSTA
-SYNTH_TOP_DIR := $(SYNTH_DIR)/top
+# The whole design through the stock flow's synthesis, then timed with OpenSTA. A list size
+# below the full 8 paths (GL_LIST_MAX) is synthesized into its own folder, so both netlists
+# can be kept.
+GL_LIST_MAX ?= 8
+SYNTH_TOP_DIR := $(SYNTH_DIR)/top$(if $(filter-out 8,$(GL_LIST_MAX)),_list$(GL_LIST_MAX))
+SYNTH_TOP_PARAMS = $(if $(filter-out 8,$(GL_LIST_MAX)),VERILOG_TOP_PARAMS="LIST_MAX $(GL_LIST_MAX)")
 SYNTH_TOP_TIMEOUT ?= 7200
 SYNTH_TOP_RESULTS = $(SYNTH_TOP_DIR)/results/asap7/plw/base
 SYNTH_TOP_REPORTS = $(SYNTH_TOP_DIR)/reports/asap7/plw/base
@@ -39,11 +43,13 @@ synth-top: $(SYNTH_TOP_DIR)/done
 
 $(SYNTH_TOP_DIR)/done: $(SYNTH_LIBS) $(RTL_FILES) rtl/plw.f syn/config.mk syn/macros.mk syn/constraint.sdc syn/sta_top.tcl
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@echo "== synth plw_top, stock flow synthesis, stopped after $(SYNTH_TOP_TIMEOUT) s"
+	@test "$(filter $(GL_LIST_MAX),2 4 8)" = "$(GL_LIST_MAX)" || { echo "synth: GL_LIST_MAX must be 2, 4 or 8"; exit 1; }
+	@echo "== synth plw_top at list size $(GL_LIST_MAX), stock flow synthesis, stopped after $(SYNTH_TOP_TIMEOUT) s"
 	@rm -rf $(SYNTH_TOP_DIR) && mkdir -p $(SYNTH_TOP_DIR)
 	@start=$$(date +%s); \
 	  timeout $(SYNTH_TOP_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	    DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYNTH_TOP_DIR)) synth \
+	    DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYNTH_TOP_DIR)) \
+	    $(SYNTH_TOP_PARAMS) synth \
 	    > $(SYNTH_TOP_DIR)/flow.log 2>&1; \
 	  status=$$?; echo "$$(( $$(date +%s) - start ))" > $(SYNTH_TOP_DIR)/synth_seconds.txt; \
 	  if [ $$status -ne 0 ]; then \
