@@ -1,8 +1,11 @@
 # Gate-level simulation of the synthesized netlist
 
-GL_BUILD := $(BUILD)/gl
+# GL_LIST_MAX (syn/synth.mk) selects the netlist of make synth-top and the LIST_MAX of the
+# testbench and of the model's vectors, each in a folder of its own below the full size
+GL_BUILD := $(BUILD)/gl$(if $(filter-out 8,$(GL_LIST_MAX)),_list$(GL_LIST_MAX))
 GL_NETLIST ?= $(SYNTH_TOP_RESULTS)/1_2_yosys.v
 GL_CASE ?= e2e_list1
+GL_VECTORS := $(GL_BUILD)/vectors/$(GL_CASE)
 GL_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 GL_PKG_FILES := rtl/plw_pkg.sv
 GL_JOBS ?= 2
@@ -12,12 +15,16 @@ GL_VSIM_FLAGS = --binary --timing --assert -j $(GL_JOBS) -Wno-fatal -Wno-lint -W
   --x-assign unique --x-initial unique -O2 --no-assert-case +define+PLW_GATE_LEVEL
 GL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# A run passes only with its summary line, at least one check passed and none failed
+GL_PASSED := '^[1-9][0-9]* passed, 0 failed$$'
+
 # Compile the generated model with -O1, because -Os takes four times as long on a netlist
 # for a model that runs no faster
 GL_CXX_FLAGS ?= OPT_FAST=-O1 OPT_SLOW=-O0
 GL_TIME := /usr/bin/time -f "%e s, %M kB peak"
 GL_TB_FILES := dv/top/plw_tb_if.sv dv/top/plw_tb_pkg.sv dv/top/plw_tb_top.sv
 GL_BIN := $(GL_BUILD)/obj/Vplw_tb_top
+GL_RUN := $(GL_BUILD)/$(GL_CASE)
 GL_RESET_FILES := dv/gl/plw_gl_reset_tb.sv
 
 .PHONY: gl gl-reset gl-top gl-netlist
@@ -55,29 +62,39 @@ gl-reset: $(GL_BUILD)/reset.vvp
 	  tee $(GL_BUILD)/reset.log | grep -v "^VCD"; \
 	  status=$${PIPESTATUS[0]}; \
 	  echo "run: $$(cat $(GL_BUILD)/reset_run_time.txt)"; \
-	  grep -Eq '^[0-9]+ passed, 0 failed$$' $(GL_BUILD)/reset.log && [ $$status -eq 0 ]
+	  grep -Eq $(GL_PASSED) $(GL_BUILD)/reset.log && [ $$status -eq 0 ] || \
+	    { echo "gl-reset failed, checked nothing or stopped without a summary (exit $$status)"; exit 1; }
 
 # The top-level testbench on the netlist, with its probes of the RTL hierarchy switched off
 $(GL_BIN): $(GL_TB_FILES) $(MACRO_MODEL_FILES) dv/gl/test.mk $(GL_NETLIST) | gl-netlist
-	@echo "== build top-level testbench on the netlist"
+	@echo "== build top-level testbench on the netlist, LIST_MAX $(GL_LIST_MAX)"
 	@mkdir -p $(GL_BUILD)
 	@$(GL_TIME) -o $(GL_BUILD)/top_build_time.txt $(VERILATOR) $(GL_VSIM_FLAGS) --timescale 1ps/1ps \
-	  -MAKEFLAGS "$(GL_CXX_FLAGS)" --top-module plw_tb_top -Mdir $(GL_BUILD)/obj -o Vplw_tb_top \
+	  -MAKEFLAGS "$(GL_CXX_FLAGS)" --top-module plw_tb_top -GLIST_MAX=$(GL_LIST_MAX) \
+	  -Mdir $(GL_BUILD)/obj -o Vplw_tb_top \
 	  $(GL_PKG_FILES) \
 	  $(MACRO_MODEL_FILES) $(GL_CELL_MODELS) $(GL_NETLIST) $(GL_TB_FILES) \
 	  > $(GL_BUILD)/top_build.log 2>&1 || \
 	  { tail -40 $(GL_BUILD)/top_build.log; echo "0 passed, 1 failed"; exit 1; }
 	@echo "build: $$(cat $(GL_BUILD)/top_build_time.txt)"
 
-gl-top: $(GL_BIN) $(TOP_BUILD)/$(GL_CASE)/program.txt
-	@echo "== top-level test $(GL_CASE) on the netlist"
-	@mkdir -p $(GL_BUILD)/$(GL_CASE)
-	@$(GL_TIME) -o $(GL_BUILD)/$(GL_CASE)/run_time.txt $(GL_BIN) +vectors=$(TOP_BUILD)/$(GL_CASE) \
-	  $(GL_RUN_FLAGS) 2>&1 | tee $(GL_BUILD)/$(GL_CASE)/sim.log | sed -e '/^- /d'; \
+# The model's vectors for a build of GL_LIST_MAX paths
+$(GL_VECTORS)/program.txt: dv/tests/cases/$(GL_CASE).py $(TOP_MODEL_FILES) $(VENV)/.done
+	@echo "== vectors for $(GL_CASE), LIST_MAX $(GL_LIST_MAX)"
+	rm -rf $(GL_VECTORS)
+	@$(PYTHON) dv/top/write_vectors.py --case $(GL_CASE) --list-max $(GL_LIST_MAX) \
+	  --out $(GL_VECTORS) || { rm -rf $(GL_VECTORS); echo "0 passed, 1 failed"; exit 1; }
+
+gl-top: $(GL_BIN) $(GL_VECTORS)/program.txt
+	@echo "== top-level test $(GL_CASE) on the netlist, LIST_MAX $(GL_LIST_MAX)"
+	@mkdir -p $(GL_RUN)
+	@$(GL_TIME) -o $(GL_RUN)/run_time.txt $(GL_BIN) +vectors=$(GL_VECTORS) \
+	  $(GL_RUN_FLAGS) 2>&1 | tee $(GL_RUN)/sim.log | sed -e '/^- /d'; \
 	  status=$${PIPESTATUS[0]}; \
-	  echo "run: $$(cat $(GL_BUILD)/$(GL_CASE)/run_time.txt)"; \
-	  if ! grep -Eq $(TOP_SUMMARY) $(GL_BUILD)/$(GL_CASE)/sim.log; then \
+	  echo "run: $$(cat $(GL_RUN)/run_time.txt)"; \
+	  if ! grep -Eq $(TOP_SUMMARY) $(GL_RUN)/sim.log; then \
 	    echo "gl-top $(GL_CASE) stopped without a summary (exit $$status)"; \
 	    echo "0 passed, 1 failed"; exit 1; \
 	  fi; \
-	  grep -Eq '^[0-9]+ passed, 0 failed$$' $(GL_BUILD)/$(GL_CASE)/sim.log && [ $$status -eq 0 ]
+	  grep -Eq $(GL_PASSED) $(GL_RUN)/sim.log && [ $$status -eq 0 ] || \
+	    { echo "gl-top $(GL_CASE) failed or checked nothing (exit $$status)"; exit 1; }
