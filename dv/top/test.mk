@@ -58,8 +58,9 @@ $(TOP_BUILD)/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES) $(VENV)/.done
 	  { rm -rf $(TOP_BUILD)/$*; echo "0 passed, 1 failed"; exit 1; }
 
 # Keep the simulator's closing banner in the log only, so the summary line comes last. A run
-# that ends without its summary line (an assertion stop or a crash) counts as one failure. A
-# known failing case prints its summary with a prefix instead, so that it is not counted.
+# that ends without its summary line (an assertion stop or a crash) counts as one failure, and
+# a run that passed no check fails. A known failing case prints its summary with a prefix
+# instead, so that it is not counted.
 TOP_KNOWN = $(filter $*,$(TOP_KNOWN_FAILING))
 TOP_HIDE_SUMMARY := -e '/^[0-9]* passed, [0-9]* failed$$/d'
 define TOP_RUN_CASE
@@ -70,7 +71,7 @@ define TOP_RUN_CASE
 	  summary=$$(grep -E $(TOP_SUMMARY) $(TOP_BUILD)/$*/sim.log | tail -1); \
 	  [ -n "$$summary" ] || { echo "test-top-$* stopped without a summary (exit $$status)"; \
 	    summary="0 passed, 1 failed"; }; \
-	  if echo "$$summary" | grep -Eq '^[0-9]+ passed, 0 failed$$' && [ $$status -eq 0 ]; then \
+	  if echo "$$summary" | grep -Eq '^[1-9][0-9]* passed, 0 failed$$' && [ $$status -eq 0 ]; then \
 	    result=pass; else result=fail; fi; \
 	  if [ -n "$(TOP_KNOWN)" ]; then echo "known failing case $*: $$summary"; exit 0; fi; \
 	  grep -Eq $(TOP_SUMMARY) $(TOP_BUILD)/$*/sim.log || echo "$$summary"; \
