@@ -29,6 +29,9 @@ on the path. Then run one of these:
      - the whole design, then every unit, then the summary
    * - ``make synth-top``
      - the whole design only
+   * - ``make synth-top GL_LIST_MAX=2``
+     - the whole design with two list paths (``LIST_MAX`` = 2), into
+       ``build/synth/top_list2``, for the gate-level test
    * - ``make synth-units``
      - the units only, ``SYNTH_JOBS`` at a time (default 4), without the
        summary
@@ -89,6 +92,14 @@ counts ROMs as memories. Every array over 4,096 bits that Yosys still infers
 is a ROM (hashing powers, modulo spans, CRC remainders, polar reliability and
 rank), which maps to logic. Every RAM of that size is a macro behind a
 wrapper.
+
+``GL_LIST_MAX`` (2, 4 or 8, default 8) sets the ``LIST_MAX`` parameter of
+``plw_top`` through the flow's ``VERILOG_TOP_PARAMS``. It sizes the decoder,
+the path-metric sorter and the CRC check, and the commit check of the register
+block refuses larger list sizes. Below 8 the run goes to
+``build/synth/top_list<N>`` instead of ``build/synth/top``, so the full-size
+netlist is kept. The gate-level test takes the same variable (see the
+*Plaster-WUS verification* document, section Gate-level simulation).
 
 OpenSTA then reads the five RVT slow-corner libraries of the platform, the
 macro Liberty files and the flow's netlist ``1_2_yosys.v``. It stops if any
@@ -328,6 +339,53 @@ has 413.8 ps of slack, up from 96.8 ps. The hold figure is at the slow corner
 before clock tree synthesis, where hold is not yet repaired, and it is not a
 check of this step. The maximum slew of the unbuffered reset net is also
 reported as violated until placement.
+
+Whole design at two list paths
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The netlist of the gate-level test comes from ``make synth-top GL_LIST_MAX=2
+NUM_CORES=2``, run on the RTL with the ``LIST_MAX`` check of the commit, in
+which the readies of several units are still gated with the reset. It ran on
+the shared build machine beside two layouts and the tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - cells
+     - 318,387
+   * - flops
+     - 45,699
+   * - macros
+     - 2 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
+   * - clock gates
+     - 1 ``ICGx1_ASAP7_75t_R``
+   * - area
+     - 44,278 µm², macros included
+   * - flow synthesis
+     - 33 minutes (1,998 s), 1.0 GB peak in Yosys, 72 % of it in ABC
+   * - worst setup slack
+     - −1,342.9 ps, ``u_skip_ctrl/trial_valid_o`` to
+       ``u_llr_fetch.u_map/remaining_q[3]``
+   * - worst slack to an output
+     - 408.2 ps
+   * - worst hold slack
+     - −27.3 ps, ``apb_req_i[53]`` to ``u_regs/decoded_q``, as in the full
+       design
+
+The last full-size run above gave 661,427 cells on an earlier RTL, so two
+paths instead of eight remove about half of the design. The decoder with its
+sorter and CRC check is still the largest part, at 106,768 cells.
+
+The negative setup slack is not a path of the logic. In ``plw_llr_fetch_map``
+the trial valid is ANDed with ``rst_ni`` (a NAND2 cell whose other input is
+the reset), and before placement the reset net has a slew of about 94 ns
+because it is unbuffered. The reset paths are set false, but the slew still
+reaches the output of that NAND2 (16.3 ns) and makes the NOR2 after it take
+2.8 ns. The LLR fetch does not depend on ``LIST_MAX``, so a full-size netlist
+of the same RTL will have the same gate. None has been synthesized. A layout
+of ``plw_top`` would buffer the reset and give the real figure.
 
 Units
 ~~~~~

@@ -931,8 +931,21 @@ final netlist) with the platform's ASAP7 RVT cell models from
 ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` and the macro models of
 ``rtl/plw_macros.f``. Run ``make synth-top`` first. ``make gl`` never starts
 the synthesis and stops with a message when the netlist is missing.
-``GL_NETLIST`` points it at another netlist of ``plw_top``. It runs two
-targets, and both must pass:
+``GL_NETLIST`` points it at another netlist of ``plw_top``.
+
+The top-level test has not been built on the full-size netlist with the
+24 GB of the build machine, so you can run both steps at a reduced list size. ``GL_LIST_MAX=2``
+makes ``make synth-top`` synthesize ``plw_top`` with ``LIST_MAX`` = 2 into
+``build/synth/top_list2`` and makes ``make gl`` take that netlist, build the
+testbench with the same ``LIST_MAX`` and write the model's vectors for it,
+all under ``build/gl_list2``:
+
+.. code-block:: sh
+
+   make synth-top GL_LIST_MAX=2 NUM_CORES=2
+   make gl GL_LIST_MAX=2
+
+``make gl`` runs two targets, and both must pass:
 
 .. list-table::
    :header-rows: 1
@@ -947,7 +960,7 @@ targets, and both must pass:
    * - ``gl-top``
      - Verilator
      - one top-level case (``GL_CASE``, default ``e2e_list1``) with the
-       testbench and vectors of the RTL run
+       testbench of the RTL run and the model's vectors
 
 Reset from X
 ~~~~~~~~~~~~
@@ -986,22 +999,34 @@ Top-level case
 which instantiates ``plw_top`` without parameters and leaves out the probes of
 the internal handshakes and the cover points, because the netlist keeps none
 of the names they refer to. Everything else is the testbench of the RTL run:
-the vectors, the models, the scoreboard, the watchdog and the assertions on
-the ports, including the quiet ports in reset. Verilator accepts the cell
-models' primitives and ignores their ``specify`` blocks, so the netlist runs
-with zero delay, two-state and from random initial state as the RTL does.
-Unknown values are the concern of the reset check in Icarus. The C++ of the
-model is compiled with ``-O1`` and ``GL_JOBS`` jobs (default 2). ``make gl``
-stops at the first target that fails, and ``make -k gl`` runs both.
+the models, the scoreboard, the watchdog and the assertions on the ports,
+including the quiet ports in reset. The testbench parameter ``LIST_MAX`` is
+set to ``GL_LIST_MAX``, and the vectors are written by the model for that
+``LIST_MAX`` into ``build/gl_list2/vectors`` (``build/gl/vectors`` at the full
+size), so a program whose ``listmax`` line differs from the build fails.
+Nothing in the netlist states its ``LIST_MAX``, so the netlist and the
+testbench agree only because both come from the same make variable. Verilator
+accepts the cell models' primitives and ignores their ``specify`` blocks, so
+the netlist runs with zero delay, two-state and from random initial state as
+the RTL does. Unknown values are the concern of the reset check in Icarus. The
+C++ of the model is compiled with ``-O1`` and ``GL_JOBS`` jobs (default 2).
+
+Either target passes only when the simulation exits with status 0 and prints
+its summary line with at least one check passed and none failed. A failed
+build, a run that stops without its summary (an assertion, a crash or the
+watchdog) and a run that checked nothing fail. ``make gl`` stops at the first
+target that fails, and ``make -k gl`` runs both.
 
 Figures
 ~~~~~~~
 
-The figures below are from ``make gl-reset`` on two netlists of ``make
+The figures below are from ``make gl-reset`` on three netlists of ``make
 synth-top``, on the shared 8-core machine with other builds running. The
 first was synthesized from the RTL before the flops named below got their
 reset, the second after it (and before the abort was keyed to the command's
-bank).
+bank). The third is the two-path netlist of ``make synth-top GL_LIST_MAX=2``,
+checked with ``make gl-reset GL_LIST_MAX=2`` on the RTL with the ``LIST_MAX``
+check of the commit.
 
 .. list-table::
    :header-rows: 1
@@ -1009,24 +1034,31 @@ bank).
    * - Figure
      - First netlist
      - Second netlist
+     - Two list paths
    * - cells and macros
      - 656,475
      - 661,427
+     - 318,387
    * - internal ready and valid nets listed
      - 562
      - 418
+     - 273
    * - Icarus build of the netlist
      - 1 min 53 s to 1 min 55 s, 6.5 GiB peak
      - 1 min 48 s, 6.9 GB peak
+     - 42 s, 3.5 GB peak
    * - run of about 200 cycles from X
      - 2 min 11 s to 2 min 57 s, 2.4 GiB peak
      - 2 min 3 s, 2.5 GB peak
+     - 1 min 29 s, 1.3 GB peak
    * - control outputs (eight ports and the decoder clock enable)
+     - 0 in reset and known after it in every cycle
      - 0 in reset and known after it in every cycle
      - 0 in reset and known after it in every cycle
    * - internal nets unknown after the release
      - 292 of 562 in every cycle up to the end of the run
      - none (86,281 checks passed, 0 failed)
+     - none (56,991 checks passed, 0 failed)
 
 On the first netlist ``make gl-reset`` failed. The nets that stayed unknown
 for the 200 idle cycles after the reset were the following:
@@ -1049,20 +1081,60 @@ looked into. The nets are counted twice where a port and the flop that drives it
 same name. The abort change since then has not been synthesized and checked
 at gate level.
 
-``make gl-top`` has not been run to the end on the whole netlist. Verilator
-builds each cell into the model, so the build grows with the cell count. A
-hand run of Verilator with the flags of ``gl-top`` on the decoder netlist
-that ``make pnr`` synthesizes at two list paths (94,582 cells) took 6 minutes
-and 2.2 GiB to verilate and wrote 161 MB of C++, which had not compiled after
-5 minutes at two jobs when it was stopped. The whole netlist is seven times
-larger, so its build was not started on the shared machine. A hand run on the
-12,815-cell report writer netlist of ``make pnr`` compiled in 1 min 26 s with
-``-O1`` (6 min 12 s with the default ``-Os``) and ran 100,000 cycles in 14 s.
-The top-level case ``e2e_list1`` lasts 70,316 cycles in
-``make test-top-e2e_list1``. The testbench switch and the build were checked
-on a small stand-in netlist, on which the case fails by its watchdog as it
-must. Icarus cannot compile the top-level testbench, whose classes use
-mailboxes and semaphores.
+``make gl-top`` has not been run to the end, at the full size or at two list
+paths. Verilator builds each cell into the model, so the build grows with the
+cell count. A hand run of Verilator with the flags of ``gl-top`` on the
+decoder netlist that ``make pnr`` synthesizes at two list paths (94,582 cells)
+took 6 minutes and 2.2 GiB to verilate and wrote 161 MB of C++, which had not
+compiled after 5 minutes at two jobs when it was stopped. The full-size
+netlist was therefore not tried. A hand run on the 12,815-cell report writer
+netlist of ``make pnr`` compiled in 1 min 26 s with ``-O1`` (6 min 12 s with
+the default ``-Os``) and ran 100,000 cycles in 14 s. The top-level case
+``e2e_list1`` lasts 70,316 cycles in ``make test-top-e2e_list1``.
+
+``make gl-top GL_LIST_MAX=2`` was started on the two-path netlist (318,387
+cells) on the shared machine, with two layouts and other builds running, and
+given 90 minutes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+   * - verilation with the testbench
+     - finished in 58 minutes at a peak of 8.5 GB and wrote 623 C++ files
+       (571 MB), which Verilator grouped into four compilation units of about
+       140 MB at two jobs
+   * - C++ compile of the four units
+     - the kernel stopped Verilator for lack of memory 63 minutes after the
+       start, during the first two compiles. Continued by hand in the same
+       folder with ``-O0``, one compile of a 140 MB unit reached 6.8 GB and
+       kept growing after 9 minutes, and it was stopped before the machine
+       ran out of memory again
+   * - compile of single files, by hand
+     - about 14 s per MB of C++ at ``-O0`` and 19 s per MB at ``-O1`` on one
+       core with 0.5 GB, so the 571 MB would take about 70 minutes at
+       ``-O0`` and 90 minutes at ``-O1`` with two jobs, after the 58 minutes
+       of verilation
+   * - run of ``e2e_list1``
+     - not reached
+
+Verilator's hierarchical mode was tried as well, with a configuration that
+marks the units and the decoder's path modules of the netlist as
+hierarchical blocks. Verilator 5.052 refuses it ("Unsupported: --lib-create
+with --timing and delays"), because it builds each block as a library from
+the whole file list, and that list holds the testbench package, whose classes
+contain delays. Verilating the netlist alone as a library in hierarchical
+mode, to link it into the testbench afterwards, was started and stopped when
+memory ran short, before any block had compiled. The seven blocks that were
+verilated took 1 to 4 minutes and about 2.1 GB each, and wrote 4 to 74 MB of
+C++ each. Note that synthesis names every module after its instance, so
+the two decoder paths are distinct modules (their LLR banks map to 20,551 and
+21,098 cells) and a hierarchical build would still compile each of them.
+
+Icarus cannot compile the top-level testbench, whose classes use mailboxes and
+semaphores. The testbench switch and the build were checked earlier on a small
+stand-in netlist, on which the case fails by its watchdog as it must.
 
 Limitations
 -----------
