@@ -1119,6 +1119,11 @@ given 90 minutes:
    * - run of ``e2e_list1``
      - not reached
 
+``gl-top`` now passes ``--output-groups 0`` to Verilator, which keeps the
+generated files apart (checked on the RTL testbench, whose files it otherwise
+groups as well), so each file compiles on its own. No gate-level build has
+been run with it.
+
 Verilator's hierarchical mode was tried as well, with a configuration that
 marks the units and the decoder's path modules of the netlist as
 hierarchical blocks. Verilator 5.052 refuses it ("Unsupported: --lib-create

@@ -10,9 +10,13 @@ GL_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/
 GL_PKG_FILES := rtl/plw_pkg.sv
 GL_JOBS ?= 2
 
-# The flags of the RTL build without coverage, which means nothing on a netlist
+# The flags of the RTL build without coverage, which means nothing on a netlist. Every
+# generated file is compiled on its own, because Verilator otherwise joins them into one
+# group per job, and a group of the two-path netlist (about 140 MB of C++) took over 7 GB
+# to compile.
 GL_VSIM_FLAGS = --binary --timing --assert -j $(GL_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-  --x-assign unique --x-initial unique -O2 --no-assert-case +define+PLW_GATE_LEVEL
+  --x-assign unique --x-initial unique -O2 --no-assert-case +define+PLW_GATE_LEVEL \
+  --output-groups 0
 GL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # A run passes only with its summary line, at least one check passed and none failed
