@@ -10,6 +10,10 @@ UNIT ?=
 PNR_LIST_MAX ?= 2
 PNR_PARAMS_plw_list_dec = VERILOG_TOP_PARAMS="LIST_MAX $(PNR_LIST_MAX)"
 
+# Size the descrambler's die by its pins, because its 790 port bits reach about 2,200 cells
+# and global routing overflows at the 40 % utilization of the other units
+PNR_PARAMS_plw_descramble = CORE_UTILIZATION=20
+
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(PNR_DIR)/$*) DESIGN_NAME=$* $(PNR_PARAMS_$*) $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES))
 PNR_RESULTS = $(PNR_DIR)/$*/results/asap7/plw/base
