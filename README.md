@@ -42,7 +42,10 @@ dormancy decision.
   size 1, 2, 4 or 8 at run time, N up to 512, distributed CRC with sticky fail
   flags and early stop. When several paths pass the CRC, the lowest list index
   wins, which the top-level case `two_paths` checks with two paths that pass
-  for two configured RNTIs.
+  for two configured RNTIs. The largest list size is the parameter
+  `LIST_MAX` of `plw_top` (2, 4 or 8, default 8), and a commit of a larger
+  list size is refused with `CFG_ERROR` code 1, which the case `list_max`
+  checks on a two-path build.
 - Format 2_6 wake-up mode with a history of earlier wake hits that orders the
   tries, a try budget per occasion after a window decided by a hit, the rest
   of a decided window skipped, and the default decision for a window that
@@ -147,8 +150,9 @@ time. The CI figures are in the results table below and in
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 475.7 ps (decoder f or g step), narrowest port path 107.0 ps (decoder, input to output) | `make synth` |
 | Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | `plw_report_wr` meets every check (23,947 cells, WC setup 21.7 ps, BC hold 14.5 ps); `plw_descramble` misses WC setup by 0.4 ps on `rst_ni` to `trial_ready_o` (BC hold 18.0 ps); `plw_pm_sort` and `plw_crc_check` meet setup but miss BC hold by 0.3 and 7.4 ps in their first layouts on older RTL; six units and the decoder are not laid out; every routed unit has no DRC violation and no unrouted net | `make pnr` |
 | Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the netlist of the RTL before the abort fix (661,427 cells and macros): the eight control ports, the decoder clock enable and 418 internal ready and valid nets, 86,281 checks; build 1.8 minutes and 6.9 GB, run 2 minutes; an earlier netlist left 292 nets unknown, which led to the reset fix | `make gl-reset` |
-| Top-level test on the netlist | one top-level case bit for bit | not run | `make gl-top` |
-| Synthesized netlist in Icarus, started from X | passes one top-level test and leaves reset with every control output known | not measured, the gate-level test is not built | none yet |
+| Whole design at two list paths (`LIST_MAX` = 2), slow corner before placement | 2,713 ps | 318,387 cells, 45,699 flops, 12 macros, 44,278 µm², 33 minutes; worst setup slack −1,342.9 ps, from the unbuffered reset's slew through the LLR fetch's reset-gated trial valid, a gate that the current RTL no longer has; RTL before the readies took their reset term from state | `make synth-top GL_LIST_MAX=2` |
+| Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-path netlist above: 273 internal nets, 56,991 checks; build 42 s and 3.5 GB, run 89 s and 1.3 GB | `make gl-reset GL_LIST_MAX=2` |
+| Top-level test on the netlist | one top-level case bit for bit | not run: the two-path netlist verilated in 58 minutes at 8.5 GB into 571 MB of C++, whose compile was stopped by the kernel's out-of-memory killer and did not finish within the 90 minutes given to it | `make gl-top GL_LIST_MAX=2` |
 
 The decoder figures are bit-exact against the reference model at every list
 size. The statistical figures, their methods and confidence bounds are in
@@ -167,7 +171,7 @@ size. The statistical figures, their methods and confidence bounds are in
 | Reset paths not timed in the whole design | before placement the synchronized reset is one unbuffered net, so the timing step of `make synth` sets the synchronizer's paths false. The layouts of `plw_report_wr` and `plw_descramble` time recovery and removal from the unit's reset port and meet both at both corners, but the synchronizer, its buffer tree and the decoder clock gate sit in `plw_top`, which is not laid out whole, so the path from the synchronizer to the clock gate's enable is not timed |
 | Synthesis figures predate the abort fix and the reset change | the whole-design figures come from the RTL before the decoder's abort was keyed to the command's bank, and the unit figures also from the RTL before the decoder leaf's and sorter's valids got their reset and the extractor's ready its valid qualifier; both predate the unit readies taking their reset term from state and the reset term moving into the clock gate wrapper; the decoder's new abort input has not been timed |
 | Gate-level reset check not rerun on the current RTL | `make gl-reset` passes on the netlist of the RTL before the abort was keyed to the command's bank and before the unit readies took their reset term from state; neither change has been synthesized and checked from X |
-| Top-level test not run on the netlist | a Verilator build of the 656,475-cell netlist is beyond this machine (the 94,582-cell decoder netlist took 6 minutes to translate and its C++ did not compile in 5 minutes), Icarus cannot compile the top-level testbench, and no reduced-size `plw_top` exists because `plw_top` fixes the list size |
+| Top-level test not run on the netlist | the full netlist was not tried, because a Verilator build of the 94,582-cell decoder netlist alone did not compile in 5 minutes; the two-path netlist (`GL_LIST_MAX=2`) needs 58 minutes and 8.5 GB to verilate and an estimated 70 to 90 minutes of C++ compile at two jobs, and its compile was stopped by the out-of-memory killer on the shared machine; Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing; Icarus cannot compile the testbench |
 | Layouts not finished | `make pnr` lays out each unit, and a unit of 10,000 to 25,000 cells took 1.5 to 3 hours on the shared machine; `plw_report_wr` and `plw_descramble` are laid out on the current RTL, `plw_pm_sort` and `plw_crc_check` only on older RTL, and `plw_regs`, `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_rate_recover` and `plw_dci_extract` have not been laid out; their best figures are the unit synthesis figures |
 | Fast-corner hold missed in two layouts | `plw_pm_sort` (−0.3 ps) and `plw_crc_check` (−7.4 ps), each on a flop that feeds itself through one gate; both ran before hold was repaired to a 20 ps margin, which made `plw_descramble` and `plw_report_wr` meet hold, and neither has finished a layout since |
 | Descrambler layout misses setup by 0.4 ps | the layout ran on RTL whose trial ready was gated with `rst_ni`, so the reset reached `trial_ready_o` through one gate within the 20 % of the cycle that the port budgets leave an input-to-output path, and ten hold buffers on `rst_ni` took about 300 ps of it; the ready now takes its reset term from a flop that rises one edge after release, which `make elab` enforces, and the unit has not been laid out again |
