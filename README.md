@@ -138,14 +138,14 @@ time. The CI figures are in the results table below and in
 | Wake-up mode on AWGN, steady pattern, 20,000 windows per SNR | at most 1.3 decodes per occasion, miss rate as full search | 1.0135 (−4.6 dB, 1.02% missed) and 1.0867 (−5.5 dB, 7.0% missed) decodes per occasion; the same windows missed as full search | `make stats` |
 | Random top-level test, 16 fixed seeds over the whole configuration space | every record, decision and release as the model | all pass | `make test-top-random` |
 | Random top-level test, 150 more seeds (40001 to 40150) outside CI | every record, decision and release as the model | all pass (24 minutes with two jobs) | `make regress SEEDS=150 REGRESS_FIRST=40001` |
-| RTL line and branch coverage (28 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,577 of 1,579), 99.6% of branches (910 of 914) | `make coverage` |
+| RTL line and branch coverage (28 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,587 of 1,589), 99.6% of branches (922 of 926) | `make coverage` |
 | Cover-point bins | every bin, or a listed known gap | 143 of 143, no known gap | `make coverage` |
 | Every candidate configured for an occasion decoded or skipped exactly once, with a recorded reason | proved with SymbiYosys | no counterexample in 16 cycles from reset (bounded), up to three candidates per occasion, every kind of occasion reached within the bound | `make formal` |
 | The occasion queue loses and duplicates nothing | proved with SymbiYosys | proved for all time at depths 3 and 4, not at the product depth of 8 | `make formal` |
 | The sorter keeps the L best paths, proved at small L | proved with SymbiYosys | proved by k-induction for L up to 4, in sorters of two, four and eight paths; L = 8 checked in simulation | `make formal` |
 | Each decode finishes within a bound | proved with SymbiYosys | proved for all time for N = 32 to 512 and L = 1 to 8: a schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost; composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved; at N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget; for the 589 legal codes the walker is shown in simulation to issue the model's schedule, whose proved costs sum to at most 1,053 cycles at L = 8, and the worst trial measures 1,068 with CRC holds; stop bound (outcome within 16 cycles of an abort or early stop) bounded at 24 cycles | `make formal`, `make test-list_dec-codes` |
 | 30 one-line RTL faults, half in control logic | every one killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent, 2 waived (M01, M26), none surviving | `make mutants` |
-| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | 11.8 and 41 minutes on two cores (77.5 minutes of processor time) before the new cases of this release, with other jobs on the machine; above the aim | `.ci/run` |
+| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | limited to two cores: 12.8 minutes for lint, test and elab and 36 minutes in all (70,940 checks passed, 0 failed; 70.5 minutes of processor time), with layouts on the other six cores | `.ci/run` |
 | Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 661,427 cells, 80,546 flops, 12 register-file macros, 86,883 µm²; worst setup slack 413.8 ps (APB input to output), register to register 587.6 ps (decoder f or g step); RTL before the abort fix | `make synth-top` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 475.7 ps (decoder f or g step), narrowest port path 107.0 ps (decoder, input to output) | `make synth` |
 | Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | `plw_report_wr` meets every check (23,947 cells, WC setup 21.7 ps, BC hold 14.5 ps); `plw_descramble` misses WC setup by 0.4 ps on `rst_ni` to `trial_ready_o` (BC hold 18.0 ps); `plw_pm_sort` and `plw_crc_check` meet setup but miss BC hold by 0.3 and 7.4 ps in their first layouts on older RTL; six units and the decoder are not laid out; every routed unit has no DRC violation and no unrouted net | `make pnr` |
@@ -178,5 +178,5 @@ size. The statistical figures, their methods and confidence bounds are in
 | Decoder not laid out | at two list paths, the smallest size, the flow's synthesis gives 94,582 cells, which at the measured router memory needs about 28 GB, more than the build machine's 24 GB; the decoder's timing is the `make synth` figure before placement |
 | Decoder clock tree not measured | the decoder clock gate and the reset synchronizer sit in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks and the path from the synchronizer to the gate's enable are not measured |
 | Some register header fields checked against the specification only | the model holds no field layout for `AXI_ERROR`, for the two fields of `CLK_CTRL` or for the widths of the `CFG_ERROR` fields, so `make test-model` takes those from the interface specification's register table and checks only the model's writable bits of `CLK_CTRL` and positions of the `CFG_ERROR` fields against them |
-| CI above the ten-minute and half-hour aims | on two cores `.ci/run` took 41 minutes (lint, test and elab 11.8); the mutants stage is the longest at 23 minutes, with proofs of 5 to 8 minutes for M16 and M28; a run on every core of an otherwise idle machine was not measured |
+| CI above the ten-minute and half-hour aims on two cores | limited to two cores `.ci/run` took 36 minutes (lint, test and elab 12.8, formal 5.5, mutants 17.3); the mutants stage is the longest, with proofs of 5 to 8 minutes for M16 and M28 |
 | Two mutant proofs rest on stated limits | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction); without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants) |
