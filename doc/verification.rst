@@ -1293,6 +1293,15 @@ Neither was measured on its own. Its mutant and
 whole-run times are those of an earlier revision with the same tests, which
 was measured once and not target by target.
 
+The cases and checks added after that run (the scan case, the reduced-size
+build and its case, the sweep of every legal code, the aggregation level 16
+points of ``make test-stats`` and the reset check) were measured in one more
+run of ``.ci/run`` on a clean clone, limited to two cores while two layouts
+ran on the other six. It passed with 70,940 checks passed and 0 failed in
+36 minutes (2,140 s for the stages, 70.5 minutes of processor time): lint,
+tests and elaboration 767 s, coverage 2 s, formal 330 s and the mutants
+1,039 s.
+
 On a table of seven rows (M02, M03, M05, M09, M10, M29 and M31), the
 previous ``dv/mutants/run.py`` with one job took 14 minutes 56 seconds of
 processor time and the current one with two jobs 13 minutes 11 seconds, with
