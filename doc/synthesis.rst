@@ -663,45 +663,43 @@ At two paths the flow's synthesis of ``plw_list_dec``, the first step of
 ``make pnr UNIT=plw_list_dec``, gives 94,582 cells and 12,208 µm². Each path
 brings its LLR bank (about 21,200 cells), its f and g unit (4,175) and its
 leaf (8,375), and the path state, the scheduler and the rest of the decoder
-are about 27,100 more. That is 1.6 times the 60,000 cells that take 18 GB to
-route, so about 28 GB at the same rate per cell, more than the machine has.
-The detailed router of ``plw_pm_sort`` used even more per cell (7.2 GB for
-12,297 cells, see the results below). The decoder therefore cannot be laid out on this machine even at its smallest
-size, and it has not been laid out. ``make pnr`` still runs it last, so it
-fails there on a machine with too little memory.
+are about 27,100 more. The detailed router of the layouts below peaked at
+0.30 to 0.35 MB per final cell (``plw_report_wr``, ``plw_crc_check`` and
+``plw_pm_sort``, with few hold buffers), which gives 28 to 33 GB for the
+decoder at two paths, more than the 24 GB of the build machine. This is an
+estimate, and the decoder has not been laid out. A try needs the machine to
+itself, because a layout of that size leaves no memory for anything else.
+``make pnr`` runs the decoder last.
 
 What the layouts do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * The whole design is not laid out. The reset synchronizer ``u_sync`` and the
   decoder clock gate ``u_dec_clock_gate`` sit in ``plw_top`` outside every
-  unit, so the path from the synchronizer to the clock gate's enable and the
+  unit, so the path from the synchronizer to the clock gate's enable, which
+  also carries the reset term that holds the gate open in reset, and the
   skew between the gated decoder sinks and the free-running sinks are not
   measured by any layout.
-* The full-size decoder is not laid out. Its timing is the ``make synth``
+* The decoder is not laid out at any size. Its timing is the ``make synth``
   figure above (Units), before placement.
 * A path between two units is timed as two halves against the port budgets
-  of the SDC.
+  of the SDC, each launched or captured at the span of the unit's own clock
+  tree rather than at the other unit's flop.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-The table below is the output of ``syn/pnr_summary.py`` for the units whose
-``make pnr UNIT=<unit>`` run has finished, with the corner timing of
-``syn/pnr_sta.tcl``. The rows of ``plw_report_wr`` and ``plw_descramble`` are
-layouts of the RTL as it is now, except that the trial descriptor that passes
-through ``plw_descramble`` has since gained the one-bit bank of its command.
-The rows of ``plw_crc_check`` and ``plw_pm_sort`` are their first layouts, on
-the RTL before the CRC remainder table was trimmed, before the sorter's
-candidate valids got their reset and before hold was repaired to a margin.
-Cells are the standard cells of the final layout, hold buffers and tap cells
-included, and area and utilization are those of the standard cells. Slack and
-total negative slack (setup and hold added) are in picoseconds. Skew is the
-worst setup skew over both corners as OpenSTA reports it, which includes the
-50 ps clock uncertainty. Memory is the largest peak of any flow step (always
-the detailed router), and run time is that of the flow on the shared build
-machine with three threads, two layouts at a time and the tests running
-beside them.
+The table below is the output of ``syn/pnr_summary.py`` for the units laid
+out by ``make pnr UNIT=<unit>`` on the current RTL, with ports timed against
+the port clock and its latency from the unit's own tree, and with the corner
+timing of ``syn/pnr_sta.tcl``. Cells are the standard cells of the final
+layout, hold buffers and tap cells included, and area and utilization are
+those of the standard cells. Slack and total negative slack (setup and hold
+added) are in picoseconds. Skew is the worst setup skew over both corners as
+OpenSTA reports it, which includes the 50 ps clock uncertainty. Memory is the
+largest peak of any flow step (always the detailed router), and run time is
+that of the flow with three threads, two layouts at a time, and tests and
+other builds running on the same machine.
 
 .. list-table::
    :header-rows: 1
@@ -723,117 +721,107 @@ beside them.
      - Memory (GB)
      - Run time
    * - ``plw_report_wr``
-     - 23,947
-     - 2,580
-     - 59 %
-     - 10,022
-     - 21.7
-     - 60.4
+     - 20,429
+     - 2,318
+     - 54 %
+     - 61
+     - 23.4
+     - 19.3
      - 0.0
-     - 276.7
-     - 14.5
-     - 0.0
-     - 0
-     - 0
-     - 66.9
-     - 5.6
-     - 1:58
-   * - ``plw_descramble``
-     - 7,713
-     - 741
-     - 87 %
-     - 4,471
-     - −0.4
-     - 83.7
-     - −0.4
-     - 260.7
-     - 18.0
+     - 223.3
+     - 13.1
      - 0.0
      - 0
      - 0
-     - 73.6
-     - 5.7
-     - 1:45
+     - 63.8
+     - 6.1
+     - 0:45
    * - ``plw_crc_check``
-     - 25,474
-     - 3,060
-     - 46 %
-     - 4,854
-     - 282.5
-     - 48.0
+     - 25,060
+     - 3,026
+     - 45 %
+     - 245
+     - 322.6
+     - 30.6
      - 0.0
-     - 962.7
-     - −7.4
-     - −7.7
+     - 1,001.9
+     - 17.5
+     - 0.0
      - 0
      - 0
-     - 82.8
-     - 8.2
-     - 2:48
+     - 82.2
+     - 7.4
+     - 1:10
    * - ``plw_pm_sort``
-     - 12,297
-     - 1,418
-     - 43 %
-     - 1,236
-     - 729.2
-     - 51.0
+     - 12,434
+     - 1,428
+     - 44 %
+     - 197
+     - 726.4
+     - 24.3
      - 0.0
-     - 1,209.4
-     - −0.3
-     - −0.7
+     - 1,122.8
+     - 12.0
+     - 0.0
      - 0
      - 0
-     - 62.9
-     - 7.2
-     - 2:12
+     - 61.3
+     - 4.3
+     - 1:30
 
-No unit here has a macro. Every one is routed with no DRC violation and no
-unrouted net, and its reset input (``rst_ni``) meets recovery and removal at
-both corners.
+No unit here has a macro. Every one meets every check at both corners: every
+net routed, no router DRC violation, and no negative setup or hold slack,
+with recovery and removal of ``rst_ni`` included. The port clock latency
+spans 63 to 116 ps at the fast corner and 113 to 206 ps at the slow corner
+across these units.
 
-``plw_report_wr`` meets every check. Its worst setup path runs from
-``ring_reset_i`` to ``rec_ready_o`` (21.7 ps), an input-to-output path that
-the port budgets leave 20 % of the cycle. Hold repair against the 20 ps
-minimum input delay put 10,022 buffers on the inputs that reach flops, about
-as many cells as the unit itself has.
+Timing the ports against the port clock removed almost all hold buffers.
+``plw_report_wr`` needed 61 instead of 10,022, ``plw_crc_check`` 245 instead
+of 4,854 and ``plw_pm_sort`` 197 instead of 1,236. The worst hold path of
+each unit is now a flop that drives an output port, which is captured at the
+late edge of the span (``axi_req_o[65]`` of ``plw_report_wr`` at 13.1 ps,
+``result_o[7]`` of ``plw_crc_check`` at 17.5 ps and ``metric_o[23]`` of
+``plw_pm_sort`` at 12.0 ps). The worst setup path of ``plw_report_wr`` is
+the recovery check from ``rst_ni`` to ``resp_ptr_q[21]`` (23.4 ps).
 
-``plw_descramble`` misses setup at the slow corner by 0.4 ps, on the path
-from ``rst_ni`` to ``trial_ready_o``. Its ready is gated with the reset, so
-the reset input reaches the ready output through one gate, and the path gets
-the 20 % of the cycle that the budgets leave an input-to-output path. Ten hold
-buffers on ``rst_ni``, which the removal checks of its flops need at the fast
-corner, take about 300 ps of that. On the other side of the path, in
-``plw_top``, every unit's ``rst_ni`` is the output of the reset
-synchronizer's flop and its buffer tree, not a path through another unit, so
-the 1,085 ps input budget stands for that flop's clock-to-output and the
-reset tree. No unit layout builds that tree, so whether the path meets in
-``plw_top`` is not measured. The first layout of this unit, on the RTL before
-its ready was gated with the reset, met every check (WC setup 89.3 ps, BC
-hold 18.6 ps). This second layout is the best figure, and the miss is listed
-as a known issue. The ready now takes its reset term from a flop that rises
-one edge after the reset ends, which removes the path, but the unit has not
-been laid out again since. The unit has 790 port bits and only 455 flops, and
-almost every input bit goes straight to a flop, so hold repair more than
-doubled its area and raised its utilization from 42 % to 87 %.
+The detailed route of ``plw_crc_check`` was stopped by the kernel's
+out-of-memory killer at 90 % of its first iteration, while a gate-level build
+ran beside it, and ``make pnr UNIT=plw_crc_check`` was run again from the
+global route. Its run time in the table covers only that second run. The
+flow's steps add up to 6,708 s (1:52), and the stopped route had run for 31
+minutes before it.
 
-``plw_crc_check`` and ``plw_pm_sort`` meet setup at both corners and hold at
-the slow corner, and miss hold at the fast corner. The worst hold path of
-each is a flop that feeds itself through one gate, ``result_o[6]`` of
-``plw_crc_check`` (−7.4 ps, total −7.7 ps) and ``survivor_o[9]`` of
-``plw_pm_sort`` (−0.3 ps, total −0.7 ps). The global-route estimate had put
-the worst hold slack of both just above zero. Because the 50 ps uncertainty
-also applies to hold, such a path needs its clock-to-output and gate delay to
-exceed the hold time by 50 ps, and with the extracted parasitics it fell
-just short. The 20 ps hold margin was added after these two layouts and made
-``plw_descramble`` and ``plw_report_wr`` meet hold. A second layout of
-``plw_pm_sort`` on the current RTL was started and stopped in detailed
-routing when the time ran out, and ``plw_crc_check`` has not been laid out
-again. The worst setup path of ``plw_crc_check`` runs from the input
-``pi_rd_data_i[0]`` into ``entry_index_q``.
+``plw_descramble`` has no layout on the current RTL. Its first layout, at the
+40 % utilization of the other units, stopped in global routing with
+congestion too high (GRT-0232). Without the thousands of hold buffers of its
+earlier layouts the unit is about 2,200 cells with 790 port bits, on a die
+of 987 µm². ``make pnr`` therefore lays it out at 20 % utilization
+(``PNR_PARAMS_plw_descramble``). That layout was stopped in detailed routing
+at the end of the session, after three iterations that left 2,208, 701 and
+772 violations, so it does not count as an attempt.
+
+Earlier layouts, on the RTL before the unit readies took their reset term
+from state and with the port delays taken from the ideal clock, are
+superseded by these. They missed fast-corner hold by 0.3 ps
+(``plw_pm_sort``) and 7.4 ps (``plw_crc_check``), and ``plw_descramble``
+missed slow-corner setup by 0.4 ps on the path from ``rst_ni`` to
+``trial_ready_o``, which the current RTL no longer has.
 
 ``plw_regs``, ``plw_cand_gen``, ``plw_skip_ctrl``, ``plw_llr_fetch``,
-``plw_rate_recover`` and ``plw_dci_extract`` have not been laid out. On the
-shared build machine a unit of 10,000 to 25,000 cells took 1.5 to 3 hours,
-and memory allows two layouts at a time. A layout of ``plw_regs`` was started
-and stopped in placement when the time ran out. Their best figures are the
-unit synthesis rows above.
+``plw_rate_recover``, ``plw_dci_extract`` and the decoder have not been laid
+out. Their best figures are the unit synthesis rows above.
+
+Where the run time goes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The flow's step logs show that the detailed router takes about two thirds of
+a layout: 3,648 of 5,284 s for ``plw_pm_sort`` and 1,760 of 2,637 s for
+``plw_report_wr``. Global routing with its timing repair takes 12 to 15 %,
+and placement about 10 %. The router is limited by processor time. With three
+threads on the shared machine it used 1 h 44 min of processor time in 54
+minutes for ``plw_pm_sort``. The hold buffers were the largest share that a
+setting could remove, and timing the ports against the port clock shortened
+``plw_pm_sort`` from 2:12 to 1:30 and ``plw_report_wr`` from 1:58 to 0:45.
+The rest scales with the router's threads and the load of the machine, so a
+layout on an otherwise idle machine should be run with ``NUM_CORES`` set to
+its number of cores. No check is eased to shorten a layout.

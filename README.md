@@ -148,7 +148,7 @@ time. The CI figures are in the results table below and in
 | CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | limited to two cores: 12.8 minutes for lint, test and elab and 36 minutes in all (70,940 checks passed, 0 failed; 70.5 minutes of processor time), with layouts on the other six cores | `.ci/run` |
 | Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 661,427 cells, 80,546 flops, 12 register-file macros, 86,883 µm²; worst setup slack 413.8 ps (APB input to output), register to register 587.6 ps (decoder f or g step); RTL before the abort fix | `make synth-top` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 475.7 ps (decoder f or g step), narrowest port path 107.0 ps (decoder, input to output) | `make synth` |
-| Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | `plw_report_wr` meets every check (23,947 cells, WC setup 21.7 ps, BC hold 14.5 ps); `plw_descramble` misses WC setup by 0.4 ps on `rst_ni` to `trial_ready_o` (BC hold 18.0 ps); `plw_pm_sort` and `plw_crc_check` meet setup but miss BC hold by 0.3 and 7.4 ps in their first layouts on older RTL; six units and the decoder are not laid out; every routed unit has no DRC violation and no unrouted net | `make pnr` |
+| Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | on the current RTL, with ports timed against the latency of the unit's own clock tree: `plw_report_wr` (20,429 cells, 61 hold buffers, WC setup 23.4 ps, BC hold 13.1 ps), `plw_crc_check` (25,060 cells, 245 hold buffers, 322.6 and 17.5 ps) and `plw_pm_sort` (12,434 cells, 197 hold buffers, 726.4 and 12.0 ps) meet every check with no DRC violation and no unrouted net; `plw_descramble` stopped in global routing with too much congestion at 40 % utilization, and a layout at 20 % was stopped in detailed routing at the end of the session; six units and the decoder are not laid out | `make pnr` |
 | Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the netlist of the RTL before the abort fix (661,427 cells and macros): the eight control ports, the decoder clock enable and 418 internal ready and valid nets, 86,281 checks; build 1.8 minutes and 6.9 GB, run 2 minutes; an earlier netlist left 292 nets unknown, which led to the reset fix | `make gl-reset` |
 | Whole design at two list paths (`LIST_MAX` = 2), slow corner before placement | 2,713 ps | 318,387 cells, 45,699 flops, 12 macros, 44,278 µm², 33 minutes; worst setup slack −1,342.9 ps, from the unbuffered reset's slew through the LLR fetch's reset-gated trial valid, a gate that the current RTL no longer has; RTL before the readies took their reset term from state | `make synth-top GL_LIST_MAX=2` |
 | Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-path netlist above: 273 internal nets, 56,991 checks; build 42 s and 3.5 GB, run 89 s and 1.3 GB | `make gl-reset GL_LIST_MAX=2` |
@@ -168,14 +168,13 @@ size. The statistical figures, their methods and confidence bounds are in
 | Sorter proved at L = 2 and 4 only | the L = 8 sorter was undecided after 28 minutes and is checked in simulation; the occasion queue is proved at depths 3 and 4, and depth 8 (9 minutes) is outside `make formal` |
 | Mutant equivalence not proved with eqy or mcy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour, so `dv/mutants/equiv.py` runs Yosys's equivalence passes directly (M16); M28, M29, M30 and M33 are proved by `dv/mutants/nextstate.py`, which compares the next-state logic of the two copies with Yosys's SAT solver or ABC |
 | Platform register-file stubs disagree with their LEF | the Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins; the models in `rtl/macros` follow the LEF and Liberty, and a same-cycle read and write of one row is modelled as returning the old word, which a real macro must be checked for |
-| Reset paths not timed in the whole design | before placement the synchronized reset is one unbuffered net, so the timing step of `make synth` sets the synchronizer's paths false. The layouts of `plw_report_wr` and `plw_descramble` time recovery and removal from the unit's reset port and meet both at both corners, but the synchronizer, its buffer tree and the decoder clock gate sit in `plw_top`, which is not laid out whole, so the path from the synchronizer to the clock gate's enable is not timed |
+| Reset paths not timed in the whole design | before placement the synchronized reset is one unbuffered net, so the timing step of `make synth` sets the synchronizer's paths false. The unit layouts time recovery and removal from the unit's reset port and meet both at both corners, but the synchronizer, its buffer tree and the decoder clock gate sit in `plw_top`, which is not laid out whole, so the path from the synchronizer to the clock gate's enable is not timed |
 | Synthesis figures predate the abort fix and the reset change | the whole-design figures come from the RTL before the decoder's abort was keyed to the command's bank, and the unit figures also from the RTL before the decoder leaf's and sorter's valids got their reset and the extractor's ready its valid qualifier; both predate the unit readies taking their reset term from state and the reset term moving into the clock gate wrapper; the decoder's new abort input has not been timed |
 | Gate-level reset check not rerun on the current RTL | `make gl-reset` passes on the netlist of the RTL before the abort was keyed to the command's bank and before the unit readies took their reset term from state; neither change has been synthesized and checked from X |
 | Top-level test not run on the netlist | the full netlist was not tried, because a Verilator build of the 94,582-cell decoder netlist alone did not compile in 5 minutes; the two-path netlist (`GL_LIST_MAX=2`) needs 58 minutes and 8.5 GB to verilate and an estimated 70 to 90 minutes of C++ compile at two jobs, and its compile was stopped by the out-of-memory killer on the shared machine; Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing; Icarus cannot compile the testbench |
-| Layouts not finished | `make pnr` lays out each unit, and a unit of 10,000 to 25,000 cells took 1.5 to 3 hours on the shared machine; `plw_report_wr` and `plw_descramble` are laid out on the current RTL, `plw_pm_sort` and `plw_crc_check` only on older RTL, and `plw_regs`, `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_rate_recover` and `plw_dci_extract` have not been laid out; their best figures are the unit synthesis figures |
-| Fast-corner hold missed in two layouts | `plw_pm_sort` (−0.3 ps) and `plw_crc_check` (−7.4 ps), each on a flop that feeds itself through one gate; both ran before hold was repaired to a 20 ps margin, which made `plw_descramble` and `plw_report_wr` meet hold, and neither has finished a layout since |
-| Descrambler layout misses setup by 0.4 ps | the layout ran on RTL whose trial ready was gated with `rst_ni`, so the reset reached `trial_ready_o` through one gate within the 20 % of the cycle that the port budgets leave an input-to-output path, and ten hold buffers on `rst_ni` took about 300 ps of it; the ready now takes its reset term from a flop that rises one edge after release, which `make elab` enforces, and the unit has not been laid out again |
-| Decoder not laid out | at two list paths, the smallest size, the flow's synthesis gives 94,582 cells, which at the measured router memory needs about 28 GB, more than the build machine's 24 GB; the decoder's timing is the `make synth` figure before placement |
+| Layouts not finished | `plw_regs`, `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_rate_recover` and `plw_dci_extract` have not been laid out, and their best figures are the unit synthesis figures; a unit took 45 minutes to 1.5 hours here with three threads and two layouts at a time, two thirds of it in the detailed router |
+| Descrambler not laid out on the current RTL | its layout at the 40 % utilization of the other units stopped in global routing with congestion too high, because without hold buffers its 790 port bits sit on a 987 µm² die; `make pnr` now lays it out at 20 %, and that layout was stopped in detailed routing at the end of the session with 772 violations left after three iterations; the earlier layouts of older RTL missed setup by 0.4 ps on a reset path that the current RTL no longer has |
+| Decoder not laid out | at two list paths, the smallest size, the flow's synthesis gives 94,582 cells; the unit layouts of this release peaked at 0.30 to 0.35 MB per cell in the detailed router, which gives an estimated 28 to 33 GB, more than the build machine's 24 GB, and a try needs the machine to itself; the decoder's timing is the `make synth` figure before placement |
 | Decoder clock tree not measured | the decoder clock gate and the reset synchronizer sit in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks and the path from the synchronizer to the gate's enable are not measured |
 | Some register header fields checked against the specification only | the model holds no field layout for `AXI_ERROR`, for the two fields of `CLK_CTRL` or for the widths of the `CFG_ERROR` fields, so `make test-model` takes those from the interface specification's register table and checks only the model's writable bits of `CLK_CTRL` and positions of the `CFG_ERROR` fields against them |
 | CI above the ten-minute and half-hour aims on two cores | limited to two cores `.ci/run` took 36 minutes (lint, test and elab 12.8, formal 5.5, mutants 17.3); the mutants stage is the longest, with proofs of 5 to 8 minutes for M16 and M28 |
