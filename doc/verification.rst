@@ -1302,6 +1302,14 @@ ran on the other six. It passed with 70,940 checks passed and 0 failed in
 tests and elaboration 767 s, coverage 2 s, formal 330 s and the mutants
 1,039 s.
 
+The same revision was then run on all eight cores of the machine with
+nothing else running, again on a clean clone with an empty ``HOME``. It
+passed with 70,940 checks passed and 0 failed in 17.7 minutes (1,038 s for
+the stages, 95.6 minutes of processor time): lint, tests and elaboration
+266 s, coverage 2 s, formal 323 s and the mutants 445 s. The proofs take as
+long as on two cores, because the bounded decoder proof alone runs for over
+four minutes.
+
 On a table of seven rows (M02, M03, M05, M09, M10, M29 and M31), the
 previous ``dv/mutants/run.py`` with one job took 14 minutes 56 seconds of
 processor time and the current one with two jobs 13 minutes 11 seconds, with
