@@ -1302,8 +1302,9 @@ ran on the other six. It passed with 70,940 checks passed and 0 failed in
 tests and elaboration 767 s, coverage 2 s, formal 330 s and the mutants
 1,039 s.
 
-The same revision was then run on all eight cores of the machine with
-nothing else running, again on a clean clone with an empty ``HOME``. It
+The next revision, whose unit tests also fail on a summary with no passed
+check, was then run on all eight cores of the machine with nothing else
+running, again on a clean clone with an empty ``HOME``. It
 passed with 70,940 checks passed and 0 failed in 17.7 minutes (1,038 s for
 the stages, 95.6 minutes of processor time): lint, tests and elaboration
 266 s, coverage 2 s, formal 323 s and the mutants 445 s. The proofs take as
