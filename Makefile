@@ -26,6 +26,9 @@ VSIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-st
   --x-assign unique --x-initial unique -O2 --no-assert-case $(VSIM_EXTRA)
 VSIM_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# The closing line of a passing run: at least one check passed and none failed
+TEST_PASSED := '^[1-9][0-9]* passed, 0 failed$$'
+
 # Compile the C++ of a testbench that builds for minutes and runs for seconds without
 # optimization, because -Os takes two to four times as long on it
 VSIM_QUICK_BUILD := -MAKEFLAGS OPT_FAST=-O0

@@ -41,7 +41,7 @@ test-formal-sim: $(FORMAL_SIM_BIN)
 	    > $(FORMAL_BUILD)/sim/seed$$seed.log 2>&1; \
 	  status=$$?; cat $(FORMAL_BUILD)/sim/seed$$seed.log; \
 	  [ $$status -eq 0 ] || { echo "test-formal-sim seed $$seed failed"; exit 1; }; \
-	  grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(FORMAL_BUILD)/sim/seed$$seed.log || \
+	  grep -Eq $(TEST_PASSED) $(FORMAL_BUILD)/sim/seed$$seed.log || \
 	    { echo "test-formal-sim seed $$seed failed"; exit 1; }; \
 	done
 

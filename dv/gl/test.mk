@@ -19,9 +19,6 @@ GL_VSIM_FLAGS = --binary --timing --assert -j $(GL_JOBS) -Wno-fatal -Wno-lint -W
   --output-groups 0
 GL_RUN_FLAGS = +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
-# A run passes only with its summary line, at least one check passed and none failed
-GL_PASSED := '^[1-9][0-9]* passed, 0 failed$$'
-
 # Compile the generated model with -O1, because -Os takes four times as long on a netlist
 # for a model that runs no faster
 GL_CXX_FLAGS ?= OPT_FAST=-O1 OPT_SLOW=-O0
@@ -66,7 +63,7 @@ gl-reset: $(GL_BUILD)/reset.vvp
 	  tee $(GL_BUILD)/reset.log | grep -v "^VCD"; \
 	  status=$${PIPESTATUS[0]}; \
 	  echo "run: $$(cat $(GL_BUILD)/reset_run_time.txt)"; \
-	  grep -Eq $(GL_PASSED) $(GL_BUILD)/reset.log && [ $$status -eq 0 ] || \
+	  grep -Eq $(TEST_PASSED) $(GL_BUILD)/reset.log && [ $$status -eq 0 ] || \
 	    { echo "gl-reset failed, checked nothing or stopped without a summary (exit $$status)"; exit 1; }
 
 # The top-level testbench on the netlist, with its probes of the RTL hierarchy switched off
@@ -100,5 +97,5 @@ gl-top: $(GL_BIN) $(GL_VECTORS)/program.txt
 	    echo "gl-top $(GL_CASE) stopped without a summary (exit $$status)"; \
 	    echo "0 passed, 1 failed"; exit 1; \
 	  fi; \
-	  grep -Eq $(GL_PASSED) $(GL_RUN)/sim.log && [ $$status -eq 0 ] || \
+	  grep -Eq $(TEST_PASSED) $(GL_RUN)/sim.log && [ $$status -eq 0 ] || \
 	    { echo "gl-top $(GL_CASE) failed or checked nothing (exit $$status)"; exit 1; }

@@ -51,7 +51,7 @@ $(RANDOM_RUNS): test-top-random-%: $(TOP_BIN) $(TOP_BUILD)/$(RANDOM_CASE)_%/prog
 	  summary=$$(grep -E $(TOP_SUMMARY) $$dir/sim.log | tail -1); \
 	  [ -n "$$summary" ] || { echo "seed $* stopped without a summary (exit $$status)"; \
 	    summary="0 passed, 1 failed"; }; \
-	  if echo "$$summary" | grep -Eq '^[1-9][0-9]* passed, 0 failed$$' && [ $$status -eq 0 ]; then \
+	  if echo "$$summary" | grep -Eq $(TEST_PASSED) && [ $$status -eq 0 ]; then \
 	    echo pass > $$dir/result; else echo fail > $$dir/result; fi; \
 	  if echo " $(RANDOM_KNOWN_FAILING) " | grep -q " $* "; then \
 	    echo "known failing seed $*: $$summary"; exit 0; fi; \

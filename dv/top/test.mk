@@ -71,7 +71,7 @@ define TOP_RUN_CASE
 	  summary=$$(grep -E $(TOP_SUMMARY) $(TOP_BUILD)/$*/sim.log | tail -1); \
 	  [ -n "$$summary" ] || { echo "test-top-$* stopped without a summary (exit $$status)"; \
 	    summary="0 passed, 1 failed"; }; \
-	  if echo "$$summary" | grep -Eq '^[1-9][0-9]* passed, 0 failed$$' && [ $$status -eq 0 ]; then \
+	  if echo "$$summary" | grep -Eq $(TEST_PASSED) && [ $$status -eq 0 ]; then \
 	    result=pass; else result=fail; fi; \
 	  if [ -n "$(TOP_KNOWN)" ]; then echo "known failing case $*: $$summary"; exit 0; fi; \
 	  grep -Eq $(TOP_SUMMARY) $(TOP_BUILD)/$*/sim.log || echo "$$summary"; \

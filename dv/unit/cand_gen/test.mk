@@ -44,7 +44,7 @@ test-cand_gen: venv $(CAND_GEN_LIST_BIN) $(CAND_GEN_ARITH_BIN)
 	@echo "== candidate generator arithmetic, exhaustive"
 	@set -o pipefail; $(CAND_GEN_ARITH_BIN) +hash=$(CAND_GEN_BUILD)/seed1/hash.txt $(VSIM_RUN_FLAGS) \
 	  2>&1 | tee $(CAND_GEN_BUILD)/arith/sim.log
-	@grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(CAND_GEN_BUILD)/arith/sim.log || \
+	@grep -Eq $(TEST_PASSED) $(CAND_GEN_BUILD)/arith/sim.log || \
 	  { echo "test-cand_gen arithmetic failed"; exit 1; }
 	@for seed in $(CAND_GEN_SEEDS); do \
 	  echo "== candidate generator lists, seed $$seed"; \
@@ -52,7 +52,7 @@ test-cand_gen: venv $(CAND_GEN_LIST_BIN) $(CAND_GEN_ARITH_BIN)
 	    +verilator+seed+$$seed > $(CAND_GEN_BUILD)/seed$$seed/sim.log 2>&1; \
 	  status=$$?; cat $(CAND_GEN_BUILD)/seed$$seed/sim.log; \
 	  [ $$status -eq 0 ] || { echo "test-cand_gen seed $$seed failed"; exit 1; }; \
-	  grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(CAND_GEN_BUILD)/seed$$seed/sim.log || \
+	  grep -Eq $(TEST_PASSED) $(CAND_GEN_BUILD)/seed$$seed/sim.log || \
 	    { echo "test-cand_gen seed $$seed failed"; exit 1; }; \
 	done
 

@@ -26,7 +26,7 @@ test-crc_check: venv $(CRC_CHECK_BIN)
 	    +verilator+seed+$$seed $(COVER_RUN_FLAGS) > $(CRC_CHECK_BUILD)/seed$$seed/sim.log 2>&1; \
 	  status=$$?; cat $(CRC_CHECK_BUILD)/seed$$seed/sim.log; \
 	  [ $$status -eq 0 ] || { echo "test-crc_check seed $$seed failed"; exit 1; }; \
-	  grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(CRC_CHECK_BUILD)/seed$$seed/sim.log || \
+	  grep -Eq $(TEST_PASSED) $(CRC_CHECK_BUILD)/seed$$seed/sim.log || \
 	    { echo "test-crc_check seed $$seed failed"; exit 1; }; \
 	done
 

@@ -33,7 +33,7 @@ test-list_dec: $(LIST_DEC_BUILD)/obj_q4/Vtb_list_dec $(LIST_DEC_BUILD)/obj_q2/Vt
 	  set -o pipefail; $(LIST_DEC_BUILD)/obj_q$$depth/Vtb_list_dec \
 	    +vectors=$(LIST_DEC_BUILD)/vectors.txt $(VSIM_RUN_FLAGS) \
 	    2>&1 | tee $(LIST_DEC_BUILD)/sim_q$$depth.log || exit 1; \
-	  grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(LIST_DEC_BUILD)/sim_q$$depth.log || \
+	  grep -Eq $(TEST_PASSED) $(LIST_DEC_BUILD)/sim_q$$depth.log || \
 	    { echo "test-list_dec failed at CRC queue depth $$depth"; exit 1; }; \
 	done
 
@@ -55,7 +55,7 @@ test-list_dec-codes: $(LIST_DEC_CODE_DEPTHS:%=$(LIST_DEC_BUILD)/obj_q%/Vtb_list_
 	    { tail -20 $(LIST_DEC_BUILD)/sim_codes_q$$depth.log; exit 1; }; \
 	  grep -E '^(FAIL|  walker differs|codes|CRC queue|[0-9]+ passed)' \
 	    $(LIST_DEC_BUILD)/sim_codes_q$$depth.log; \
-	  grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(LIST_DEC_BUILD)/sim_codes_q$$depth.log || \
+	  grep -Eq $(TEST_PASSED) $(LIST_DEC_BUILD)/sim_codes_q$$depth.log || \
 	    { echo "test-list_dec-codes failed at CRC queue depth $$depth"; exit 1; }; \
 	done
 

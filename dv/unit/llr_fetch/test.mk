@@ -34,7 +34,7 @@ test-llr_fetch: $(LLR_FETCH_BIN) $(LLR_FETCH_BUILD)/vectors_full.txt $(LLR_FETCH
 	  echo "== LLR fetch test, read latency $$latency, $$(basename $$vectors)"; \
 	  set -o pipefail; $(LLR_FETCH_BIN) +vectors=$$vectors +latency=$$latency $(VSIM_RUN_FLAGS) \
 	    2>&1 | tee $(LLR_FETCH_BUILD)/sim_latency$$latency.log || exit 1; \
-	  grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(LLR_FETCH_BUILD)/sim_latency$$latency.log || \
+	  grep -Eq $(TEST_PASSED) $(LLR_FETCH_BUILD)/sim_latency$$latency.log || \
 	    { echo "test-llr_fetch failed at read latency $$latency"; exit 1; }; \
 	done
 

@@ -45,7 +45,7 @@ test-rate_recover: venv
 	  +vectors=$(RATE_RECOVER_BUILD)/vectors.txt +code_params=$(RATE_RECOVER_BUILD)/code_params.txt \
 	  2>&1 | tee $(RATE_RECOVER_BUILD)/sim.log; \
 	  [ $${PIPESTATUS[0]} -eq 0 ] || exit 1; \
-	  grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(RATE_RECOVER_BUILD)/sim.log || \
+	  grep -Eq $(TEST_PASSED) $(RATE_RECOVER_BUILD)/sim.log || \
 	    { echo "test-rate_recover ended without a passing summary"; exit 1; }
 
 UNIT_TESTS += test-rate_recover
