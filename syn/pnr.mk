@@ -2,11 +2,18 @@
 
 PNR_DIR := $(BUILD)/pnr
 PNR_TIMEOUT ?= 21600
+# The decoder is laid out as its submodules, each at the full size (the path module at eight
+# paths), because the whole decoder needs more memory than the build machine has even at two
+# paths. The glue of plw_list_dec itself is timed only by make synth.
+PNR_DECODER_UNITS := plw_list_dec_sched plw_list_dec_bank plw_list_dec_fg plw_list_dec_leaf \
+  plw_list_dec_psum plw_list_dec_paths
 PNR_UNITS := plw_pm_sort plw_crc_check plw_dci_extract plw_report_wr plw_descramble plw_llr_fetch \
-  plw_cand_gen plw_skip_ctrl plw_rate_recover plw_regs plw_list_dec
+  plw_cand_gen plw_skip_ctrl plw_rate_recover plw_regs $(PNR_DECODER_UNITS)
+# The whole decoder at a reduced list size, only when UNIT names it
+PNR_EXTRA_UNITS := plw_list_dec
 UNIT ?=
 
-# Lay out the decoder with fewer list paths, because the full size cannot be routed in memory
+# Lay out the whole decoder with fewer list paths
 PNR_LIST_MAX ?= 2
 PNR_PARAMS_plw_list_dec = VERILOG_TOP_PARAMS="LIST_MAX $(PNR_LIST_MAX)"
 
@@ -20,11 +27,11 @@ PNR_RESULTS = $(PNR_DIR)/$*/results/asap7/plw/base
 PNR_SELECTED = $(if $(UNIT),$(UNIT),$(PNR_UNITS))
 
 .PHONY: pnr pnr-units pnr-summary
-.SECONDARY: $(addprefix $(PNR_DIR)/,$(addsuffix /flow.done,$(PNR_UNITS)))
+.SECONDARY: $(addprefix $(PNR_DIR)/,$(addsuffix /flow.done,$(PNR_UNITS) $(PNR_EXTRA_UNITS)))
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@test -z "$(filter-out $(PNR_UNITS),$(PNR_SELECTED))" || { echo "pnr: unknown unit $(filter-out $(PNR_UNITS),$(PNR_SELECTED))"; exit 1; }
+	@test -z "$(filter-out $(PNR_UNITS) $(PNR_EXTRA_UNITS),$(PNR_SELECTED))" || { echo "pnr: unknown unit $(filter-out $(PNR_UNITS) $(PNR_EXTRA_UNITS),$(PNR_SELECTED))"; exit 1; }
 	-$(MAKE) --no-print-directory -k pnr-units
 	python3 syn/pnr_summary.py --dir $(PNR_DIR) $(PNR_SELECTED)
 
