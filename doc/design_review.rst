@@ -1,12 +1,13 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it,
-working concrete cases through it. A second set of cases came from a later
-reading of the plan and the requirements. Each fault below was shown with a
-concrete case. The table gives the fix that the specification now carries and
-the test or run that covers it, with whether it passes. A row whose coverage
-is incomplete is also in the README's known-issues list.
+Before design work started, reviewers who had no part in the plan reviewed it
+by working concrete cases through it. A later reading of the plan and the
+requirements gave a second set of cases. Each fault in the table below was
+shown with a concrete case. For each fault, the table gives the fix that the
+specification now carries and the test or run that covers it, with whether it
+passes. If the coverage of a row is incomplete, you will also find that row in
+the known-issues list of the README.
 
 .. list-table::
    :header-rows: 1

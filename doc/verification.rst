@@ -4,26 +4,27 @@ Plaster-WUS verification
 The top-level testbench runs ``plw_top`` against vector files that the
 transaction-level reference model (the Python package ``plw_model`` in
 ``dv/model``) writes at build time. Each test case is a short Python file that
-builds a scenario: the APB program that software runs, the LLR buffer image of
-every occasion, and the records, power decisions and LLR releases that the
-block must produce. The payloads are encoded with py3gpp through the model's
-polar, scrambling and fetch functions, sent as unit-amplitude BPSK through
-AWGN and quantized to 8 bits. Every expected value comes from the model.
-Register values that the case also states from the *Plaster-WUS interface
-specification* are cross-checked against the model when the vectors are
-written, and a disagreement stops the build of the vectors.
+builds a scenario. The scenario holds the APB program that software runs, the
+LLR buffer image of each occasion, and the records, power decisions and LLR
+releases that the block must produce. The payloads are encoded with py3gpp
+through the polar, scrambling and fetch functions of the model, sent as
+unit-amplitude BPSK through AWGN and quantized to 8 bits. All expected values
+come from the model. When a case also states register values from the
+*Plaster-WUS interface specification*, they are cross-checked against the
+model as the vectors are written, and a disagreement stops the build of the
+vectors.
 
 Testbench
 ---------
 
-The testbench is plain SystemVerilog with classes, built by Verilator with
-``--binary --timing --assert`` once into ``build/top/obj`` and reused for every
-case. A second build into ``build/top_list2/obj`` sets the testbench parameter
-``LIST_MAX`` to 2, which it passes to ``plw_top``, for the cases that need a
-build with fewer list paths (``TOP_SMALL_CASES`` in ``dv/top/test.mk``). All
-models drive the block on the falling clock edge and sample its
-outputs just before the next rising edge, so combinational ready signals are
-handled and there are no races with the design.
+The testbench is plain SystemVerilog with classes. Verilator builds it once
+with ``--binary --timing --assert`` into ``build/top/obj``, and the build is
+reused for all cases. For the cases that need a build with fewer list paths
+(``TOP_SMALL_CASES`` in ``dv/top/test.mk``), a second build into
+``build/top_list2/obj`` sets the testbench parameter ``LIST_MAX`` to 2, which
+the testbench passes to ``plw_top``. All models drive the block on the falling
+clock edge and sample its outputs just before the next rising edge. This
+handles combinational ready signals and avoids races with the design.
 
 .. list-table::
    :header-rows: 1
@@ -31,30 +32,30 @@ handled and there are no races with the design.
    * - Component
      - Behaviour
    * - APB driver
-     - APB4 master with back-to-back transfers, random ``PPROT`` and random
-       ``PWDATA`` on reads; it tracks ``INT_ENABLE``, ``RING_BASE``,
-       ``RING_SIZE`` and accepted pushes
+     - APB4 master that tracks ``INT_ENABLE``, ``RING_BASE``, ``RING_SIZE``
+       and accepted pushes, with back-to-back transfers, random ``PPROT`` and
+       random ``PWDATA`` on reads
    * - Demodulator
      - LLR buffer of 1,024 beats of 128 bits with a read latency of two cycles
-       and random data on every cycle without a read; an occasion's image is
-       written only after every earlier image that overlaps it has been
-       released, a released region is overwritten with random data, and a
-       read of a beat that holds no occasion waiting for its release fails
+       and random data in each cycle without a read. The image of an occasion
+       is written only after all earlier images that overlap it have been
+       released, and a released region is overwritten with random data. A read
+       of a beat that holds no occasion waiting for its release fails
    * - AXI slave
      - memory with random stalls on AW, W and B, B responses held back until
        a chosen number are outstanding, and ``SLVERR`` or ``DECERR`` on chosen
-       bursts; a failed burst writes a poison pattern into its slot
+       bursts. A failed burst writes a poison pattern into its slot
    * - Power controller
      - random ``ready``, always ready, or ``ready`` held low
    * - Software
      - polls ``LLR_RELEASE`` and ``RING_WR_PTR``, reads new records from the
-       AXI memory, checks them and advances ``RING_RD_PTR``; reading can stop
+       AXI memory, checks them and advances ``RING_RD_PTR``. Reading can stop
        for a set number of cycles to fill the ring
    * - Scoreboard
-     - compares every record (eight words), every accepted power decision and
-       every release tag in order with the expected files
+     - compares each record (eight words), each accepted power decision and
+       each release tag in order with the expected files
    * - Interrupt monitor
-     - on every ``INT_STATUS`` read, ``irq_o`` must equal
+     - on each ``INT_STATUS`` read, ``irq_o`` must equal
        ``INT_STATUS & INT_ENABLE`` being non-zero, at the read or one cycle
        later
    * - Watchdog
@@ -66,39 +67,41 @@ active while the block is in reset (from the first rising edge in reset until
 two rising edges after ``rst_ni`` rises), with ``PREADY``, ``PSLVERR``,
 ``llr_req_o.en``, the AW and W valids, ``BREADY``, the power decision valid
 and ``irq_o`` all low. Over the same cycles, the testbench probes by name the
-handshakes between the units inside ``plw_top`` and requires every one of them
-to be low: the valid and ready of the queue, candidate, occasion, fetch trial,
-descrambler trial and beat, rate recovery trial and beat, outcome, item and
-record handshakes, both context valids and releases, the context and CRC
+handshakes between the units inside ``plw_top`` and requires all of them to be
+low. These are the valid and ready of the queue, candidate, occasion, fetch
+trial, descrambler trial and beat, rate recovery trial and beat, outcome, item
+and record handshakes, both context valids and releases, the context and CRC
 interleaver read enables, the sorter input and output valids, the CRC start,
 event valid, event ready and result valid, the abort request and the decoder
 abort, and the LLR release, trial done, trial hit, wake decision, ring full,
 occasion done, ring reset and error clear strobes. Each test prints how many
 reset cycles it checked.
 
-The assertions also check that control outputs are never unknown, that AW, W
+The assertions also check that control outputs are always known, that AW, W
 and the power decision hold their payload while valid and not accepted, that
-every burst is one 64-byte aligned 8-beat INCR burst with ID 0 and every
-strobe set, and that the APB response is known. The AXI slave also checks
+each burst is one 64-byte aligned 8-beat INCR burst with ID 0 and all strobes
+set, and that the APB response is known. The AXI slave also checks
 ``WLAST`` and that no more than four bursts are outstanding.
 
-A checker (``dv/top/plw_tb_clock_gate.sv``) holds the decoder clock gate to
-the rule of Decoder clock in the *Plaster-WUS interface specification* in
-every cycle of every case. It probes the gate enable, the gated clock, both
-context valids, the decoder's busy flag and outcome valid and the decoder
-abort, follows ``CLK_CTRL`` from the APB writes at the port, and sees
-``test_enable_i``, which the testbench drives. The gated clock must give
-exactly one rising edge in a cycle in which the rule opens the gate and none
-in any other: open in reset, while ``test_enable_i`` is high, while
-``FORCE_CLOCK`` is set, while the decoder has work and for the ``HOLDOFF``
-cycles sampled in the last cycle with work, and closed otherwise. The probed
-enable is the enable pin of the gate cell, and ``test_enable_i`` reaches the
-cell at its own test input, so the enable must follow the same rule without
-the ``test_enable_i`` term. While the enable is low the sorter valids, the
-CRC start and event valids, the context and CRC interleaver read enables and
-the context releases must all be low. The CRC result valid is left out of
-that list, because it stays high after a decode that ran to its end until the
-next trial starts, and the decoder reads it only while it waits for a result.
+A checker (``dv/top/plw_tb_clock_gate.sv``) holds the decoder clock gate to the
+rule in Decoder clock of the *Plaster-WUS interface specification* in each
+cycle of all cases. It probes the gate enable, the gated clock, both context
+valids, the busy flag and outcome valid of the decoder and the decoder abort.
+It follows ``CLK_CTRL`` from the APB writes at the port and sees
+``test_enable_i``, which the testbench drives. The rule opens the gate in
+reset, while ``test_enable_i`` is high, while ``FORCE_CLOCK`` is set, while the
+decoder has work and for the ``HOLDOFF`` cycles sampled in the last cycle with
+work, and it closes the gate otherwise. The gated clock must give exactly one
+rising edge in a cycle in which the rule opens the gate and none in any other.
+The probed enable is the enable pin of the gate cell. Because ``test_enable_i``
+reaches the cell at a separate test input, the enable must follow the same rule
+without the ``test_enable_i`` term.
+
+While the enable is low, the sorter valids, the CRC start and event valids, the
+context and CRC interleaver read enables and the context releases must all be
+low. The CRC result valid is left out of that list, because it stays high after
+a decode that ran to its end until the next trial starts, and the decoder reads
+it only while it waits for a result.
 
 The checker counts open, closed and forced cycles, closings, closings at the
 end of a hold-off, hold-offs cut short by new work and ``HOLDOFF`` writes
@@ -107,19 +110,19 @@ during a hold-off. Out of reset it also counts the cycles with
 the cycles in which ``test_enable_i`` alone holds the gate open, and the
 changes of ``test_enable_i`` in cycles in which the decoder has work. Each case
 prints the totals at its end. A case that drives ``test_enable_i`` high fails
-when either the idle or the busy count is zero. Every case except
-``clock_scan`` holds ``test_enable_i`` low.
+when either the idle or the busy count is zero. All cases except
+``clock_scan`` hold ``test_enable_i`` low.
 
-Releases are polled, so when several come between two polls only their count
-and the newest tag are visible. The scoreboard advances over the expected
-releases by the count and checks the newest tag.
+Because releases are polled, only their count and the newest tag are visible
+when several come between two polls. The scoreboard therefore advances over
+the expected releases by the count and checks the newest tag.
 
 Test cases
 ----------
 
-The cases run in the order of the table. Each prints its progress and ends
-with ``N passed, N failed``; its make target fails on any mismatch, watchdog
-expiry or assertion.
+The cases run in the order of the table. Each case prints its progress and
+ends with ``N passed, N failed``, and its make target fails on any mismatch,
+watchdog expiry or assertion.
 
 .. list-table::
    :header-rows: 1
@@ -216,8 +219,8 @@ expiry or assertion.
      - R11, R12
    * - ``wake_history``
      - a commit that changes only the PS-RNTI value clears the wake-up
-       history, so the next budget-limited window searches in full and finds
-       a moved placement
+       history, after which the next budget-limited window searches in full
+       and finds a moved placement
      - R5
    * - ``wake_steady``
      - mean decodes per wake-up occasion over 24 windows with the 2_6 DCI
@@ -227,7 +230,7 @@ expiry or assertion.
      - the steady pattern over AWGN for 16 windows, two of them at an SNR low
        enough that the 2_6 DCI is missed and the window closes with the
        default, with every decode count, record and decision compared with the
-       model, so that the model's wake-up statistics stand for the RTL
+       model, so that the wake-up statistics of the model stand for the RTL
      - R6, R13
    * - ``cover_dispositions``
      - at list sizes 1, 2, 4 and 8 in turn: every disposition, a full
@@ -254,8 +257,8 @@ expiry or assertion.
        work arrives within the hold-off, and far apart, so that it runs out),
        ``FORCE_CLOCK`` set and cleared while the decoder is idle,
        ``HOLDOFF`` lowered while a hold-off runs, and a reset with the clock
-       forced on; every record from the model, and after each setting the
-       checker's counts must show the gate closing, closing after a
+       forced on. Every record comes from the model, and after each setting
+       the counts of the checker must show the gate closing, closing after a
        hold-off, reopening within one, or held open by ``FORCE_CLOCK``
      -
    * - ``clock_scan``
@@ -268,7 +271,7 @@ expiry or assertion.
        high through a reset with the clock forced on. Three occasions with
        ``test_enable_i`` low and a hold-off of 3 cycles end the case. Every
        record and decision comes from the model, and after each stretch the
-       checker's counts must show ``test_enable_i`` high in idle and busy
+       counts of the checker must show ``test_enable_i`` high in idle and busy
        cycles, the gate held open by it alone, and its changes while the
        decoder has work
      -
@@ -281,12 +284,13 @@ expiry or assertion.
        pending, a commit into the pending state with the abort only, and a
        shadow that fails its check, so that the other bits act beside a
        refused commit. A command pushed after each write shows whether the
-       commit took effect. Aborts of a tag that two commands share, with
-       the older one's list built and with the older one decoding; of a
-       command whose first decode hit, after its DCI record was written and
-       while the writer was halted; of a decode that would hit; of the last
-       wake-up command of an undecided window, of a wake-up command in the
-       middle of its window and of one during its 2_6 tries
+       commit took effect. The case also aborts a tag that two commands
+       share, with the list of the older one built and with the older one
+       decoding. It aborts a command whose first decode hit, after its DCI
+       record was written and while the writer was halted, and a decode that
+       would hit. It aborts the last wake-up command of an undecided window,
+       a wake-up command in the middle of its window and one during its 2_6
+       tries
      -
    * - ``list_max``
      - on the build with ``LIST_MAX`` = 2: commits of list sizes 4 and 8
@@ -296,13 +300,13 @@ expiry or assertion.
      -
 
 A case on the known-failing list (``TOP_KNOWN_FAILING`` in
-``dv/top/test.mk``) runs every time, prints ``known failing case NAME:``
-before its result and does not fail the target. Each such case is listed with
-its reason under known issues in the README. The list is empty.
+``dv/top/test.mk``) runs each time, prints ``known failing case NAME:`` before
+its result and does not fail the target. Each such case is listed with its
+reason under known issues in the README. The list is empty.
 
-R13 (the statistical targets in CI) is covered by ``make test-stats``, and
-the full measurement by ``make stats``, which the document *Plaster-WUS
-decoder statistics* describes.
+R13 (the statistical targets in CI) is covered by ``make test-stats``, and the
+full measurement by ``make stats``, which is described in the document
+*Plaster-WUS decoder statistics*.
 
 Measurements
 ------------
@@ -310,11 +314,11 @@ Measurements
 The throughput is measured by ``make test-top-throughput`` from the cycle in
 which the push of the command completes to the cycle of the 32nd OKAY write
 response. The start is no later than the first command pop and the end is
-later than the acceptance of the last record, so the figure is an upper
-bound. The mean
-decodes per wake-up occasion is measured by ``make test-top-wake_steady`` from
-the decoded counts of the summary records the software reads. Both tests
-print the figure and fail when it misses the target.
+later than the acceptance of the last record. The figure is therefore an upper
+bound. The mean decodes per wake-up occasion is measured by
+``make test-top-wake_steady`` from the decoded counts of the summary records
+that the software reads. Both tests print the figure and fail when it misses
+the target.
 
 .. list-table::
    :header-rows: 1
@@ -339,8 +343,8 @@ Cover points
 
 The cover points are covergroups in ``dv/top/plw_tb_cover.sv``, which is bound
 into the top-level testbench and samples the design by hierarchical reference.
-Each bin must be hit by some top-level case, unless it is listed as a known gap
-in ``dv/cover/known_gaps.txt`` with its reason.
+Each bin must be hit by at least one top-level case, unless it is listed with
+its reason as a known gap in ``dv/cover/known_gaps.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -352,13 +356,14 @@ in ``dv/cover/known_gaps.txt`` with its reason.
    * - ``plw_cg_disposition``
      - the nine dispositions crossed with list sizes 1, 2, 4 and 8
      - every candidate of the summary of a command with status OK
-     - ``cover_dispositions`` hits all 36; others at their own list size
+     - ``cover_dispositions`` hits all 36, and other cases hit those of the
+       list size they run at
    * - ``plw_cg_node``
      - Rate-0, Rate-1, repetition and SPC nodes crossed with the four list
        sizes
      - every node the decoder dispatches
-     - every case that decodes; ``list_sizes`` and ``cover_dispositions``
-       at every list size
+     - every case that decodes, with ``list_sizes`` and
+       ``cover_dispositions`` at every list size
    * - ``plw_cg_level``
      - aggregation levels 1 to 16 crossed with size classes 0 to 3
      - every trial issued to the fetch
@@ -400,40 +405,40 @@ in ``dv/cover/known_gaps.txt`` with its reason.
      - ``commit_order`` (queue), ``traffic`` (ring, AXI, reset),
        ``wake_modes`` (decision queue), ``list_sizes`` (commit)
 
-The architecture's wake-up overrun does not exist in this design. The
+The wake-up overrun of the architecture does not exist in this design. The
 *Plaster-WUS interface specification* queues up to four decisions and holds a
-2_6 try or a default decision until the queue has room, so the overrun path is
-covered by the ``decision_wait`` and ``decision_queue_full`` bins.
+2_6 try or a default decision until the queue has room. The overrun path is
+therefore covered by the ``decision_wait`` and ``decision_queue_full`` bins.
 
 Coverage
 --------
 
-``make coverage`` reports the line and branch coverage of ``rtl/`` and the
-cover points, from the data that ``make test`` leaves behind, so you run it
-after ``make test``. Every Verilator build of ``make test`` carries
-``--coverage-line --coverage-user``, and every run writes its own data file
-into ``build/cover/data``. The target merges the newest data of each unit test
-with a simulation (``test-cand_gen``, ``test-list_dec``, ``test-rate_recover``,
-``test-llr_fetch``, ``test-crc_check``, ``test-formal-sim``), of each
-top-level case and of each CI seed of the random test with
-``verilator_coverage``,
-writes an annotated copy of the sources into ``build/cover/annotate``, and
-reads the merged database. A line or branch point counts as hit when any
-instance of its module hit it. Points in the testbench are not counted.
-``build/cover/uncovered.txt`` lists every point that was not hit.
+You run ``make coverage`` after ``make test``, because it reports the line and
+branch coverage of ``rtl/`` and the cover points from the data that
+``make test`` leaves behind. Each Verilator build of ``make test`` carries
+``--coverage-line --coverage-user``, and each run writes a separate data file
+into ``build/cover/data``. With ``verilator_coverage``, the target merges the
+newest data of each unit test with a simulation (``test-cand_gen``,
+``test-list_dec``, ``test-rate_recover``, ``test-llr_fetch``,
+``test-crc_check``, ``test-formal-sim``), of each top-level case and of each CI
+seed of the random test. It then writes an annotated copy of the sources into
+``build/cover/annotate`` and reads the merged database. A line or branch point
+counts as hit when any instance of its module hit it. Points in the testbench
+are not counted. ``build/cover/uncovered.txt`` lists all points that were not
+hit.
 
 The target fails when the line or the branch total of ``rtl/`` is below 90 %,
 when a test left no data, only data older than the sources or an empty file
 (a run that stopped on an assertion), when a line of the database cannot be
 parsed, when an exclusion matches no point, or when a cover point bin is not
-hit and not listed as a known gap. ``make test COVER=0`` builds without
-instrumentation, and ``make coverage`` then fails.
+hit and not listed as a known gap. If you build with ``make test COVER=0``,
+the build has no instrumentation and ``make coverage`` then fails.
 
 Exclusions are listed in ``dv/cover/exclusions.txt``, one range of lines each
 with its reason. They are of three kinds:
 
 * constant functions that set a localparam (``plw_descramble``,
-  ``plw_dci_extract_deint``), which run at elaboration and never in
+  ``plw_dci_extract_deint``), which run at elaboration and not in
   simulation;
 * the case items of two functions of ``plw_llr_fetch_map`` that each end in a
   return, which Verilator 5.052 leaves at zero even when they run;
@@ -461,8 +466,8 @@ with its reason. They are of three kinds:
      - ``coverage``
 
 The figures are from ``make test`` with ``SEED`` 1 followed by
-``make coverage``, with 28 points excluded, on a clean clone with the random
-test's CI seeds included. The weakest files are ``plw_rate_recover_params``
+``make coverage``, with 28 points excluded, on a clean clone with the CI seeds
+of the random test included. The weakest files are ``plw_rate_recover_params``
 (21 of 22 branches), ``plw_cand_gen_enum`` (23 of 24 branches),
 ``plw_list_dec_paths`` (58 of 59 lines, 29 of 30 branches) and
 ``plw_skip_ctrl`` (42 of 43 lines, 69 of 70 branches). The 6 points that no
@@ -475,13 +480,13 @@ is set from the current RTL. In ``make test-top-flush_pop`` the third command
 is flushed in the rounds with offsets up to 42 and runs as usual from offset
 43 on, and the log names every round whose summary matched the alternative.
 The round at offset 43, run alone with coverage, is the one that hits the
-bin. A change that moves the pop out of the window leaves the bin unhit, so
-``make coverage`` fails until the window is moved.
+bin. If you change the RTL so that the pop moves out of the window, the bin is
+left unhit and ``make coverage`` fails until you move the window.
 
 Instrumentation makes the builds and runs of ``make test`` slower, and
 ``make coverage`` itself takes about 2 seconds. The figures below were
 measured with ``JOBS=2`` on a shared 8-core machine with a load average near
-15, so they vary by tens of percent between runs.
+15. On such a machine they vary by tens of percent between runs.
 
 .. list-table::
    :header-rows: 1
@@ -500,27 +505,27 @@ measured with ``JOBS=2`` on a shared 8-core machine with a load average near
      - 19 min 28 s
 
 The two whole runs were made at the same time, and the one without coverage
-also set up its Python environment, so their difference is within the spread
-between runs. The build and case figures, about 45 % and 30 % longer with
-coverage, are the better measure of the cost. Building every testbench twice
-would cost more than the instrumentation, so CI runs ``make coverage`` on the
-builds of ``make test``.
+also set up its Python environment. Their difference is therefore within the
+spread between runs. The build and case figures, about 45 % and 30 % longer
+with coverage, are the better measure of the cost. CI runs ``make coverage``
+on the builds of ``make test``, because building all testbenches twice would
+cost more than the instrumentation.
 
 Random test
 -----------
 
 The random test runs the case ``randomized`` on a list of seeds. One seed
-fixes everything: the case draws its configurations, commands, payloads and
+fixes the whole run. The case draws its configurations, commands, payloads and
 noise with NumPy from the seed, and the simulator is started with the same
-seed (``+verilator+seed``), so the AXI stalls and the power controller's
-``ready`` follow from it too. Each seed builds its own vectors in
-``build/top/randomized_<seed>`` and prints its own ``N passed, N failed``
-line. Every record, disposition table, power decision and LLR release is
+seed (``+verilator+seed``), which also fixes the AXI stalls and the ``ready``
+of the power controller. Each seed builds separate vectors in
+``build/top/randomized_<seed>`` and prints a separate ``N passed, N failed``
+line. All records, disposition tables, power decisions and LLR releases are
 compared with the model as in the directed cases.
 
 A seed starts with a configuration drawn from the whole space and then runs
-occasions until its estimated decode time reaches about 240,000 cycles. Every
-configuration passes the commit checks. The draws are:
+occasions until its estimated decode time reaches about 240,000 cycles. All
+configurations pass the commit checks. The draws are:
 
 .. list-table::
    :header-rows: 1
@@ -536,8 +541,8 @@ configuration passes the commit checks. The draws are:
        without their own scrambling ID
    * - search space sets
      - as many as there are CORESETs up to ten, common or UE-specific, up to
-       8 candidates per aggregation level, random size classes and RNTI masks;
-       in about half of the configurations a PS-RNTI entry and at least one
+       8 candidates per aggregation level, random size classes and RNTI masks.
+       About half of the configurations have a PS-RNTI entry and at least one
        wake-up set, with a budget of 0, 1, 2, 3 or 8
    * - size classes
      - payload sizes 12 to 140, the sizes near both ends more often, four
@@ -545,39 +550,43 @@ configuration passes the commit checks. The draws are:
    * - RNTIs and list size
      - one to eight entries, at scattered indices in about a third of the
        configurations, sometimes one more disabled entry, with or without
-       ``PS_RNTI``, that some set and class masks name; list size 1, 2, 4 or 8
+       ``PS_RNTI``, that some set and class masks name. List size 1, 2, 4 or 8
    * - commands
-     - a random CORESET, set mask, slot and buffer base; sets are dropped while
-       an occasion has more than 24 decodes, except in one draw of ten; about
-       one command in sixteen is drawn to fail a command check, and in a
-       wake-up configuration some of those are wake-up occasions of a window;
-       wake-up occasions also while ``WAKE_CTRL.ENABLE`` is clear
+     - a random CORESET, set mask, slot and buffer base. Sets are dropped
+       while an occasion has more than 24 decodes, except in one draw of ten.
+       About one command in sixteen is drawn to fail a command check, and in a
+       wake-up configuration some of those are wake-up occasions of a window.
+       Wake-up occasions are also drawn while ``WAKE_CTRL.ENABLE`` is clear
    * - ring
      - 4 to 128 slots at the start, then at some checkpoints 1 to 128, 2,048
        or 32,768 slots, at a base anywhere in the 32-bit address space
    * - LLRs
      - noise of standard deviation 0.05 to 0.9 around unit BPSK, with zero to
        four DCIs on free candidates: RNTIs of the candidate, RNTIs it does not
-       check (the disabled entry's among them), RNTIs that pass every early
-       CRC check but the final one, and the PS-RNTI on wake-up candidates,
-       usually at one placement per configuration; about one occasion in four
-       carries no DCI
+       check (among them that of the disabled entry), RNTIs that pass every
+       early CRC check but the final one, and the PS-RNTI on wake-up
+       candidates, usually at one placement per configuration. About one
+       occasion in four carries no DCI
 
 Between pushes the case draws these episodes, each one at least once per seed:
-a commit of a new or slightly changed configuration while occasions are
-queued, its shadow written while the commit before it may still be pending;
-an abort of a noise-only command at a random time, accepted with any number
-of completed decodes as in ``abort``; a flush behind a full ring,
-sometimes with a commit among the queued commands, as in ``flush``; an
-``SLVERR`` or ``DECERR`` on one of the next three bursts, then the clear; the
-power controller holding ``ready`` low; and a pause of the ring reader. It
-also changes the AXI stalls, the power controller's ``ready`` rate,
-``CLK_CTRL``, ``INT_ENABLE`` and the ring, and aborts a tag that is not in the
-block. At checkpoints it waits for every output and reads ``INT_STATUS`` (with
-the interrupt check), ``STATUS``, ``QUEUE_STATUS``, ``RING_WR_PTR``,
-``LLR_RELEASE`` and the counters. A counter is left out after an event that
-makes it depend on timing (``CNT_TRIALS`` after an abort, ``CNT_OCCASIONS``
-and the release count after a queue fill).
+
+* a commit of a new or slightly changed configuration while occasions are
+  queued, its shadow written while the commit before it may still be pending
+* an abort of a noise-only command at a random time, accepted with any number
+  of completed decodes as in ``abort``
+* a flush behind a full ring, sometimes with a commit among the queued
+  commands, as in ``flush``
+* an ``SLVERR`` or ``DECERR`` on one of the next three bursts, then the clear
+* the power controller holding ``ready`` low
+* a pause of the ring reader.
+
+The case also changes the AXI stalls, the ``ready`` rate of the power
+controller, ``CLK_CTRL``, ``INT_ENABLE`` and the ring, and aborts a tag that is
+not in the block. At checkpoints it waits for every output and reads
+``INT_STATUS`` (with the interrupt check), ``STATUS``, ``QUEUE_STATUS``,
+``RING_WR_PTR``, ``LLR_RELEASE`` and the counters. A counter is left out after
+an event that makes it depend on timing (``CNT_TRIALS`` after an abort,
+``CNT_OCCASIONS`` and the release count after a queue fill).
 
 The random test does not draw these parts of the interface specification:
 
@@ -607,24 +616,27 @@ The random test does not draw these parts of the interface specification:
 ``make test-top-random`` runs the CI list, seeds 1 to 12, 9030, 20041,
 20047 and 30001, JOBS at a time unless make already runs jobs in parallel.
 The last four came from longer runs outside CI. Seeds 9030, 20041 and 20047
-showed an assertion of the decoder's LLR bank that did not wait for reset and
-fired at the first clock edge of the power-up reset. Seed 30001 showed a race
-in the testbench's ring reader, which checked for a ring change before it read
-``RING_WR_PTR``, so a ring write from the program that completed between the
-two looked like a pointer far past the read pointer. The reader now takes the
-ring change after the pointer read. A seed that fails is moved to the known-failing list
-(``RANDOM_KNOWN_FAILING`` in ``dv/top/random.mk``), which runs every time,
-prints ``known failing seed N:`` before its result and does not fail the
-target. The list is empty. One seed runs with ``make
-test-top-random-<seed>``. To run more seeds outside CI, use ``make regress
-SEEDS=N``, which runs seeds 1001 to 1000 + N (``REGRESS_FIRST`` moves the
-start), lets every seed finish, and fails if any of them failed. ``make regress
-SEEDS=200 REGRESS_FIRST=30001`` passed on all 200 seeds with four jobs, after
-the ring reader was fixed. The generator has since been widened to the draws in
-the table above, which changes every seed, so that run cannot be repeated from
-the current tree. On the current generator, ``make regress SEEDS=150
-REGRESS_FIRST=40001 JOBS=2`` passed on all 150 seeds in 24 minutes with two
-jobs, vectors included.
+showed an assertion in the LLR bank of the decoder that did not wait for reset
+and fired at the first clock edge of the power-up reset. Seed 30001 showed a
+race in the ring reader of the testbench. The reader checked for a ring change
+before it read ``RING_WR_PTR``, and a ring write from the program that
+completed between the two then looked like a pointer far past the read
+pointer. The reader now takes the ring change after the pointer read.
+
+A seed that fails is moved to the known-failing list (``RANDOM_KNOWN_FAILING``
+in ``dv/top/random.mk``), which runs each time, prints
+``known failing seed N:`` before its result and does not fail the target. The
+list is empty. You run one seed with ``make test-top-random-<seed>``. To run
+more seeds outside CI, you use ``make regress SEEDS=N``, which runs seeds 1001
+to 1000 + N, lets all seeds finish and fails if any of them failed. You can
+move the start with ``REGRESS_FIRST``.
+
+After the ring reader was fixed, ``make regress SEEDS=200 REGRESS_FIRST=30001``
+passed on all 200 seeds with four jobs. The generator has since been widened
+to the draws in the table above. Because this changes every seed, that run
+cannot be repeated from the current tree. On the current generator,
+``make regress SEEDS=150 REGRESS_FIRST=40001 JOBS=2`` passed on all 150 seeds
+in 24 minutes with two jobs, vectors included.
 
 With ``make JOBS=2 test-top-random``, on a testbench already built with
 coverage, the 16 seeds took 2 minutes 45 seconds, vectors included, and 5
@@ -641,10 +653,10 @@ Vector format
 -------------
 
 The writer ``dv/top/write_vectors.py`` runs a case from ``dv/tests/cases``
-and writes its directory under ``build/top/<case>``. Every file is plain
-text, one item per line. APB addresses, register data, masks, command words,
-record words, tags and LLR beat data are hexadecimal, and every other number
-(counts, cycles, percentages, indices and beat addresses) is decimal.
+and writes its directory under ``build/top/<case>``. All files are plain text
+with one item per line. APB addresses, register data, masks, command words,
+record words, tags and LLR beat data are hexadecimal, and all other numbers
+(counts, cycles, percentages, indices and beat addresses) are decimal.
 
 ``program.txt`` holds the operations that the testbench runs in order.
 
@@ -654,29 +666,29 @@ record words, tags and LLR beat data are hexadecimal, and every other number
    * - Line
      - Meaning
    * - ``write A D S E``
-     - APB write of D to address A with strobes S; E is the expected
-       ``PSLVERR``
+     - APB write of D to address A with strobes S and the expected
+       ``PSLVERR`` E
    * - ``read A D M E``
-     - APB read; the data must equal D where mask M is set, E is the expected
-       ``PSLVERR``
+     - APB read whose data must equal D where mask M is set, with the
+       expected ``PSLVERR`` E
    * - ``poll A D M N``
      - read A until the masked data equals D, failing after N cycles
    * - ``observe K A M V1 V2 V3 V4``
-     - read A; the data under mask M must equal one of V1 to V4,
-       and it is kept as observation K for ``recif`` and ``altif`` lines; a
-       value is repeated to allow fewer
+     - read A, whose data under mask M must equal one of V1 to V4 and is
+       kept as observation K for ``recif`` and ``altif`` lines. A value is
+       repeated to allow fewer
    * - ``mark``, ``at N``
      - take the cycle in which the last APB transfer completed as the
        reference, then place the next APB transfer so that it completes N
-       cycles after it; the step fails while the poller runs, and the
+       cycles after it. The step fails while the poller runs, and the
        transfer fails when it cannot complete in that cycle
    * - ``load I``
-     - the demodulator writes image I once its region is free; the next
+     - the demodulator writes image I once its region is free. The next
        accepted push is taken as the command that owns it
    * - ``fill G L N T C0 C1``
      - with the ring reader stopped, push the command (C0, C1) until
        ``QUEUE_STATUS.LEVEL`` reaches L (8 with a refused push when L is 9)
-       and holds for 3,000 cycles, at most N times; expected entries of group
+       and holds for 3,000 cycles, at most N times. Expected entries of group
        G that belong to pushes not made are dropped, keeping the last T
    * - ``sync R D L``
      - wait until the first R records, D decisions and L releases of the
@@ -684,7 +696,7 @@ record words, tags and LLR beat data are hexadecimal, and every other number
    * - ``wait N``, ``waitllr N``, ``waitrec N``
      - wait N cycles, N LLR reads, or until N records have been seen
    * - ``reset N``
-     - assert ``rst_ni`` in the middle of a cycle for N cycles; the next
+     - assert ``rst_ni`` in the middle of a cycle for N cycles. The next
        operation starts in the first cycle after the internal reset ends
    * - ``firstaccess``
      - the first cycle after the last reset held an APB setup phase
@@ -720,18 +732,18 @@ record words, tags and LLR beat data are hexadecimal, and every other number
      - drive ``test_enable_i`` to E from the next falling clock edge
    * - ``listmax N``
      - the model wrote the vectors for a build with ``LIST_MAX`` = N, which
-       must be the testbench's own; every program states it once
+       must be that of the testbench. Each program states it once
    * - ``watchdog N``, ``say text``, ``end``
      - watchdog limit, a progress message, the end of the program
 
 ``images.txt`` holds each image as a line ``image I B N`` (index, first beat,
-number of beats) followed by N lines ``address data``, data being the 128-bit
-beat with LLR lane j in bits 8j + 7 to 8j.
+number of beats) followed by N lines ``address data``, where data is the
+128-bit beat with LLR lane j in bits 8j + 7 to 8j.
 
 ``records.txt``, ``decisions.txt`` and ``releases.txt`` are split into
-segments by ``seg`` lines, one segment per reset in the program plus one. A
-``seg prefix`` segment ends with a reset during traffic, so any leading part
-of it may be seen. The entries are:
+segments by ``seg`` lines, one segment per reset in the program plus one.
+Because a ``seg prefix`` segment ends with a reset during traffic, any leading
+part of it may be seen. The entries are:
 
 .. list-table::
    :header-rows: 1
@@ -743,7 +755,7 @@ of it may be seen. The entries are:
    * - ``orec G K W0 .. W7``
      - a record of the K-th push of fill group G
    * - ``recif K V W0 .. W7``
-     - a record that is expected only when observation K was V; otherwise
+     - a record that is expected only when observation K was V. Otherwise
        only its alternatives are accepted
    * - ``alt W0 .. W7``
      - another record that is accepted in place of the previous one (the
@@ -759,49 +771,50 @@ of it may be seen. The entries are:
 Running the tests
 -----------------
 
-``make test`` runs the unit tests and then every top-level case. One case runs
-with ``make test-top-<case>``, for example ``make test-top-registers``. The
-Python environment comes from ``make venv``. The simulation starts from random
-initial state (``+verilator+rand+reset+2``) with the seed given by ``SEED``
-(default 1), and each case fixes its own NumPy seed. You can run the binary by
-hand on a vector directory:
+You run the unit tests and then all top-level cases with ``make test``, and
+one case with ``make test-top-<case>``, for example
+``make test-top-registers``. You set up the Python environment with
+``make venv``. The simulation starts from random initial state
+(``+verilator+rand+reset+2``) with the seed given by ``SEED`` (default 1), and
+each case fixes a NumPy seed of its own. You can run the binary by hand on a
+vector directory:
 
 .. code-block:: sh
 
    build/top/obj/Vplw_tb_top +vectors=build/top/registers +apb_trace=1 +port_trace=100
 
-``+apb_trace=1`` prints every APB transfer and ``+port_trace=N`` prints the APB
-and LLR ports for the first N cycles. ``TOP_RUN_FLAGS`` passes such options
-through a make target, for example
-``make test-top-traffic TOP_RUN_FLAGS=+apb_trace=1``.
+With ``+apb_trace=1`` the binary prints each APB transfer, and with
+``+port_trace=N`` it prints the APB and LLR ports for the first N cycles. You
+can pass such options through a make target with ``TOP_RUN_FLAGS``, for
+example ``make test-top-traffic TOP_RUN_FLAGS=+apb_trace=1``.
 
 LLR fetch unit test
 ~~~~~~~~~~~~~~~~~~~
 
 ``make test-llr_fetch`` runs ``plw_llr_fetch`` alone. The writer
 ``dv/unit/llr_fetch/gen_vectors.py`` takes the address (beat and lane) of every
-soft bit of a candidate in transmit order from the model's
-``fetch.llr_addresses``. The testbench sends the candidates of each occasion
-command as trials with the command's tag and CORESET geometry, followed by a
-release-only trial, as the skip controller does. It plays the LLR buffer as a
-read port with the fixed read latency that returns random data on cycles
-without a read. Every LLR of the buffer image is a hash of its own beat and
-lane, so an LLR taken from the wrong place is seen.
+soft bit of a candidate in transmit order from ``fetch.llr_addresses`` in the
+model. The testbench sends the candidates of each occasion command as trials
+with the tag and CORESET geometry of the command, followed by a release-only
+trial, as the skip controller does. It plays the LLR buffer as a read port
+with the fixed read latency that returns random data on cycles without a read.
+Each LLR of the buffer image is a hash of its beat and lane, which makes an
+LLR taken from the wrong place visible.
 
 The testbench checks these rules:
 
-* The beats of a candidate carry its E soft bits in the model's order, 16 to a
-  beat, with ``count`` 16 on every beat but the last, ``last`` set on the last
-  beat only, and −128 delivered as −128 or −127.
-* Each fetched trial's descriptor comes out unchanged and in order.
-* Every read lies in the footprint (``LLR_BASE`` up to ``LLR_BASE`` +
+* The beats of a candidate carry its E soft bits in the order of the model, 16
+  to a beat, with ``count`` 16 on every beat but the last, ``last`` set on the
+  last beat only, and −128 delivered as −128 or −127.
+* The descriptor of each fetched trial comes out unchanged and in order.
+* Each read lies in the footprint (``LLR_BASE`` up to ``LLR_BASE`` +
   ``DURATION`` × row stride − 1) of a trial that has been taken and whose
   last beat has not yet been sent, and whose command has not been released.
   Every beat that holds a soft bit of the candidate is read while the
   candidate is open.
 * Each release-only trial gives one release, in order, with its tag, no
   sooner than ``LLR_READ_LATENCY`` cycles after the first read of every beat
-  that the command's candidates cover.
+  that the candidates of the command cover.
 * The beat and trial outputs hold while valid and not ready. No read, beat,
   trial or release is presented, and no trial is accepted, in reset.
 * A cycle watchdog fails the test after 4,000 cycles with work pending and no
@@ -847,13 +860,13 @@ The testbench checks these rules:
        after it
      - AL16
 
-Every part but the measured one runs with random gaps between trials, the
+All parts but the measured one run with random gaps between trials, the
 beat output ready in 100, 90, 70 or 40 % of cycles and the trial output ready
 in 100, 80 or 50 %. One binary holds a bench at read latency 2 and one at
 latency 3. The whole list runs at latency 2 (16,724 candidates, 1,171 of them
 with interleaved bundles on both sides of the CORESET end). The measured,
 random and reset parts run at latency 3 on another seed (2,094 candidates).
-A candidate that fails for a known reason is listed in the writer and runs
+If a candidate fails for a known reason, it is listed in the writer and runs
 alone between two resets, and its result is printed without failing the
 target.
 
@@ -871,9 +884,9 @@ target.
      - 176
      - 177
 
-The worst candidate reads exactly the 126 beats it covers. No AL16 candidate
-covers more in the model among the 3,615 that the writer ranks (every
-45-group geometry at every seventh shift index). The target took 65 to 80 s
+The worst candidate reads as many beats as it covers (126). No AL16 candidate
+among the 3,615 that the writer ranks (every 45-group geometry at every
+seventh shift index) covers more in the model. The target took 65 to 80 s
 at ``JOBS=2`` on a machine shared with other builds, most of it in the
 Verilator build.
 
@@ -882,13 +895,13 @@ CRC check unit test
 
 ``make test-crc_check`` runs ``plw_crc_check`` alone against list decisions
 that ``dv/unit/crc_check/gen_vectors.py`` writes with the outcome of each
-trial from the model's ``check_decisions``. The testbench plays the decoder
-side: it loads the interleaver pattern through the read port, sends the
+trial from ``check_decisions`` in the model. The testbench plays the decoder
+side. It loads the interleaver pattern through the read port, sends the
 permutations and decoded bits of each trial in decode order and compares the
 outcome, the passing list index and the RNTI entry. Its starved trials offer
 decoded bits before the interleaver entries they need have loaded, which the
-decoder's own test never does, and other trials have several passing paths,
-corrupted paths and RNTI sets that share their high byte. It runs on two
+test of the decoder does not do. Other trials have several passing paths,
+corrupted paths and RNTI sets that share their high byte. The test runs on two
 seeds.
 
 Candidate generator unit test
@@ -896,17 +909,16 @@ Candidate generator unit test
 
 ``make test-cand_gen`` runs ``plw_cand_gen`` alone on three seeds against
 vectors that ``dv/unit/cand_gen/gen_vectors.py`` writes from the model: the
-candidate list and occasion information of every command, with commit
-markers, resets in the middle of a command and random ready patterns. The
-generator's queue ready rises one edge after a reset ends, so a queue entry
-offered in the first cycle after a reset must be taken by the second cycle. A
-second bench checks the remainder of every value from 0 to 65,536 by every
-CCE count from 1 to 135, the first CCE of every candidate position, and 1,440
-hashing cases from the model.
-Each seed holds one occasion of 64 candidates and one of 96 candidates, both
-with 64 decodes, sent without backpressure, and the test fails when either
-takes more than 400 cycles from the pop to its first candidate or to its
-occasion information.
+candidate list and occasion information of every command, with commit markers,
+resets in the middle of a command and random ready patterns. The queue ready of
+the generator rises one edge after a reset ends. A queue entry offered in the
+first cycle after a reset must therefore be taken by the second cycle. A second
+bench checks the remainder of every value from 0 to 65,536 by every CCE count
+from 1 to 135, the first CCE of every candidate position, and 1,440 hashing
+cases from the model. Each seed holds one occasion of 64 candidates and one of
+96 candidates, both with 64 decodes, sent without backpressure, and the test
+fails when either takes more than 400 cycles from the pop to its first
+candidate or to its occasion information.
 
 .. list-table:: Candidate generator measurements (``make test-cand_gen``)
    :header-rows: 1
@@ -956,19 +968,21 @@ Gate-level simulation
 ---------------------
 
 ``make gl`` simulates the netlist of the whole design that ``make synth-top``
-writes (``build/synth/top/results/asap7/plw/base/1_2_yosys.v``, the flow's
-final netlist) with the platform's ASAP7 RVT cell models from
+writes (``build/synth/top/results/asap7/plw/base/1_2_yosys.v``, the final
+netlist of the flow) with the ASAP7 RVT cell models of the platform from
 ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` and the macro models of
-``rtl/plw_macros.f``. Run ``make synth-top`` first. ``make gl`` never starts
-the synthesis and stops with a message when the netlist is missing.
-``GL_NETLIST`` points it at another netlist of ``plw_top``.
+``rtl/plw_macros.f``. You must run ``make synth-top`` first, because
+``make gl`` does not start the synthesis and stops with a message when the
+netlist is missing. You can point it at another netlist of ``plw_top`` with
+``GL_NETLIST``.
 
 The top-level test has not been built on the full-size netlist with the
-24 GB of the build machine, so you can run both steps at a reduced list size. ``GL_LIST_MAX=2``
-makes ``make synth-top`` synthesize ``plw_top`` with ``LIST_MAX`` = 2 into
-``build/synth/top_list2`` and makes ``make gl`` take that netlist, build the
-testbench with the same ``LIST_MAX`` and write the model's vectors for it,
-all under ``build/gl_list2``:
+24 GB of the build machine. For this reason you can run both steps at a
+reduced list size. With ``GL_LIST_MAX=2``, ``make synth-top`` synthesizes
+``plw_top`` with ``LIST_MAX`` = 2 into ``build/synth/top_list2``, and
+``make gl`` takes that netlist, builds the testbench with the same
+``LIST_MAX`` and has the model write the vectors for it, all under
+``build/gl_list2``:
 
 .. code-block:: sh
 
@@ -990,28 +1004,28 @@ all under ``build/gl_list2``:
    * - ``gl-top``
      - Verilator
      - one top-level case (``GL_CASE``, default ``e2e_list1``) with the
-       testbench of the RTL run and the model's vectors
+       testbench of the RTL run and the vectors of the model
 
 Reset from X
 ~~~~~~~~~~~~
 
-Every net of the netlist starts unknown and ``rst_ni`` is unknown for the
+All nets of the netlist start unknown, and ``rst_ni`` is unknown for the
 first quarter cycle. The testbench then drives ``rst_ni`` low, holds it low
 over two rising edges and releases it on a falling edge. The specification
-gives no minimum low time, because the reset is asserted asynchronously, so
-the check uses the shortest one that a clocked driver gives. The inputs are
-held at the values of an idle system throughout: every APB input and the LLR
-data at zero, AWREADY, WREADY and the power controller's ``ready`` high, no B
-response and ``test_enable_i`` low.
+gives no minimum low time, because the reset is asserted asynchronously. The
+check therefore uses the shortest one that a clocked driver gives. The inputs
+are held at the values of an idle system throughout, with all APB inputs and
+the LLR data at zero, AWREADY, WREADY and the ``ready`` of the power
+controller high, no B response and ``test_enable_i`` low.
 
 The outputs are sampled right after ``rst_ni`` falls and in the middle of
-every cycle after that. From the fall of ``rst_ni`` until the second rising
+each cycle after that. From the fall of ``rst_ni`` until the second rising
 edge after it rises (the internal reset), ``PREADY``, ``PSLVERR``,
 ``llr_req_o.en``, the AW and W valids, ``BREADY``, ``pwr_req_o.valid`` and
 ``irq_o`` must be 0, and the enable of the decoder clock gate (the ``ENA``
 pin of its ICG cell) must be 0 or 1. After the internal reset all nine must be
-0 or 1 for 200 cycles. From the cycle in which ``rst_ni`` rises, every
-internal ready and valid net must be 0 or 1 as well.
+0 or 1 for 200 cycles. From the cycle in which ``rst_ni`` rises, all internal
+ready and valid nets must be 0 or 1 as well.
 
 The internal nets are listed at build time by ``dv/gl/gl_probes.py`` from the
 netlist, into ``build/gl/plw_gl_probes.svh``: every named net and port of the
@@ -1019,7 +1033,7 @@ hierarchy below ``plw_top`` whose name contains ``ready`` or ``valid``, and
 the output of every flop whose register name contains either word. The
 top-level ports are checked by name as above. The script fails when the list
 is empty or when the netlist does not hold exactly one clock gate cell.
-Icarus leaves out the macro models' concurrent assertions
+Icarus leaves out the concurrent assertions of the macro models
 (``-gsupported-assertions``), which it cannot run.
 
 Top-level case
@@ -1033,30 +1047,31 @@ the models, the scoreboard, the watchdog and the assertions on the ports,
 including the quiet ports in reset. The testbench parameter ``LIST_MAX`` is
 set to ``GL_LIST_MAX``, and the vectors are written by the model for that
 ``LIST_MAX`` into ``build/gl_list2/vectors`` (``build/gl/vectors`` at the full
-size), so a program whose ``listmax`` line differs from the build fails.
-Nothing in the netlist states its ``LIST_MAX``, so the netlist and the
+size). A program whose ``listmax`` line differs from the build therefore
+fails. Nothing in the netlist states its ``LIST_MAX``, and the netlist and the
 testbench agree only because both come from the same make variable. Verilator
-accepts the cell models' primitives and ignores their ``specify`` blocks, so
-the netlist runs with zero delay, two-state and from random initial state as
-the RTL does. Unknown values are the concern of the reset check in Icarus. The
-C++ of the model is compiled with ``-O1`` and ``GL_JOBS`` jobs (default 2).
+accepts the primitives of the cell models and ignores their ``specify``
+blocks. The netlist therefore runs with zero delay, two-state and from random
+initial state, as the RTL does. Unknown values are the concern of the reset
+check in Icarus. The C++ of the model is compiled with ``-O1`` and ``GL_JOBS``
+jobs (default 2).
 
 Either target passes only when the simulation exits with status 0 and prints
 its summary line with at least one check passed and none failed. A failed
 build, a run that stops without its summary (an assertion, a crash or the
 watchdog) and a run that checked nothing fail. ``make gl`` stops at the first
-target that fails, and ``make -k gl`` runs both.
+target that fails, and you can run both with ``make -k gl``.
 
 Figures
 ~~~~~~~
 
 The figures below are from ``make gl-reset`` on three netlists of ``make
-synth-top``, on the shared 8-core machine with other builds running. The
-first was synthesized from the RTL before the flops named below got their
-reset, the second after it (and before the abort was keyed to the command's
-bank). The third is the two-path netlist of ``make synth-top GL_LIST_MAX=2``,
-checked with ``make gl-reset GL_LIST_MAX=2`` on the RTL with the ``LIST_MAX``
-check of the commit.
+synth-top``, on the shared 8-core machine with other builds running. The first
+was synthesized from the RTL before the flops named below got their reset, the
+second after it (and before the abort was keyed to the bank of the command).
+The third is the two-path netlist of ``make synth-top GL_LIST_MAX=2``, checked
+with ``make gl-reset GL_LIST_MAX=2`` on the RTL with the ``LIST_MAX`` check of
+the commit.
 
 .. list-table::
    :header-rows: 1
@@ -1093,30 +1108,30 @@ check of the commit.
 On the first netlist ``make gl-reset`` failed. The nets that stayed unknown
 for the 200 idle cycles after the reset were the following:
 
-* ``lane_valid_q`` of every decoder path's leaf stage (16 flops per path),
+* ``lane_valid_q`` of the leaf stage of each decoder path (16 flops per path),
   which were flops without a reset;
 * ``compare_cand_valid_q`` of the path-metric sorter (16 flops), which were
   flops without a reset;
 * ``item_ready``, from ``item_ready_o`` of the DCI extractor to the skip
   controller. In the netlist it was computed from two payload bits of the
-  item (``item_i[753]`` and ``item_i[754]``), which are not reset, so it was
-  unknown while no item was offered. ``item_valid`` is 0 then, so no transfer
-  took place.
+  item (``item_i[753]`` and ``item_i[754]``), which are not reset, and it was
+  therefore unknown while no item was offered. Because ``item_valid`` is 0
+  then, no transfer took place.
 
 The RTL now resets both groups of flops and offers ``item_ready_o`` only
 while ``item_valid_i`` is high, and ``make gl-reset`` passes on the second
-netlist. The list of the second netlist holds every ``lane_valid_q`` and
-``compare_cand_valid_q`` flop. Why it is shorter than the first list was not
-looked into. The nets are counted twice where a port and the flop that drives it carry the
-same name. The abort change since then has not been synthesized and checked
-at gate level.
+netlist. The list of the second netlist holds all ``lane_valid_q`` and
+``compare_cand_valid_q`` flops. The reason why it is shorter than the first
+list was not looked into. The nets are counted twice where a port and the flop
+that drives it carry the same name. The abort change made since then has not
+been synthesized and checked at gate level.
 
 ``make gl-top`` has not been run to the end, at the full size or at two list
-paths. Verilator builds each cell into the model, so the build grows with the
-cell count. A hand run of Verilator with the flags of ``gl-top`` on the
+paths. Because Verilator builds each cell into the model, the build grows with
+the cell count. A hand run of Verilator with the flags of ``gl-top`` on the
 decoder netlist that ``make pnr`` synthesizes at two list paths (94,582 cells)
-took 6 minutes and 2.2 GiB to verilate and wrote 161 MB of C++, which had not
-compiled after 5 minutes at two jobs when it was stopped. The full-size
+took 6 minutes and 2.2 GiB to verilate and wrote 161 MB of C++. The C++ had not
+compiled after 5 minutes at two jobs, when the run was stopped. The full-size
 netlist was therefore not tried. A hand run on the 12,815-cell report writer
 netlist of ``make pnr`` compiled in 1 min 26 s with ``-O1`` (6 min 12 s with
 the default ``-Os``) and ran 100,000 cycles in 14 s. The top-level case
@@ -1143,19 +1158,19 @@ given 90 minutes:
        ran out of memory again
    * - compile of single files, by hand
      - about 14 s per MB of C++ at ``-O0`` and 19 s per MB at ``-O1`` on one
-       core with 0.5 GB, so the 571 MB would take about 70 minutes at
-       ``-O0`` and 90 minutes at ``-O1`` with two jobs, after the 58 minutes
+       core with 0.5 GB, at which rate the 571 MB would take about 70 minutes
+       at ``-O0`` and 90 minutes at ``-O1`` with two jobs, after the 58 minutes
        of verilation
    * - run of ``e2e_list1``
      - not reached
 
 ``gl-top`` now passes ``--output-groups 0`` to Verilator, which keeps the
-generated files apart (checked on the RTL testbench, whose files it otherwise
-groups as well), so each file compiles on its own. No gate-level build has
-been run with it.
+generated files apart and lets each file compile separately. This was checked
+on the RTL testbench, whose files Verilator otherwise groups as well. No
+gate-level build has been run with it.
 
-Verilator's hierarchical mode was tried as well, with a configuration that
-marks the units and the decoder's path modules of the netlist as
+The hierarchical mode of Verilator was tried as well, with a configuration
+that marks the units of the netlist and the path modules of its decoder as
 hierarchical blocks. Verilator 5.052 refuses it ("Unsupported: --lib-create
 with --timing and delays"), because it builds each block as a library from
 the whole file list, and that list holds the testbench package, whose classes
@@ -1163,9 +1178,9 @@ contain delays. Verilating the netlist alone as a library in hierarchical
 mode, to link it into the testbench afterwards, was started and stopped when
 memory ran short, before any block had compiled. The seven blocks that were
 verilated took 1 to 4 minutes and about 2.1 GB each, and wrote 4 to 74 MB of
-C++ each. Note that synthesis names every module after its instance, so
-the two decoder paths are distinct modules (their LLR banks map to 20,551 and
-21,098 cells) and a hierarchical build would still compile each of them.
+C++ each. Note that synthesis names each module after its instance. The two
+decoder paths are therefore distinct modules (their LLR banks map to 20,551
+and 21,098 cells), and a hierarchical build would still compile each of them.
 
 Icarus cannot compile the top-level testbench, whose classes use mailboxes and
 semaphores. The testbench switch and the build were checked earlier on a small
@@ -1181,31 +1196,31 @@ loop and on an undriven or multiply driven net.
 
 It also fails when the reset drives anything but the asynchronous reset of a
 flop. ``syn/check_reset.py`` reads the flat netlist that Yosys writes to
-``build/elab/netlist.json`` and follows every load of the block's ``rst_ni``,
-of the ``rst_ni`` port of every module below ``plw_top`` and of every net that
+``build/elab/netlist.json`` and follows all loads of the block port ``rst_ni``,
+of the ``rst_ni`` port of each module below ``plw_top`` and of each net that
 drives an asynchronous reset. Any other load is reported with its module, cell,
-pin and source line. A copy of the design whose descrambler gates its trial
-ready with the reset fails with::
+pin and source line. For example, a copy of the design whose descrambler gates
+its trial ready with the reset fails with::
 
    reset check: plw_descramble: the reset drives cell $10705 ($logic_and, pin A) at rtl/plw_descramble.sv:85, not a flop's asynchronous reset
 
 The check also fails when it finds no ``rst_ni`` port, no module reset port or
 no asynchronous reset pin. A ready that must be low in reset therefore takes
 its reset term from state that the reset clears, either a reset state of the
-unit's state machine or a flop that rises at the first edge after release. The
-reset synchronizer is checked like a unit. The one use allowed is in
+state machine of the unit or a flop that rises at the first edge after release.
+The reset synchronizer is checked like a unit. The one use allowed is in
 ``plw_clock_gate``, which holds the decoder clock open while the reset is
-asserted, and the check prints it. Assertions are not read, so their use of the
-reset is not checked.
+asserted, and the check prints this use. Because assertions are not read, their
+use of the reset is not checked.
 
 Continuous integration
 ----------------------
 
 ``.ci/run`` installs the packages that are missing, creates the Python
-environment and then runs four stages, each one make command, on a clean
-clone with an empty ``HOME``. It stops at the first stage that fails, writes
-everything to ``build/ci.log`` and ends with the sum of the ``N passed, N
-failed`` lines. Each stage prints its wall-clock and processor time.
+environment and then runs four stages, each of them one make command, on a
+clean clone with an empty ``HOME``. It stops at the first stage that fails,
+writes everything to ``build/ci.log`` and ends with the sum of the ``N passed,
+N failed`` lines. Each stage prints its wall-clock and processor time.
 
 .. list-table::
    :header-rows: 1
@@ -1226,25 +1241,25 @@ failed`` lines. Each stage prints its wall-clock and processor time.
      - ``make mutants MUTANT_JOBS=N``
      - N mutants
 
-Most steps are single-threaded simulations, proofs and vector writers, so
-every stage runs one job per core. The generated C++ of every testbench is
-compiled through ccache with its cache in ``build/ccache``, so the Verilator
-runtime is compiled once for all testbenches. The Makefile sets this up
-whenever ``ccache`` is on the ``PATH``, and ``.ci/run`` installs it. The
-formal harness simulation and the list decoder testbench with the two-entry
-CRC queue build for minutes and run for seconds, so their model code is
-compiled at ``-O0`` (``VSIM_QUICK_BUILD``). Every other testbench is compiled
-at the Verilator default of ``-Os``, including the list decoder testbench at
-the product queue depth, which also runs the sweep of every legal code (over
-four minutes at ``-O0`` against about 40 seconds at ``-Os``). The mutant builds are described in the document
-*Plaster-WUS mutants*.
+Because most steps are single-threaded simulations, proofs and vector writers,
+each stage runs one job per core. The generated C++ of all testbenches is
+compiled through ccache, with the cache in ``build/ccache``, and the Verilator
+runtime is therefore compiled once for all testbenches. The Makefile sets this
+up whenever ``ccache`` is on your ``PATH``, and ``.ci/run`` installs it.
+Because the formal harness simulation and the list decoder testbench with the
+two-entry CRC queue build for minutes and run for seconds, their model code is
+compiled at ``-O0`` (``VSIM_QUICK_BUILD``). All other testbenches are compiled
+at the Verilator default of ``-Os``. This includes the list decoder testbench
+at the product queue depth, which also runs the sweep of every legal code
+(over four minutes at ``-O0`` against about 40 seconds at ``-Os``). The mutant
+builds are described in the document *Plaster-WUS mutants*.
 
 The requirements aim at ten minutes for lint, tests and elaboration and half
 an hour for the whole run. The figures below come from clean clones run
 with an empty ``HOME`` and limited with ``taskset`` to two of the eight
 cores of the shared machine, while layouts and other builds ran on the
-rest. Wall-clock times on that machine vary by tens of percent between runs,
-so the processor time (user and system) is the better measure of the work.
+rest. Because wall-clock times on that machine vary by tens of percent between
+runs, the processor time (user and system) is the better measure of the work.
 
 .. list-table:: CI stages on two cores (``.ci/run``)
    :header-rows: 1
@@ -1289,58 +1304,60 @@ time on two cores. Its first stage was measured target by target in that
 order with ``make -j1 JOBS=2`` at a load average of 15 to 22. Its proof time
 is the sum of the 14 task times of the "after" run, because one job runs
 them one after another, and its processor time is that of the same tasks.
-Neither was measured on its own. Its mutant and
-whole-run times are those of an earlier revision with the same tests, which
-was measured once and not target by target.
+Neither was measured separately. Its mutant and whole-run times are those of
+an earlier revision with the same tests, which was measured once and not
+target by target.
 
 The cases and checks added after that run (the scan case, the reduced-size
 build and its case, the sweep of every legal code, the aggregation level 16
 points of ``make test-stats`` and the reset check) were measured in one more
 run of ``.ci/run`` on a clean clone, limited to two cores while two layouts
 ran on the other six. It passed with 70,940 checks passed and 0 failed in
-36 minutes (2,140 s for the stages, 70.5 minutes of processor time): lint,
-tests and elaboration 767 s, coverage 2 s, formal 330 s and the mutants
-1,039 s.
+36 minutes (2,140 s for the stages, 70.5 minutes of processor time). The
+stages took 767 s for lint, tests and elaboration, 2 s for coverage, 330 s for
+formal and 1,039 s for the mutants.
 
 The next revision, whose unit tests also fail on a summary with no passed
 check, was then run on all eight cores of the machine with nothing else
 running, again on a clean clone with an empty ``HOME``. It
 passed with 70,940 checks passed and 0 failed in 17.7 minutes (1,038 s for
-the stages, 95.6 minutes of processor time): lint, tests and elaboration
-266 s, coverage 2 s, formal 323 s and the mutants 445 s. The proofs take as
+the stages, 95.6 minutes of processor time). The stages took 266 s for lint,
+tests and elaboration, 2 s for coverage, 323 s for formal and 445 s for the
+mutants. The proofs take as
 long as on two cores, because the bounded decoder proof alone runs for over
 four minutes.
 
 On a table of seven rows (M02, M03, M05, M09, M10, M29 and M31), the
 previous ``dv/mutants/run.py`` with one job took 14 minutes 56 seconds of
 processor time and the current one with two jobs 13 minutes 11 seconds, with
-the same verdicts. The two ran at the same time on the same two cores, so
+the same verdicts. Because the two ran at the same time on the same two cores,
 their wall-clock times (18 minutes 14 seconds and 9 minutes 59 seconds) say
-little. With one job the previous script filled its compiler cache with the
-same grouping as its copies, so the cache already worked on two cores. With
-more jobs it did not, as the document *Plaster-WUS mutants* describes.
+little. With one job, the previous script filled its compiler cache with the
+same grouping as its copies, and the cache therefore already worked on two
+cores. With more jobs it did not, as the document *Plaster-WUS mutants*
+describes.
 
 In the first stage, the builds of the testbenches took most of the
 processor time. Before the change, ``make test-formal-sim`` took 6 minutes
 31 seconds of processor time and ``make test-list_dec`` 4 minutes 57
 seconds, nearly all of it in the builds. Built at ``-O0`` with two jobs,
 the formal harness took 1 minute 36 seconds instead, and the run of seed 1
-12 seconds instead of 3. One list decoder build took 1 minute 9 seconds, and
-its run 19 seconds instead of 3. ccache found 40 of the 109 compiler runs of
-the stage in its cache. The top-level cases and the random seeds are short
-runs of one binary that write their vectors in 1 to 15 seconds each, so they
-were left as they are.
+took 12 seconds instead of 3. One list decoder build took 1 minute 9 seconds,
+and its run 19 seconds instead of 3. ccache found 40 of the 109 compiler runs
+of the stage in its cache. Because the top-level cases and the random seeds
+are short runs of one binary that write their vectors in 1 to 15 seconds
+each, they were left as they are.
 
-Both aims are still missed on two cores. The first stage is above ten
-minutes, and the whole run is above half an hour, with the mutants as the
-longest stage. Two of its rows are proofs that run for 5 to 8 minutes each
-(M16 and M28), and a decoder proof of ``make formal`` runs for 4 minutes
-with ``smtbmc yices``.
+Both aims are still missed on two cores. The first stage is above ten minutes,
+and the whole run is above half an hour, with the mutants as the longest stage.
+Two rows of the mutant table are proofs that run for 5 to 8 minutes each (M16
+and M28), and a decoder proof of ``make formal`` runs for 4 minutes with
+``smtbmc yices``.
 
 Limitations
 -----------
 
-The following are not checked at the top level:
+These are not checked at the top level:
 
 * the ports and internal handshakes between power-up and the first rising
   clock edge in reset, because a synchronized reset that starts low from
@@ -1357,9 +1374,9 @@ The following are not checked at the top level:
   ports that depends on their order. ``ctrl_bits`` checks that each bit
   acts as it does alone and that a refused commit stops none of the others;
 * that a command leaving the queue in the cycle of a flush is not flushed,
-  because the ports show the pop only through ``QUEUE_STATUS``, so
-  ``flush_pop`` accepts either outcome when the head leaves within two cycles
-  of the flush;
+  because the ports show the pop only through ``QUEUE_STATUS``. For this
+  reason ``flush_pop`` accepts either outcome when the head leaves within two
+  cycles of the flush;
 * ``RING_RD_PTR`` written more than the ring size behind ``RING_WR_PTR``.
 
 The queue-fill steps take the block as stalled once the queue level has held
