@@ -1,61 +1,63 @@
 Plaster-WUS formal proofs
 =========================
 
-The formal proofs cover what simulation misses most easily: entries lost,
-duplicated or reordered in the occasion queue, a wrong survivor in the
-path-metric sorter, a candidate left without a disposition or given two, and
-a decode that does not stop or runs past its bound. Each proof is a SymbiYosys run on a harness in
-``dv/formal`` that instantiates one unit and adds checker logic around it.
-Every result in this document was measured by ``make formal``.
+The formal proofs target the faults that simulation misses most easily.
+These are entries lost, duplicated or reordered in the occasion queue, a
+wrong survivor in the path-metric sorter, a candidate left without a
+disposition or given two, and a decode that does not stop or runs past its
+bound. Each proof is a SymbiYosys run on a harness in ``dv/formal``, which
+instantiates one unit and adds checker logic around it. All results in this
+document were measured by ``make formal``.
 
 Running the proofs
 ------------------
 
-You run every proof with ``make formal``. The target runs each ``.sby`` file
+You run all proofs with ``make formal``. The target runs each ``.sby`` file
 and task under ``build/formal``, ``FORMAL_JOBS`` tasks at a time (4 by
-default), prints a table with one row per property (proof, property, engine,
-depth, run time and result) and ends with ``N passed, N failed``. It fails
-when any proof fails, stays undecided, runs past its time limit of ten minutes
-or cannot run. It stops at once when ``sby``, ``yosys``, ``yosys-abc``,
-``yosys-smtbmc``, ``yices-smt2``, ``bitwuzla`` or ``btormc`` is missing, and
-it installs nothing. Every task runs in its own directory, because tasks that
-share one SymbiYosys prefix also share a status database, which parallel runs
-corrupt.
+default). It prints a table with one row per property (proof, property,
+engine, depth, run time and result) and ends with ``N passed, N failed``. The
+target fails when any proof fails, stays undecided, runs past its time limit
+of ten minutes or cannot run. If ``sby``, ``yosys``, ``yosys-abc``,
+``yosys-smtbmc``, ``yices-smt2``, ``bitwuzla`` or ``btormc`` is missing, it
+stops at once, and it installs nothing. Each task runs in a separate
+directory, because tasks that share one SymbiYosys prefix also share a status
+database, which parallel runs corrupt.
 
-The harnesses are also built with Verilator and driven with random stimulus
-by ``make test-formal-sim``, which is part of ``make test``. In that build
-every proof property runs as written, and each one also has a concurrent
-twin with implications, named in the tables below, which the proof front end
-does not take. The random drivers respect the same rules that the proofs
-assume. The sorter harness runs at eight, four and two paths. The decoder
-stop harness runs with the product sorter in place of the free sorter
-inputs, and so does the instruction cost harness, at eight paths with N from
-32 to 512. The walker harness gets random code sizes, frozen masks and
-stops. A run lasts 20,000 cycles with a reset in the middle of traffic, for
-seeds 1 to 3, and fails when an assertion fires or when a harness checks
-fewer than 20 transactions.
+You can also run the harnesses in simulation with ``make test-formal-sim``,
+which is part of ``make test``. It builds them with Verilator and drives them
+with random stimulus. In that build each proof property runs as written, and
+each one also has a concurrent twin with implications, named in the tables
+below, which the proof front end does not accept. The random drivers respect
+the same rules that the proofs assume. The sorter harness runs at eight, four
+and two paths. The decoder stop harness replaces the free sorter inputs with
+the product sorter, and the instruction cost harness does the same at eight
+paths with N from 32 to 512. The walker harness gets random code sizes,
+frozen masks and stops. Each run lasts 20,000 cycles with a reset in the
+middle of traffic and is repeated for seeds 1 to 3. A run fails when an
+assertion fires or when a harness checks fewer than 20 transactions.
 
-Yosys reads each unit separately from its harness, with the unit's own
-assertions ignored, because those use implications that the Yosys front end
-does not take in a proof. The harness properties are therefore written as
-immediate assertions or as a clocked ``assert property`` of one expression.
-Every harness starts in reset. The walker and instruction cost proofs also
-read internal registers of their unit (the walker's position, the decoder's
-state and counters) for their lemmas. Yosys's ``expose`` pass makes them
-ports of the unit before the harness is read, and in simulation the harness
-reads them by hierarchical name.
+Yosys reads each unit separately from its harness and ignores the assertions
+of the unit, because those use implications that the Yosys front end does not
+accept in a proof. The harness properties are therefore written as immediate
+assertions or as a clocked ``assert property`` of one expression. All
+harnesses start in reset. For their lemmas, the walker and instruction cost
+proofs also read internal registers of their unit (the position of the
+walker, and the state and counters of the decoder). The ``expose`` pass of
+Yosys makes these registers ports of the unit before the harness is read. In
+simulation the harness reads them by hierarchical name.
 
 Occasion queue
 --------------
 
 The harness (``plw_regs_queue_formal``) drives ``plw_regs_queue`` as the
-register block does: no push while the queue is full, and every pushed entry
-has its flushed bit clear. Pushes, flushes, pops and entry contents are
-otherwise free. The checker counts entries and tracks one chosen entry. Any
-push can be chosen while no entry is tracked, so the proof covers every
-position in the push sequence. For the tracked entry the checker keeps the
-number of entries ahead of it and the flushed bit that it must carry, which
-is set by a flush while the entry waits and never for a commit marker.
+register block does. It does not push while the queue is full, and each
+pushed entry has its flushed bit clear. Otherwise pushes, flushes, pops and
+entry contents are free. The checker counts entries and tracks one chosen
+entry. While no entry is tracked, any push can be chosen, and the proof
+therefore covers all positions in the push sequence. For the tracked entry,
+the checker keeps the number of entries ahead of it and the flushed bit that
+it must carry. That bit is set by a flush while the entry waits, and never
+for a commit marker.
 
 .. list-table::
    :header-rows: 1
@@ -71,7 +73,7 @@ is set by a flush while the entry waits and never for a commit marker.
      - the level never exceeds the depth
      - ``plw_queue_level_bound``
    * - ``plw_formal_queue_valid``
-     - ``valid_o`` matches the level, so there is no underflow
+     - ``valid_o`` matches the level, which rules out underflow
      - ``plw_queue_valid_level``
    * - ``plw_formal_queue_full``
      - ``full_o`` matches the level
@@ -87,20 +89,20 @@ is set by a flush while the entry waits and never for a commit marker.
      - a tracked commit marker is never flushed
      - ``plw_queue_marker_unflushed``
 
-A lost entry fails the tracked pop or the level, a duplicated entry moves
-every later entry out of its place, and a reordered entry pops at the wrong
-count. The proof uses the property directed reachability engine
-(``abc pdr``), so it holds for all time, at depths of 3 and 4. Depth 3 covers
-the pointer wrap of a depth that is not a power of two. The product depth of
-8 also passes when its task is run on its own with ``sby``, but that took 9
-minutes on the shared machine, so it is not part of ``make formal``.
+A lost entry fails the tracked pop or the level. A duplicated entry moves all
+later entries out of place, and a reordered entry pops at the wrong count. The
+proof uses the property directed reachability engine (``abc pdr``) at queue
+depths of 3 and 4, and it therefore holds for all time. Depth 3 covers the
+pointer wrap of a depth that is not a power of two. The product depth of 8
+also passes when you run its task alone with ``sby``. That run took 9 minutes
+on the shared machine, and the task is therefore not part of ``make formal``.
 
 Path-metric sorter
 ------------------
 
 The harness (``plw_pm_sort_formal``) instantiates ``plw_pm_sort``, delays
-the request by the sorter latency and judges the result with a reference that
-does not sort:
+the request by the sorter latency and judges the result against a reference
+that does not sort.
 
 .. list-table::
    :header-rows: 1
@@ -116,19 +118,20 @@ does not sort:
        the rest are not
      - ``plw_sort_count``
    * - ``plw_formal_sort_member``
-     - every survivor is a valid candidate and carries its metric
+     - each survivor is a valid candidate and carries its metric
      - ``plw_sort_member``
    * - ``plw_formal_sort_order``
      - survivors rise strictly in (metric, candidate index)
      - ``plw_sort_order``
    * - ``plw_formal_sort_best``
-     - every candidate left out sorts behind the last survivor
+     - each candidate left out sorts behind the last survivor
      - ``plw_sort_best``
 
-Together these say that the survivors are the L best candidates in order,
-with ties broken by the lower candidate index. The parent path and the bit
-are the upper bits and the lowest bit of the candidate index (2 × path +
-bit), so the index fixes both. Metrics are free 12-bit values in every task.
+Together these properties say that the survivors are the L best candidates
+in order, with ties broken by the lower candidate index. The candidate index
+is 2 × path + bit, with the parent path in the upper bits and the bit in the
+lowest bit, and the index therefore fixes both. Metrics are free 12-bit
+values in all tasks.
 
 .. list-table::
    :header-rows: 1
@@ -149,32 +152,32 @@ bit), so the index fixes both. Metrics are free 12-bit values in every task.
      - eight paths, 16 candidates
      - list size 4, only the first eight candidates present
 
-Every task uses k-induction with k = 4, which is enough because a result
+All tasks use k-induction with k = 4, which is enough because a result
 depends only on the request two cycles earlier. List size 8 at the product
-size is not proved. Its k-induction with k = 6 was stopped undecided after 28
-minutes in the base case, and a bounded run to depth 5 with ``sby``, the
-first depth that holds a complete result, was still unsolved after 5 minutes. List size 8 is
-checked only by the harness simulation and by the decoder tests.
+size is not proved. Its k-induction with k = 6 was stopped undecided in the
+base case after 28 minutes. A bounded run with ``sby`` to depth 5, the first
+depth that holds a complete result, was still unsolved after 5 minutes. List
+size 8 is checked only by the harness simulation and by the decoder tests.
 
 Candidate dispositions
 ----------------------
 
 The harness (``plw_skip_ctrl_formal``) surrounds ``plw_skip_ctrl`` with an
 abstract candidate generator and an abstract decoder. The generator sends up
-to three candidates per occasion with a free kind (normal, duplicate or
-infeasible) and wake-up flag, then the occasion information with a free
-status and free wake-up fields, and numbers the occasion tags in order. The
-decoder answers every issued trial in issue order after a free delay with a
-free result and a free choice between the PS-RNTI entry and a plain RNTI.
+to three candidates per occasion, each with a free kind (normal, duplicate or
+infeasible) and wake-up flag, followed by the occasion information with a
+free status and free wake-up fields. It numbers the occasion tags in order.
+The decoder answers each issued trial in issue order after a free delay, with
+a free result and a free choice between the PS-RNTI entry and a plain RNTI.
 Report items, the decision queue space and aborts are free.
 
-The checker follows one chosen occasion and records, per candidate, its kind,
-whether it was issued, whether its outcome returned and whether that outcome
-came before the abort took effect. The abort takes effect when the skip
-controller marks the occasion's bank to the decoder before the bank is loaded
-with a later command, which can happen before the occasion's summary item
-leaves. The checker also requires every trial of the occasion to carry that
-bank.
+The checker follows one chosen occasion and records for each candidate its
+kind, whether it was issued, whether its outcome returned and whether that
+outcome came before the abort took effect. The abort takes effect when the
+skip controller marks the bank of the occasion to the decoder before the bank
+is loaded with a later command. This can happen before the summary item of
+the occasion leaves. The checker also requires all trials of the occasion to
+carry that bank.
 
 .. list-table::
    :header-rows: 1
@@ -203,27 +206,33 @@ bank.
      - the decoder abstraction never holds more than eight trials
      - ``plw_skip_trial_room``
 
-The allowed disposition is ``DUPLICATE`` or ``INFEASIBLE`` for those kinds,
-the result of a returned outcome that the abort did not overtake, ``ABORTED``
-for the rest of an aborted occasion, ``FOUND``, ``BUDGET`` or ``WINDOW`` only
-for an untried wake-up candidate, and no disposition for every entry past the
-last candidate or in a command that failed its checks. The proof is bounded
-to 16 cycles from reset (``abc bmc3``) because the unit holds two 96-entry
-tables. A cover task (``btor btormc``) shows how deep the bound reaches: a
-summary with a decoded candidate is reached at cycle 14, one with a skipped
-wake-up candidate at cycle 14 and one of an aborted occasion with an issued
-trial at cycle 11. The 16-cycle bound therefore checks every disposition of
-at least one whole occasion of each kind.
+The allowed disposition depends on the history of the candidate:
+
+* A duplicate or infeasible candidate gets ``DUPLICATE`` or ``INFEASIBLE``
+  for its kind.
+* A candidate whose outcome returned without being overtaken by the abort
+  gets the result of that outcome.
+* The rest of an aborted occasion gets ``ABORTED``.
+* Only an untried wake-up candidate can get ``FOUND``, ``BUDGET`` or
+  ``WINDOW``.
+* An entry past the last candidate or in a command that failed its checks
+  gets no disposition.
+
+The proof is bounded to 16 cycles from reset (``abc bmc3``) because the unit
+holds two 96-entry tables. A cover task (``btor btormc``) shows how deep the
+bound reaches. It reaches a summary with a decoded candidate at cycle 14, one
+with a skipped wake-up candidate at cycle 14 and one of an aborted occasion
+with an issued trial at cycle 11. The 16-cycle bound therefore checks all
+dispositions of at least one whole occasion of each kind.
 
 Decoder stop
 ------------
 
 The harness (``plw_list_dec_formal``) instantiates ``plw_list_dec`` with two
-paths and constrains every context to N = 32 and a list size of 1 or 2. The
-sorter, the CRC check, the context data, the abort marks of the two banks
-and the outcome handshake are free inputs, so the proof holds for any
-behaviour of those units. Each context is
-held until the decoder releases it.
+paths and constrains each context to N = 32 and a list size of 1 or 2. The
+sorter, the CRC check, the context data, the abort marks of the two banks and
+the outcome handshake are free inputs, and the proof therefore holds for any
+behaviour of those units. Each context is held until the decoder releases it.
 
 .. list-table::
    :header-rows: 1
@@ -239,7 +248,7 @@ held until the decoder releases it.
    * - ``plw_formal_dec_busy_tracks``
      - the decoder is busy exactly from taking a context to handing over its
        outcome
-     - none, the property itself runs in simulation
+     - none (the property itself runs in simulation)
    * - ``plw_formal_dec_outcome_tag``
      - the outcome carries the tag of the trial that was started
      - ``plw_dec_outcome_own_tag``
@@ -253,10 +262,10 @@ Decoder schedule
 ----------------
 
 The harness (``plw_list_dec_sched_formal``) drives the schedule walker
-(``plw_list_dec_sched``) on its own, as the decoder does: a walk starts only
-when the previous one has ended or stopped, and the code size and frozen mask
-stay fixed until the next start. The code size is any N from 32 to 512, and
-the frozen mask, the stops and the instruction handshake are free. The
+(``plw_list_dec_sched``) alone, in the way the decoder does. A walk starts
+only when the previous one has ended or stopped, and the code size and frozen
+mask stay fixed until the next start. The code size is any N from 32 to 512,
+and the frozen mask, the stops and the instruction handshake are free. The
 checker counts the f steps, g steps and nodes of each walk and adds up the
 sizes of its nodes.
 
@@ -291,25 +300,25 @@ sizes of its nodes.
 
 Four more assertions (``plw_formal_walk_visit``, ``plw_formal_walk_right``,
 ``plw_formal_walk_done`` and ``plw_formal_walk_end_last``) tie the counts to
-the walker's position, the first code index and stage of the next node, so
-that the properties above are inductive. In the all-split tree the walk
+the position of the walker (the first code index and stage of the next node),
+so that the properties above are inductive. In the all-split tree the walk
 reaches the node at index i and stage s after 3i + (n − s) − popcount(i)
 instructions, and a walk with larger nodes issues fewer.
 
-The proof uses k-induction with k = 3 (``smtbmc yices``), so it holds for all
-time, for every N from 32 to 512 and every frozen mask. A cover task reaches
-the end of a walk with three or more splits at cycle 14.
+The proof uses k-induction with k = 3 (``smtbmc yices``) and therefore holds
+for all time, for any N from 32 to 512 and any frozen mask. A cover task
+reaches the end of a walk with three or more splits at cycle 14.
 
 Each property was shown to fail on a copy of the walker with one line
-changed. With the end test comparing against N / 2, the induction step
-fails, so ``make formal`` would report the task as failed, and with the four
-lemmas and the range property removed a bounded run finds the end counts
-wrong at cycle 6. A walker whose f step keeps its stage breaks the split
-bound at cycle 35 in a bounded run restricted to N = 32. A walker that stops
-advancing its position breaks the length property and its twin, which fired
-in simulation after 130 cycles, because a bounded run to that depth did not
-finish within ten minutes. Other one-line changes break the offer, range and
-quiet properties within 6 cycles.
+changed. When the end test compares against N / 2, the induction step fails
+and ``make formal`` would report the task as failed. With the four lemmas and
+the range property removed, a bounded run finds the end counts wrong at cycle
+6. A walker whose f step keeps its stage breaks the split bound at cycle 35 in
+a bounded run restricted to N = 32. A walker that stops advancing its
+position breaks the length property and its twin. A bounded run to the depth
+that this fault needs did not finish within ten minutes, and the fault was
+therefore shown in simulation, where the twin fired after 130 cycles. Other
+one-line changes break the offer, range and quiet properties within 6 cycles.
 
 Decoder instruction cost
 ------------------------
@@ -319,10 +328,10 @@ with eight paths, the product size. Each context carries any N from 32 to
 512 and any list size up to 8 and is held until the decoder releases it, as
 in the decoder stop harness. The sorter, the CRC check, aborts, early stops
 and the outcome handshake are free. The only path-state signal that the
-control reads, whether a node has decoded bits to send, is cut to a free
-input, and the rest of the datapath drops out because nothing that is
-checked depends on it. The proof therefore holds for any LLRs, metrics and
-decoded bits.
+control reads (whether a node has decoded bits to send) is cut to a free
+input. The rest of the datapath drops out because nothing that is checked
+depends on it. The proof therefore holds for any LLRs, metrics and decoded
+bits.
 
 The checker latches each instruction in the cycle in which the decoder takes
 it from the walker, and counts cycles until the next instruction is taken or
@@ -331,8 +340,8 @@ holds the decoder (an event not accepted, or the final result not yet
 returned) and those in which the walker has no instruction on offer. The
 cycles from a trial start to its first instruction are counted in the same
 way. The instruction ranges of ``plw_formal_walk_instr_range`` are taken as
-an assumption, which the walker proof discharges, because the decoder starts
-a walk only in a trial start and holds the context until the outcome.
+an assumption here. The walker proof discharges it, because the decoder
+starts a walk only in a trial start and holds the context until the outcome.
 
 .. list-table::
    :header-rows: 1
@@ -341,28 +350,28 @@ a walk only in a trial start and holds the context until the outcome.
      - Meaning
      - Concurrent twin
    * - ``plw_formal_dec_instr_cost``
-     - every step and node ends within its cost in the instruction cost
-       table of the decoder algorithm document, dispatch included; the end
-       instruction within three cycles (dispatch, finish event and result);
-       a trial start within one cycle
+     - each step and node ends within its cost in the instruction cost
+       table of the decoder algorithm document, dispatch included. The end
+       instruction ends within three cycles (dispatch, finish event and
+       result), and a trial start within one cycle.
      - ``plw_dec_instr_cost``
 
 Seven more assertions (``plw_formal_dec_cost_state``,
 ``plw_formal_dec_cost_trial``, ``plw_formal_dec_cost_step``,
 ``plw_formal_dec_cost_read``, ``plw_formal_dec_cost_split``,
 ``plw_formal_dec_cost_end`` and ``plw_formal_dec_cost_finish``) tie the count
-to the decoder's state, row phase and split counter, so that the property is
-inductive. In simulation, ``plw_dec_walker_range`` checks the assumption on
+to the state, row phase and split counter of the decoder, so that the property
+is inductive. In simulation, ``plw_dec_walker_range`` checks the assumption on
 the instruction ranges.
 
 The node end in the cost table takes 2^(u − 4) cycles when the node that
 follows lies at a stage u above 4, and one cycle otherwise or for the last
-node. The proof uses k-induction with k = 3 (``smtbmc yices``) for every N
-from 32 to 512 and every list size from 1 to 8. A cover task shows that the
-costs are reached exactly: a node with a selection at cycle 15 and a root
-step at cycle 9.
+node. The proof uses k-induction with k = 3 (``smtbmc yices``) for any N
+from 32 to 512 and any list size from 1 to 8. A cover task shows that the
+costs are reached exactly, for a node with a selection at cycle 15 and for a
+root step at cycle 9.
 
-On copies of the decoder with one more cycle in every node analysis, one
+On copies of the decoder with one more cycle in each node analysis, one
 more selection per node or one more cycle in the root step, the induction
 step fails. With the lemmas removed, bounded runs at N = 32 find the first
 two at cycles 13 and 16, and the concurrent twin fires in simulation on the
@@ -372,26 +381,28 @@ Decode length
 -------------
 
 A decode runs from the cycle in which the decoder takes a context to the
-cycle in which it presents the outcome. The two proofs above bound it by
+cycle in which it presents the outcome. The two proofs above bound its length
+in cycles by
 
    2 + Σ cost + 3 + H
 
-cycles: one for the start and at most one without an instruction on offer
-(``plw_formal_walk_offers``, and the decoder takes the next instruction at
-least one cycle after the previous one), the costs of the steps and nodes,
-three for the end instruction, and the H cycles in which the CRC check holds
-the decoder.
+where the first term counts one cycle for the start and at most one without
+an instruction on offer (by ``plw_formal_walk_offers``, and because the
+decoder takes the next instruction at least one cycle after the previous
+one). Σ cost is the sum of the costs of the steps and nodes, the next term
+counts three cycles for the end instruction, and H is the number of cycles in
+which the CRC check holds the decoder.
 
 The walker proof fixes the shape of the schedule. A walk with S splits has S
 f steps, S g steps and S + 1 nodes, with S ≤ N − 1 and node sizes that add up
-to N. A node makes at most one selection per code position, so replacing a
-node by an all-split subtree over the same positions never lowers the sum,
-and the all-split schedule of N single-position nodes is the most expensive
-one. Each of its nodes costs 9 cycles at L ≥ 2 (dispatch, four for the
-analysis, three for the selection and one for the node end) and 6 at L = 1,
-except that at N = 64 the node that ends the left half returns to stage 5 in
-two cycles. Each f or g step costs 2 cycles, except the two at the root,
-which cost N / 16 + 2 each.
+to N. A node makes at most one selection per code position. Replacing a node
+by an all-split subtree over the same positions therefore never lowers the
+sum, and the all-split schedule of N single-position nodes is the most
+expensive one. Each of its nodes costs 9 cycles at L ≥ 2 (dispatch, four for
+the analysis, three for the selection and one for the node end) and 6 at
+L = 1. The exception is the node that ends the left half at N = 64, which
+returns to stage 5 in two cycles. Each f or g step costs 2 cycles, except the
+two at the root, which cost N / 16 + 2 each.
 
 .. list-table:: Decode bound, context hand-over to outcome, without CRC holds
    :header-rows: 1
@@ -417,41 +428,42 @@ which cost N / 16 + 2 each.
      - 842
      - 1,250
 
-For N = 64, the smallest code that can hold K = 36, this leaves 408 cycles
-of the budget for H, although rate recovery never chooses N below 128. H itself is not bounded by a proof, because the CRC check
-is free in these harnesses. Its queue applies one permutation or one decoded
-bit per cycle, and the final check waits for it to drain.
+For N = 64, the smallest code that can hold K = 36, this leaves 408 cycles of
+the budget for H, although rate recovery never chooses N below 128. H itself
+is not bounded by a proof, because the CRC check is free in these harnesses.
+Its queue applies one permutation or one decoded bit per cycle, and the final
+check waits for it to drain.
 
 The same argument gives 6,838 cycles at N = 512 for an arbitrary frozen
-mask, far above the 1,250-cycle budget, so it does not bound the worst
-trial. The decoder only sees the legal codes of the decoder algorithm
-document (section Legal codes), which use N = 128 to 512 and have far fewer
-splits than the all-split tree. Summed over the reference model's schedule,
-the proved costs of the worst of them (A = 140 at aggregation level 8 or 16,
-50 splits and 51 nodes) come to 732, 801, 927 and 1,053 cycles at L = 1, 2,
-4 and 8, and no legal code sums to more. That makes every legal code at most
-1,053 + H cycles at L = 8, which is below the budget while H stays below 197
-cycles.
+mask. That is far above the 1,250-cycle budget, and the argument therefore
+does not bound the worst trial. The decoder only sees the legal codes of the
+decoder algorithm document (section Legal codes), which use N = 128 to 512
+and have far fewer splits than the all-split tree. Summed over the schedule
+of the reference model, the proved costs of the worst of them (A = 140 at
+aggregation level 8 or 16, with 50 splits and 51 nodes) come to 732, 801, 927
+and 1,053 cycles at L = 1, 2, 4 and 8, and no legal code sums to more. Each
+legal code therefore takes at most 1,053 + H cycles at L = 8, which is below
+the budget while H stays below 197 cycles.
 
-This rests on two things that are not proved. The first is that the walker
-issues exactly the model's schedule. ``make test-list_dec-codes`` checks
-this instruction by instruction for every legal code in simulation, and
-because the walker restarts at every trial start and reads nothing but N,
-the frozen mask and the handshake, one walk per code covers it. The second
-is the bound on H. The same target measured H at 15 cycles or fewer at L =
-8 (28 at L = 1) with one payload per code and list size, and every trial
-took exactly the sum of its costs plus its H, so the worst trial takes
-1,068 cycles at L = 8.
+This rests on two points that are not proved. The first is that the walker
+issues exactly the schedule of the model. ``make test-list_dec-codes`` checks
+this instruction by instruction for each legal code in simulation. Because
+the walker restarts at each trial start and reads nothing but N, the frozen
+mask and the handshake, one walk per code covers it. The second point is the
+bound on H. The same target measured H at 15 cycles or fewer at L = 8 (28 at
+L = 1), with one payload per code and list size. Each trial took exactly the
+sum of its costs plus its H, and the worst trial therefore takes 1,068 cycles
+at L = 8.
 
 Results
 -------
 
 The figures below were measured by ``make formal`` with ``FORMAL_JOBS=4`` on
 the shared eight-core machine, at a load average of 3 to 5. The ten tasks
-took 277 seconds in all, set by the decoder task, which ran for its whole
-length. Each time is the task's own wall-clock time. An earlier run at a
-load average of about 14 took 279 seconds, with each task within 10 seconds
-of the times below.
+took 277 seconds in all. That total was set by the decoder task, which ran
+for its whole length. Each time in the table is the wall-clock time of that
+task. An earlier run at a load average of about 14 took 279 seconds,
+with each task within 10 seconds of the times below.
 
 .. list-table:: Proof results (``make formal``)
    :header-rows: 1
@@ -533,42 +545,42 @@ of the times below.
      - both covers reached, at cycles 9 and 15
 
 The run ends with 49 passed, 0 failed. ``make test-formal-sim`` passes on
-seeds 1 to 3, with every harness, the decoder harness included, checking
-well over 20 transactions.
+seeds 1 to 3, and each harness, including the decoder harness, checks well
+over 20 transactions.
 
-The four decoder schedule and instruction cost tasks were added later, and
-their rows come from a run of ``make formal`` with ``FORMAL_JOBS=2`` at a
-load average of about 12. That run of all fourteen tasks took 510 seconds
-and ended with 70 passed, 0 failed. The ten older tasks alone took 350
-seconds in the same conditions, so the new tasks add under three minutes on
-two jobs. The decoder stop task took 357 seconds in that run. ``make
-test-formal-sim`` passes on seeds 1 to 3 with the two new harnesses, which
-check over 100 whole walks and over 4,000 instructions per seed, with 67 or
-more decodes after the reset in the middle of the run.
+The four decoder schedule and instruction cost tasks were added later. Their
+rows come from a run of ``make formal`` with ``FORMAL_JOBS=2`` at a load
+average of about 12. That run of all fourteen tasks took 510 seconds and
+ended with 70 passed, 0 failed. The ten older tasks alone took 350 seconds in
+the same conditions, and the new tasks therefore add under three minutes on
+two jobs. The decoder stop task took 357 seconds in that run.
+``make test-formal-sim`` passes on seeds 1 to 3 with the two new harnesses.
+They check over 100 whole walks and over 4,000 instructions per seed, with 67
+or more decodes after the reset in the middle of the run.
 
 What the proofs leave out
 -------------------------
 
-The queue proof takes the register block's rules as assumptions and does
-not prove that ``plw_regs`` keeps them, and it runs at depths 3 and 4, not at
-the product depth of 8. The sorter proof covers the sorter alone, not the
-decoder's use of its result, and list size 8 at the product size is checked
-only in simulation. The disposition proof is bounded to 16 cycles and uses at
+The queue proof takes the rules of the register block as assumptions and
+does not prove that ``plw_regs`` keeps them. It runs at depths 3 and 4, not at
+the product depth of 8. The sorter proof covers the sorter alone, not the use
+of its result in the decoder, and list size 8 at the product size is checked
+only in simulation. The disposition proof is bounded to 16 cycles. It uses at
 most three candidates per occasion, two-bit window tags and abort tags, and
-only the wake-up fields that change the issue order, so a fault that needs a
-longer run or more candidates is not found. It does not check the wake-up
-decision itself or the DCI items.
+only the wake-up fields that change the issue order. A fault that needs a
+longer run or more candidates is therefore not found. The proof does not
+check the wake-up decision itself or the DCI items.
 
 The stop bound of a decode (the outcome within 16 cycles of an abort or an
 early stop) is proved only in a run bounded to 24 cycles from reset with
 N = 32 and list sizes 1 and 2. The decode length is proved in two parts that
-hold for all time, the schedule length and the cost of every instruction,
-but only without the cycles in which the CRC check holds the decoder, which
-no proof bounds. The composed bound is below the 1,250-cycle budget at
-N = 32 and 64 with room for those cycles. At N = 512 it is not: for an
-arbitrary frozen mask the composed bound is 6,838 cycles, and the worst
-trial's bound of 1,053 cycles plus the CRC holds uses the model's schedule
-for that mask, which is not proved to be the walker's. The 1,250-cycle
-budget of the worst trial is therefore still a measurement
+hold for all time, the schedule length and the cost of each instruction. Both
+leave out the cycles in which the CRC check holds the decoder, and no proof
+bounds those cycles. The composed bound is below the 1,250-cycle budget at
+N = 32 and 64, with room for those cycles. At N = 512 it is not. For an
+arbitrary frozen mask the composed bound is 6,838 cycles. The worst-trial
+bound of 1,053 cycles plus the CRC hold cycles uses the schedule of the model
+for that mask, which is not proved to be the schedule of the walker. The
+1,250-cycle budget of the worst trial is therefore still only measured
 (``make test-list_dec``). Note also that N = 32 cannot carry a DCI, whose K
-is at least 36, so the smallest real code is N = 64.
+is at least 36, and the smallest real code is therefore N = 64.
