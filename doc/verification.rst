@@ -405,7 +405,7 @@ its reason as a known gap in ``dv/cover/known_gaps.txt``.
      - ``commit_order`` (queue), ``traffic`` (ring, AXI, reset),
        ``wake_modes`` (decision queue), ``list_sizes`` (commit)
 
-The wake-up overrun of the architecture does not exist in this design. The
+A wake-up decision is never lost to an overrun in this design. The
 *Plaster-WUS interface specification* queues up to four decisions and holds a
 2_6 try or a default decision until the queue has room. The overrun path is
 therefore covered by the ``decision_wait`` and ``decision_queue_full`` bins.
