@@ -1,20 +1,20 @@
 Plaster-WUS mutants
 ===================
 
-The mutants are deliberate test bugs: 30 one-line RTL faults, each applied
-to a copy of the tree and never to the product, to show that the tests
-notice a wrong line. ``dv/mutants/draw.py`` drew the lines once with ``shuf``
-across the units, half in control logic and half in data logic, and picked
-each line's fault from a fixed list of operators. The table
-``dv/mutants/mutants.tsv`` keeps every mutant as its file, line, old text,
-new text, the check that catches it and, where it is waived, the reason. A
-row leaves the table only if its line is gone or it no longer builds, and a
+The mutants are deliberate test bugs. They are 30 one-line RTL faults, each
+applied to a copy of the tree and never to the product, and their purpose is
+to show that the tests notice a wrong line. ``dv/mutants/draw.py`` drew the
+lines once with ``shuf`` across the units, half in control logic and half in
+data logic, and picked the fault of each line from a fixed list of operators.
+The table ``dv/mutants/mutants.tsv`` keeps each mutant as its file, line, old
+text, new text, the check that catches it and, where it is waived, the reason.
+A row leaves the table only if its line is gone or it no longer builds, and a
 later draw only adds rows.
 
 Running the mutants
 -------------------
 
-You run every mutant of the units listed in ``dv/mutants/enabled.txt`` with
+You run all mutants of the units listed in ``dv/mutants/enabled.txt`` with
 ``make mutants``. For each row, ``dv/mutants/run.py`` copies ``rtl``, ``dv``,
 ``syn``, ``sw`` and the ``Makefile`` into ``build/mutants/<id>``, replaces
 the line (found by its text when it has moved), checks that the copy still
@@ -43,32 +43,32 @@ check in the copy. The check is one of these:
 A build error and a wall-clock time-out are never counted as a kill. The run
 ends with ``N passed, N failed``, where a mutant passes when it is killed or
 proved equivalent. A survivor fails the run unless it carries a waiver (at
-most two) or is listed in ``dv/mutants/known_survivors.txt``, which makes it
+most two) or you list it in ``dv/mutants/known_survivors.txt``, which makes it
 a known issue.
 
-Before the rows run, ``run.py`` builds in ``build/mutants/base`` the
-unmodified testbench of every test that two or more rows name, which fills a
-compiler cache in ``build/mutants/ccache``, and the vector files of every
-row's test. Each copy gets those vector files, because they come from the
-model and do not depend on the RTL, and builds its own testbench from its
-mutated RTL. Mutant builds keep every module in its own C++ files and
-concatenate them into a fixed 16 groups, so a copy recompiles only the groups
-that holds the mutated module. Without a fixed count Verilator groups the
-files by its job count, and a cache filled by a build with more jobs than
-the copies use gives them no hits.
+Before the rows run, ``run.py`` builds in ``build/mutants/base`` the vector
+files of each row's test and the unmodified testbench of each test that two or
+more rows name. The testbench builds fill a compiler cache in
+``build/mutants/ccache``. Each copy gets those vector files, because they come
+from the model and do not depend on the RTL. The copy then builds its
+testbench from its mutated RTL. Mutant builds keep each module in its own C++
+files and concatenate them into a fixed 16 groups, and a copy therefore
+recompiles only the groups that hold the mutated module. Without a fixed count
+Verilator groups the files by its job count, and a cache filled by a build
+with more jobs than the copies use gives them no hits.
 
 The equivalence check (``dv/mutants/equiv.py``) reads the original and the
 mutated module with the whole file list, flattens both and matches their
-signals by name. It then proves every matched signal of the mutant equal to
+signals by name. It then proves each matched signal of the mutant equal to
 the original from the matched signals around it, looking two cycles back
-(``equiv_simple``), and proves what is left by induction
-(``equiv_induct``). It reads the RTL as Yosys does. A write to an index past
-the end of a vector is dropped, as the language reference requires. A read
-past the end gives an undefined value, and undefined values are modelled,
-so a mutant is shown equivalent only where the original's value is itself
-undefined or the undefined value cannot reach a matched signal. Run on its own for
-M16, the check proved all 3,079 matched signals of ``plw_crc_check`` in 11
-minutes on the shared machine (5 minutes of processor time).
+(``equiv_simple``), and proves what is left by induction (``equiv_induct``).
+It reads the RTL as Yosys does. A write to an index past the end of a vector
+is dropped, as the language reference requires. A read past the end gives an
+undefined value, and undefined values are modelled. A mutant is therefore
+shown equivalent only where the value of the original is itself undefined or
+the undefined value cannot reach a matched signal. Run alone for M16, the
+check proved all 3,079 matched signals of ``plw_crc_check`` in 11 minutes on
+the shared machine (5 minutes of processor time).
 
 Next-state check
 ----------------
@@ -76,65 +76,65 @@ Next-state check
 The next-state check (``dv/mutants/nextstate.py``) shows equality from
 reset for mutants whose registers differ from the original's by name or
 value, which the equivalence check cannot match. It reads both copies of the
-module, flattens them, maps memories to registers and cuts every register
-into an input that carries its present value and an output that carries its
-next value. A flop that is left uncut stops the check. Both copies then see
-the same inputs and the same present register values, and one SAT call
-proves that every output and every register's next value is the same
-function of them in both copies. Copies that start from the same register
-contents, including after a reset, therefore stay equal in every cycle, with
-no bound on the number of cycles.
+module, flattens them, maps memories to registers and cuts each register into
+an input that carries its present value and an output that carries its next
+value. A flop that is left uncut stops the check. Both copies then see the
+same inputs and the same present register values, and one SAT call proves that
+each output and the next value of each register are the same function of them
+in both copies. Copies that start from the same register contents, including
+after a reset, therefore stay equal in all cycles, with no bound on the number
+of cycles.
 
 Where a mutant changes a value that is never read, some registers do differ.
 A relation module in ``dv/mutants/formal`` names them by their flattened
 path, with ``gold__`` and ``gate__`` ports for the two copies and ``both__``
-ports for registers that stay equal. Each copy then has its own input for a
+ports for registers that stay equal. Each copy then has a separate input for a
 named register. The check assumes the relation of the present values and
-proves it of the next values, together with equal next values for every
-other register and equal outputs, so the relation is an induction invariant.
-The reset values must meet it, because a reset is one of the next values
-proved. A relation that no state meets would make the proof empty, so the
-check also finds one state that meets it and fails if there is none.
+proves it of the next values, together with equal next values for all other
+registers and equal outputs. The relation is therefore an induction invariant.
+If you write a relation, the reset values must meet it, because a reset is one
+of the next values proved. A relation that no state meets would make the proof
+empty. The check therefore also finds one state that meets the relation and
+fails if there is none.
 
-Yosys's SAT solver models undefined values. Without a relation, an
-undefined value of the original matches any value of the mutant, and with
-one, an undefined value matches only an undefined value. ABC, used for the skip controller and LLR
-fetch pair because Yosys's solver had not finished after 29 minutes, works
-on two-valued logic, so every undefined value (such as the read of an array
-past its end) is made zero in both copies before the proof. That proof
-therefore holds for designs that read zero there, not for every value that
-an undefined read can take.
+The SAT solver of Yosys models undefined values. Without a relation, an
+undefined value of the original matches any value of the mutant. With a
+relation, an undefined value matches only an undefined value. ABC is used for
+the pair of skip controller and LLR fetch, because the solver of Yosys had not
+finished after 29 minutes. ABC works on two-valued logic, and each undefined
+value (such as the read of an array past its end) is made zero in both copies
+before the proof. That proof therefore holds for designs that read zero there,
+not for all values that an undefined read can take.
 
 The check fails on a counterexample, an undecided proof, a build error or a
-missing file. Run on a mutant of the start branch of the schedule walker
-(``lo_q <= '1`` on a start), on a walker whose frozen-node flags are combined
-with ``|``, on a path module whose claim loop stops one path early and on a
-skip controller that inverts the candidate of a real trial, the check found
-a counterexample each time.
+missing file. It found a counterexample each time it was run on a mutant of
+the start branch of the schedule walker (``lo_q <= '1`` on a start), on a
+walker whose frozen-node flags are combined with ``|``, on a path module whose
+claim loop stops one path early and on a skip controller that inverts the
+candidate of a real trial.
 
 Results
 -------
 
-The decoder's restructure removed the lines of M18, M19 and M21, so their
-rows left the table, and a later draw added M31, M32 and M33 on lines of the
+The restructure of the decoder removed the lines of M18, M19 and M21, and
+their rows left the table. A later draw added M31, M32 and M33 on lines of the
 restructured decoder (data logic, as the three removed rows were). Rows whose
-line had only moved keep their text with the new line number. M12's line, an
-``if`` on the reset of the abort and error-clear pulses, was first run
-against ``test-top-registers``, which never aborts, so its row now names
-``test-top-abort``.
+line had only moved keep their text with the new line number. The line of M12,
+an ``if`` on the reset of the abort and error-clear pulses, was first run
+against ``test-top-registers``, which never aborts. Its row therefore now
+names ``test-top-abort``.
 
-``make mutants`` ran all 30 rows in
-12 minutes 47 seconds with four jobs on the eight-core machine, most of it
-the equivalence check of M16. The run ended with 22 mutants killed, M16
-proved equivalent, M01 and M26 waived, and M28, M29, M30 and M33 listed as
-known survivors. M12 was then run alone against ``test-top-abort`` and is
-killed.
+``make mutants`` ran all 30 rows in 12 minutes 47 seconds with four jobs on
+the eight-core machine, most of it the equivalence check of M16. The run ended
+with 22 mutants killed, M16 proved equivalent, M01 and M26 waived, and M28,
+M29, M30 and M33 listed as known survivors. M12 was then run alone against
+``test-top-abort`` and is killed.
 
-M28, M29, M30 and M33 then moved to the next-state check. Run by
-``dv/mutants/run.py``, the script behind ``make mutants``, on a table of
-those four rows and M16 with two jobs on the shared machine, all five were
-proved equivalent in 6 minutes 46 seconds (13 minutes 23 seconds of
-processor time). The rows took 4.7 minutes (M28), 1.2 minutes (M29),
+M28, M29, M30 and M33 then moved to the next-state check.
+``dv/mutants/run.py``, the script behind ``make mutants``, ran a table of
+those four rows and M16 with two jobs on the shared machine and proved all
+five equivalent in 6 minutes 46 seconds (13 minutes 23 seconds of processor
+time). The rows took 4.7 minutes (M28), 1.2 minutes (M29),
 0.6 minutes (M30), 0.5 minutes (M33) and 6.2 minutes (M16). In the
 clean-clone ``.ci/run`` limited to six cores, ``make mutants`` with three jobs
 then took 16.5 minutes and ended with 23 mutants killed, M16, M28, M29, M30
@@ -211,37 +211,38 @@ and the ``if`` would not fire.
 M30 is proved by ``nextstate:plw_list_dec_sched:plw_list_dec_sched_relax``.
 The relation lets the walker's low bound differ while the walk is idle. A
 start loads the bound before the walk leaves idle, and only a walk away from
-idle reads it, so the relation is inductive and no input is constrained.
+idle reads it. The relation is therefore inductive, and no input is
+constrained.
 
 M33 changes only flags that the walker never reads while the walk stays
 within the code. The check
 ``nextstate:plw_list_dec_sched_held:plw_list_dec_sched_walk`` runs on the
 harness ``plw_list_dec_sched_held``, which feeds the walker at a start the
-code length given, limited to N_MAX_LOG2, and from then on the code length
-of that start. That is the decoder's own guarantee. The decoder gives the
-walker the code length of the context that it selected, holds that context
-from the start of the trial until it releases it after the outcome, and rate
-recovery never writes a context that is held and limits the code length to
+code length given, limited to N_MAX_LOG2, and from then on the code length of
+that start. This is what the decoder guarantees. The decoder gives the walker
+the code length of the context that it selected and holds that context from
+the start of the trial until it releases it after the outcome. Rate recovery
+never writes a context that is held, and it limits the code length to
 N_MAX_LOG2. The walker reads the code length only at a start and while it
-visits a node, so the held value outside a walk changes nothing. The
-relation ``plw_list_dec_sched_walk`` has no register that differs. It is the
-invariant that the next node to visit starts at a multiple of its size and
+visits a node, and the held value outside a walk therefore changes nothing.
+The relation ``plw_list_dec_sched_walk`` has no register that differs. It is
+the invariant that the next node to visit starts at a multiple of its size and
 ends within the code, and it is proved with the rest. Without the limit the
-walker alone can tell the mutant apart, which was found by reading the
-walker and not by a run: a code length that changes during a walk moves the
-walk past the end of the code, where the mutant's flags are read.
+walker alone can tell the mutant apart, because a code length that changes
+during a walk moves the walk past the end of the code, where the flags of the
+mutant are read. This was found by reading the walker and not by a run.
 
 M28 is proved by ``nextstate:plw_skip_fetch:plw_skip_fetch_relax:abc`` on
 the harness ``plw_skip_fetch``, which joins the skip controller and the LLR
-fetch by their trial handshake as the top level does and leaves every other
-port free. The relation ``plw_skip_fetch_relax`` lets a release-only trial
+fetch by their trial handshake as the top level does and leaves all other
+ports free. The relation ``plw_skip_fetch_relax`` lets a release-only trial
 differ in the fields that it takes from a candidate (candidate index, first
 CCE, aggregation level, scrambling initializer, payload size and RNTI mask),
 both in the skip controller's trial and side registers and in the trial
 register of the fetch's bundle map. The map's bundle position and count may
 differ while the map holds, waits or is in its reset state after a
 release-only trial, because the next trial loads them again before it marks a
-bundle. The fetch queues only
-trials that are not release-only and passes a release-only trial's tag,
-duration, base and stride to its walk, which are the same in both copies.
+bundle. The fetch queues only trials that are not release-only. It passes the
+tag, duration, base and stride of a release-only trial to its walk, and these
+are the same in both copies.
 

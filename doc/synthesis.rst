@@ -1,24 +1,24 @@
 Plaster-WUS synthesis
 =====================
 
-``make synth`` synthesizes the whole ``plw_top`` as one design with the
-synthesis step of the stock OpenROAD flow on ASAP7, then times the netlist
-with OpenSTA at the slow corner against the 2,713 ps clock of
-``syn/constraint.sdc``. It then synthesizes and times each unit on its own,
-which gives figures for every unit that finishes even when the whole design
+When you run ``make synth``, it synthesizes the whole ``plw_top`` as one
+design with the synthesis step of the stock OpenROAD flow on ASAP7 and times
+the netlist with OpenSTA at the slow corner against the 2,713 ps clock of
+``syn/constraint.sdc``. It then synthesizes and times each unit separately,
+which gives figures for each unit that finishes even when the whole design
 does not. Arrays over 4,096 bits are ASAP7 RAM macros, and the decoder clock
 gate is the library's integrated clock-gate cell.
 
-These figures are pre-placement estimates and must not be read as sign-off
-timing. ``make pnr`` takes the same ``syn/config.mk`` and
+These figures are estimates before placement, and you must not read them as
+sign-off timing. ``make pnr`` takes the same ``syn/config.mk`` and
 ``syn/constraint.sdc`` on to routed layouts of the units, timed at both
 corners (see Layout below).
 
 Running it
 ----------
 
-You need ``FLOW_HOME`` pointing at the OpenROAD flow, and ``yosys`` and ``sta``
-on the path. Then run one of these:
+You need ``FLOW_HOME`` pointing at the OpenROAD flow, and ``yosys`` and
+``sta`` on the path. Then run one of these:
 
 .. list-table::
    :header-rows: 1
@@ -36,15 +36,15 @@ on the path. Then run one of these:
      - the units only, ``SYNTH_JOBS`` at a time (default 4), without the
        summary
 
-The flow's synthesis of the whole design is stopped after ``SYNTH_TOP_TIMEOUT``
-seconds (default 7,200) and its timing after 30 minutes. A unit is stopped
-after 30 minutes in Yosys or 15 minutes in STA. ``make synth`` runs every part
-even when an earlier one fails, prints the summary and fails if the whole
-design or any unit does not finish, if a report is missing or cannot be
-parsed, if a netlist check reports a problem, if a register of the whole
-design has no clock, or if any setup slack is negative.
+The flow's synthesis of the whole design is stopped after
+``SYNTH_TOP_TIMEOUT`` seconds (default 7,200), and its timing after 30
+minutes. A unit is stopped after 30 minutes in Yosys or 15 minutes in STA.
+``make synth`` runs all parts even when an earlier one fails and prints the
+summary. It fails if the whole design or any unit does not finish, if a report
+is missing or cannot be parsed, if a netlist check reports a problem, if a
+register of the whole design has no clock, or if any setup slack is negative.
 
-Every output goes to ``build/synth``:
+You will find all outputs in ``build/synth``:
 
 .. list-table::
    :header-rows: 1
@@ -80,55 +80,55 @@ Whole-design synthesis
 ``syn/config.mk`` gives the flow the files of ``rtl/plw.f``, the slang
 front end, ``SYNTH_ARGS = -noabc`` (the flow runs its own ABC mapping after
 the generic synthesis), an empty adder map and the macro LEF and Liberty files
-of every shape that the RAM wrappers can select (``syn/macros.mk``). The flow
-reads the macros as black boxes from their Liberty, so their simulation models
-never reach synthesis. It also defines ``PLW_ASAP7_ICG``, which selects the
-library clock gate in ``plw_clock_gate``. The flow runs with
-``SYNTH_HIERARCHICAL = 1``, so the hierarchy is kept through generic synthesis
-and mapping. A flat run spent over an hour in the coarse checks and
+of each shape that the RAM wrappers can select (``syn/macros.mk``). The flow
+reads the macros as black boxes from their Liberty, and their simulation
+models therefore do not reach synthesis. It also defines ``PLW_ASAP7_ICG``,
+which selects the library clock gate in ``plw_clock_gate``. The flow runs with
+``SYNTH_HIERARCHICAL = 1``, which keeps the hierarchy through generic
+synthesis and mapping. A flat run spent over an hour in the coarse checks and
 optimizations of the whole block without finishing. ``SYNTH_MEMORY_MAX_BITS``
 is raised to 8,192 bits, the largest constant table, because the flow also
-counts ROMs as memories. Every array over 4,096 bits that Yosys still infers
-is a ROM (hashing powers, modulo spans, CRC remainders, polar reliability and
-rank), which maps to logic. Every RAM of that size is a macro behind a
-wrapper.
+counts ROMs as memories. All arrays over 4,096 bits that Yosys still infers
+are ROMs (hashing powers, modulo spans, CRC remainders, polar reliability and
+rank), which map to logic. All RAMs of that size are macros behind a wrapper.
 
-``GL_LIST_MAX`` (2, 4 or 8, default 8) sets the ``LIST_MAX`` parameter of
-``plw_top`` through the flow's ``VERILOG_TOP_PARAMS``. It sizes the decoder,
-the path-metric sorter and the CRC check, and the commit check of the register
-block refuses larger list sizes. Below 8 the run goes to
-``build/synth/top_list<N>`` instead of ``build/synth/top``, so the full-size
-netlist is kept. The gate-level test takes the same variable (see the
-*Plaster-WUS verification* document, section Gate-level simulation).
+You set the ``LIST_MAX`` parameter of ``plw_top`` with ``GL_LIST_MAX`` (2, 4
+or 8, default 8), which is passed through the flow's ``VERILOG_TOP_PARAMS``.
+The parameter sizes the decoder, the path-metric sorter and the CRC check, and
+the commit check of the register block refuses larger list sizes. Below 8 the
+run goes to ``build/synth/top_list<N>`` instead of ``build/synth/top``, which
+keeps the full-size netlist. The gate-level test takes the same variable (see
+the *Plaster-WUS verification* document, section Gate-level simulation).
 
 OpenSTA then reads the five RVT slow-corner libraries of the platform, the
 macro Liberty files and the flow's netlist ``1_2_yosys.v``. It stops if any
 leaf instance has no timing model, applies ``syn/constraint.sdc`` and reports
-the paths listed above. Before placement the clock is ideal, so the clock gate
-and the macros add no insertion delay, and net delay is only pin capacitance.
+the paths listed above. Before placement the clock is ideal. The clock gate
+and the macros therefore add no insertion delay, and net delay is only pin
+capacitance.
 The paths launched by the reset synchronizer are set false in this step only.
 Until placement builds its tree, the synchronized reset reaches about 10,000
-flops and the decoder clock enable through one unbuffered inverter, whose
-slew of about 99 ns makes every such path meaningless. A unit layout times
-the unit's reset port at every flop. Only the units listed under Layout have
-been laid out. The path from the synchronizer to the clock gate's enable
-exists only in ``plw_top``, which is not laid out whole, so it is not timed
-after placement.
+flops and the decoder clock enable through one unbuffered inverter, whose slew
+of about 99 ns makes all such paths meaningless. A unit layout times the reset
+port of the unit at each flop. Only the units listed under Layout have been
+laid out. The path from the synchronizer to the clock gate's enable exists
+only in ``plw_top``, which is not laid out whole, and it is therefore not
+timed after placement.
 
 RAM macros
 ----------
 
 The wrappers ``plw_ram_1p`` (one port, no write mask) and ``plw_ram_1r1w``
-(one read and one write port) keep their ports and timing: read data is
+(one read and one write port) keep their ports and timing. Read data is
 registered and valid in the cycle after the read enable, and a read of the row
 written in the same cycle returns the old word. An array of 4,096 bits or
-fewer stays in flops. A larger one is tiled from one macro shape, in width
-and in depth, with the shape chosen by ``plw_ram_pkg`` from the array's
-``DEPTH`` and ``WIDTH`` as the one of least total macro area (LEF footprint
-times tile count). ``plw_ram_1p`` takes ``fakeram7`` shapes and ``plw_ram_1r1w``
-takes ``fakeregfile`` shapes. A depth tile is selected by the upper address
-bits, and the read data of the tile that was read is selected by a register of
-those bits. Unused columns of the last tile are written with zeros, and the
+fewer stays in flops. A larger one is tiled from one macro shape, in width and
+in depth, with the shape chosen by ``plw_ram_pkg`` from the array's ``DEPTH``
+and ``WIDTH`` as the one of least total macro area (LEF footprint times tile
+count). ``plw_ram_1p`` takes ``fakeram7`` shapes and ``plw_ram_1r1w`` takes
+``fakeregfile`` shapes. A depth tile is selected by the upper address bits,
+and the read data of the tile that was read is selected by a register of those
+bits. Unused columns of the last tile are written with zeros, and the
 ``fakeregfile`` write mask is tied to all ones.
 
 The current instances map as follows. Waste is the macro capacity that holds
@@ -182,17 +182,17 @@ Liberty (``rdata_out``, ``raddr_in``, ``ren_in``, ``wdata_in``, ``waddr_in``,
 Macro simulation models
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``rtl/plw_macros.f`` lists a simulation model for every shape, named as the
-macro in its LEF, in ``rtl/macros``. They are never synthesized. The Verilator
-lint, every Verilator build that contains a RAM wrapper, the ``make elab``
-read and the skip controller proof read them after ``rtl/plw.f``. The models
-behave as follows:
+``rtl/plw_macros.f`` lists a simulation model for each shape, named as the
+macro in its LEF, in ``rtl/macros``. The models are not synthesized. The
+Verilator lint, each Verilator build that contains a RAM wrapper, the
+``make elab`` read and the skip controller proof read them after
+``rtl/plw.f``. The models behave as follows:
 
 * A ``fakeram7`` model does one access per cycle. Its read data is valid only
-  in the cycle after a read. After a write or a cycle without an access it is
-  unknown, which Verilator turns into a random value, so a reader that expects
-  the word to be held, or that loses a read to a write in the same cycle,
-  sees wrong data.
+  in the cycle after a read. After a write or a cycle without an access it
+  is unknown, and Verilator turns it into a random value. A reader that
+  expects the word to be held, or that loses a read to a write in the same
+  cycle, therefore sees wrong data.
 * A ``fakeregfile`` model writes the bits selected by the mask and reads on the
   same edge. A read of the row written at the same edge returns the old word,
   as the platform's behavioural model of the macro does. Its read data is
@@ -201,21 +201,21 @@ behave as follows:
 
 The Liberty files give no rule for a read and a write of the same
 ``fakeregfile`` row at one edge. The models follow the platform's model there
-because the wrapper promises the old word and its users rely on it. A real
-register file macro must be checked for this before tape-out.
+because the wrapper promises the old word and its users rely on it. If you use
+a real register file macro, you must check it for this before tape-out.
 
 Clock gate
 ----------
 
 ``plw_clock_gate`` instantiates ``ICGx1_ASAP7_75t_R`` when ``PLW_ASAP7_ICG``
 is defined, which ``syn/config.mk`` does. Otherwise it is the latch and AND
-model that simulation, lint and ``make elab`` read, so the one latch that
-``make elab`` allows is this model's.
+model that simulation, lint and ``make elab`` read. The one latch that
+``make elab`` allows is in this model.
 
 The gated decoder clock is ``core_clock`` through the ICG, not a generated
 clock, because the cell neither divides nor inverts the clock. OpenSTA carries
 ``core_clock`` through the cell to the decoder's registers and checks the
-enable against the cell's own setup and hold. Clock tree synthesis sees the
+enable against the setup and hold of the cell. Clock tree synthesis sees the
 ICG inside the tree of ``core_clock`` and balances the gated sinks with the
 free-running ones. The SDC therefore has no exception for the gate.
 
@@ -223,64 +223,63 @@ Constraints
 -----------
 
 ``syn/constraint.sdc`` has one clock of 2,713 ps with 50 ps uncertainty on
-``clk_i``. Every other input has a maximum delay of 40 % of the cycle and a
-minimum delay of 20 ps, and every output a maximum delay of 40 % of the cycle
-and a minimum delay of 20 ps. These port delays are taken from a virtual clock,
-``port_clock``, with the same period and uncertainty. Inside ``plw_top`` the
-flop that drives a unit input, or captures a unit output, sits on the same
-balanced clock tree as the unit's own flops, so in a layout the virtual clock
-is given the insertion delay of the unit's own tree as its source latency
-(see Layout below). Before clock tree synthesis both clocks are ideal and the
-virtual clock has no latency.
-In ``plw_top``, ``rst_ni`` is a false path
-because it is asynchronous at the pin and released through the synchronizer.
-In a unit, ``rst_ni`` is driven by the synchronizer's flop, so it keeps the
-input delays of every other input and recovery and removal are timed at every
-flop. The SDC has no ``current_design`` line and selects the case from the
-name of the design that the tool has linked. Before placement the reset net
-is unbuffered, so the synthesis timing scripts set the reset false and
-recovery and removal are checked only in the layouts.
+``clk_i``. All other inputs and all outputs have a maximum delay of 40 % of
+the cycle and a minimum delay of 20 ps. These port delays are taken from a
+virtual clock, ``port_clock``, with the same period and uncertainty. Inside
+``plw_top`` the flop that drives a unit input, or captures a unit output, sits
+on the same balanced clock tree as the flops of the unit. In a layout the
+virtual clock is therefore given the insertion delay of the unit's tree as its
+source latency (see Layout below). Before clock tree synthesis both clocks are
+ideal and the virtual clock has no latency.
+In ``plw_top``, ``rst_ni`` is a false path because it is asynchronous at the
+pin and released through the synchronizer. In a unit, ``rst_ni`` is driven by
+the synchronizer's flop. It therefore keeps the input delays of the other
+inputs, and recovery and removal are timed at each flop. The SDC has no
+``current_design`` line and selects the case from the name of the design that
+the tool has linked. Before placement the reset net is unbuffered. The
+synthesis timing scripts therefore set the reset false, and recovery and
+removal are checked only in the layouts.
 
 Unit synthesis
 --------------
 
 Each unit top is read by ``syn/synth_unit.tcl`` with ``read_slang`` keeping
 the hierarchy. Processes are lowered with the individual ``proc`` passes
-except ``proc_prune``, which takes minutes on the constant tables of the
-polar code and only removes redundant assignments. Every RAM wrapper instance
-is replaced by a black box of its own with the port widths of that instance,
-and ``syn/ram_liberty.py`` writes a Liberty model for it (read data 218 ps
-after the clock, 50 ps setup and 13 ps hold on every input). The unit script
+except ``proc_prune``, which takes minutes on the constant tables of the polar
+code and only removes redundant assignments. Each RAM wrapper instance is
+replaced by a separate black box with the port widths of that instance, and
+``syn/ram_liberty.py`` writes a Liberty model for it (read data 218 ps after
+the clock, 50 ps setup and 13 ps hold on each input). The unit script
 reads the macro models only to resolve the wrappers before it replaces them.
 
 The rest is mapped as follows:
 
-#. copies of one submodule that elaborated to the same body (the decoder's
-   eight path banks, for example) are replaced by one of them, which is
-   found by comparing their RTLIL text
-#. the coarse steps of ``synth`` and ``synth -noabc -run fine:check`` for the
-   generic netlist, with the hierarchy kept and arrays that stay outside the
-   RAM wrappers mapped to flops; the generic gate count of every submodule
-   is written to ``generic_stat.txt``
-#. ``dfflibmap`` on the slow-corner sequential library
-#. ``abc`` with the flow's own ``abc_speed.script`` at a delay target of
-   2,713 ps, with a ``BUFx2`` driver and a 3.898 fF load, which inserts
-   buffers on high-fanout nets and sizes the cells; ABC maps one submodule
-   at a time, because a flat decoder is too large for it to finish
-#. ``flatten`` of the mapped netlist, tie cells, ``setundef -zero``,
-   ``splitnets`` and ``check``
+#. Copies of one submodule that elaborated to the same body (the decoder's
+   eight path banks, for example) are replaced by one of them, which is found
+   by comparing their RTLIL text.
+#. The coarse steps of ``synth`` and ``synth -noabc -run fine:check`` build
+   the generic netlist, with the hierarchy kept and arrays that stay outside
+   the RAM wrappers mapped to flops. The generic gate count of each submodule
+   is written to ``generic_stat.txt``.
+#. ``dfflibmap`` maps to the slow-corner sequential library.
+#. ``abc`` runs with the ``abc_speed.script`` of the flow at a delay target
+   of 2,713 ps, with a ``BUFx2`` driver and a 3.898 fF load, which inserts
+   buffers on high-fanout nets and sizes the cells. ABC maps one submodule at
+   a time, because a flat decoder is too large for it to finish.
+#. The mapped netlist is flattened (``flatten``), and tie cells,
+   ``setundef -zero``, ``splitnets`` and ``check`` follow.
 
 Because the hierarchy is kept through mapping, no constant or logic is
 optimized across a submodule boundary, and ABC sizes each submodule against
-its own ports rather than the whole path. STA times the flattened netlist,
-so paths that cross submodules are still timed whole.
+its own ports rather than the whole path. STA times the flattened netlist, and
+paths that cross submodules are therefore still timed whole.
 
-The libraries are the same slow-corner files, with the platform's cells not
-to use. ``syn/sta_unit.tcl`` times the netlist with the SDC, so a unit port gets the
-block's 40 % budget. That
-budget is exact for ports that reach ``plw_top`` and pessimistic for ports
-between units, so a violation at a port between units must be checked against
-the unit on the other side before the RTL is changed.
+The libraries are the same slow-corner files, with the platform's cells not to
+use. ``syn/sta_unit.tcl`` times the netlist with the SDC, which gives a unit
+port the block's 40 % budget. That budget is exact for ports that reach
+``plw_top`` and pessimistic for ports between units. If you see a violation at
+a port between units, you must check it against the unit on the other side
+before you change the RTL.
 
 What is not covered
 -------------------
@@ -304,7 +303,7 @@ Whole design
 The figures below come from ``make synth-top``, the first step of ``make
 synth``, which runs the flow's synthesis of ``plw_top`` with
 ``syn/config.mk`` and then the timing step of ``syn/sta_top.tcl`` on its
-netlist. The run took the RTL after the lane valids of the decoder leaf and
+netlist. The run used the RTL after the lane valids of the decoder leaf and
 the candidate valids of the sorter got their reset and the extractor's ready
 was qualified with its valid, and before the abort was keyed to the
 command's bank. The synthesis took 70 minutes on the shared build machine,
@@ -339,10 +338,10 @@ slack, and its unit rows are in the table under Units.
 
 The decoder holds most of the design. The worst setup path is still the APB
 response of ``plw_regs``, which gets only 20 % of the cycle as a path from an
-input to an output, but since the transfer is decoded in its setup phase it
-has 413.8 ps of slack, up from 96.8 ps. The hold figure is at the slow corner
-before clock tree synthesis, where hold is not yet repaired, and it is not a
-check of this step. The maximum slew of the unbuffered reset net is also
+input to an output. Because the transfer is decoded in its setup phase, the
+path has 413.8 ps of slack, up from 96.8 ps. The hold figure is at the slow
+corner before clock tree synthesis, where hold is not yet repaired, and it is
+not a check of this step. The maximum slew of the unbuffered reset net is also
 reported as violated until placement.
 
 Whole design at two list paths
@@ -379,27 +378,28 @@ the shared build machine beside two layouts and the tests.
      - −27.3 ps, ``apb_req_i[53]`` to ``u_regs/decoded_q``, as in the full
        design
 
-The last full-size run above gave 661,427 cells on an earlier RTL, so two
-paths instead of eight remove about half of the design. The decoder with its
-sorter and CRC check is still the largest part, at 106,768 cells.
+The last full-size run above gave 661,427 cells on an earlier RTL. Two paths
+instead of eight therefore remove about half of the design. The decoder with
+its sorter and CRC check is still the largest part, at 106,768 cells.
 
 The negative setup slack is not a path of the logic. In ``plw_llr_fetch_map``
 the trial valid is ANDed with ``rst_ni`` (a NAND2 cell whose other input is
 the reset), and before placement the reset net has a slew of about 94 ns
 because it is unbuffered. The reset paths are set false, but the slew still
 reaches the output of that NAND2 (16.3 ns) and makes the NOR2 after it take
-2.8 ns. The LLR fetch does not depend on ``LIST_MAX``, so a full-size netlist
-of the same RTL will have the same gate. None has been synthesized. A layout
-of ``plw_top`` would buffer the reset and give the real figure.
+2.8 ns. The LLR fetch does not depend on ``LIST_MAX``, and a full-size netlist
+of the same RTL will therefore have the same gate. None has been synthesized.
+A layout of ``plw_top`` would buffer the reset and give the real figure.
 
 Units
 ~~~~~
 
-Every row comes from the whole ``make synth`` run named above, which
-synthesizes each unit on its own with ``make build/synth/<unit>/done`` after
-the top, on the RTL before the reset changes and the abort change. The clock is 2,713 ps and slack is in
-picoseconds. "Worst path" includes the port budgets of the SDC, and "internal
-path" runs from a register or RAM macro to a register or RAM macro.
+All rows come from the whole ``make synth`` run named above, which synthesizes
+each unit separately with ``make build/synth/<unit>/done`` after the top, on
+the RTL before the reset changes and the abort change. The clock is 2,713 ps
+and slack is in picoseconds. "Worst path" includes the port budgets of the
+SDC, and "internal path" runs from a register or RAM macro to a register or
+RAM macro.
 
 .. list-table::
    :header-rows: 1
@@ -501,27 +501,26 @@ path" runs from a register or RAM macro to a register or RAM macro.
      - 1867.3
      - ``alloc_ptr_q[4]_reg`` to ``ring_wr_ptr_o[12]_reg``
 
-Every unit in the table meets 2,713 ps before placement, through the port
+All units in the table meet 2,713 ps before placement, through the port
 budgets and register to register. The narrowest internal margin is the f or g
 step of ``plw_list_dec`` (475.7 ps), followed by the issue path of
-``plw_skip_ctrl`` (731.7 ps) and ``plw_crc_check`` (1,039.8 ps). The
-narrowest overall figure is the path of ``plw_list_dec`` from
-``sort_survivor_valid_i`` to ``crc_event_o`` (107.0 ps), an input-to-output
-path that the port budgets leave 20 % of the cycle. This run predates the
-per-bank abort mark ``aborted_i`` of the decoder, which replaced the abort tag
-compare with a two-way select, and the decoder has not been synthesized
-again since. The APB response of
-``plw_regs`` still goes from ``apb_req_i`` to ``apb_rsp_o`` in the same cycle
-for a zero-wait-state access, but the transfer is decoded in its setup phase,
-so only ``PSEL`` and ``PENABLE`` reach ``PREADY`` and ``PSLVERR``, where they
-are ANDed with a flop. In its row, ``apb_req_i[53]`` is ``PSEL`` and
-``apb_rsp_o[33]`` is ``PREADY``. Before that change, the worst slack was
-39.9 ps, from ``PADDR`` through the access decode to ``PRDATA``.
+``plw_skip_ctrl`` (731.7 ps) and ``plw_crc_check`` (1,039.8 ps). The narrowest
+overall figure is the path of ``plw_list_dec`` from ``sort_survivor_valid_i``
+to ``crc_event_o`` (107.0 ps), an input-to-output path that the port budgets
+leave 20 % of the cycle. This run predates the per-bank abort mark
+``aborted_i`` of the decoder, which replaced the abort tag compare with a
+two-way select, and the decoder has not been synthesized again since. The APB
+response of ``plw_regs`` still goes from ``apb_req_i`` to ``apb_rsp_o`` in the
+same cycle for a zero-wait-state access, but the transfer is decoded in its
+setup phase. Only ``PSEL`` and ``PENABLE`` therefore reach ``PREADY`` and
+``PSLVERR``, where they are ANDed with a flop. In its row, ``apb_req_i[53]``
+is ``PSEL`` and ``apb_rsp_o[33]`` is ``PREADY``. Before that change, the worst
+slack was 39.9 ps, from ``PADDR`` through the access decode to ``PRDATA``.
 
 ``plw_report_wr`` had a negative port-to-port path from the ring read pointer
 to the ring-full event and to ``rec_ready_o``, which returns to
 ``plw_dci_extract``. The ring-full flag is now registered, with the record
-accepted in the same cycle counted, so neither output depends on
+accepted in the same cycle counted. Neither output therefore depends on
 ``ring_cfg_i`` within the cycle.
 
 ``plw_rate_recover`` takes about three minutes, most of it in ABC. It used to
@@ -547,11 +546,11 @@ Layout
 ``make pnr`` runs the stock OpenROAD flow on ASAP7 from synthesis to the final
 report, one unit at a time, with the same ``syn/config.mk`` and
 ``syn/constraint.sdc`` as ``make synth``. The unit is passed to the flow as
-``DESIGN_NAME``, which is ``plw_top`` when nothing sets it, so ``make synth``
-still reads the whole design from the same file. The whole design is 652,420
-cells, and a 60,000-cell route on ASAP7 takes about 18 GB of the 24 GB of the
-build machine and about two hours. The block is therefore laid out unit by
-unit, and the decoder only at a reduced size.
+``DESIGN_NAME``, which is ``plw_top`` when nothing sets it, and ``make synth``
+therefore still reads the whole design from the same file. The whole design is
+652,420 cells, and a 60,000-cell route on ASAP7 takes about 18 GB of the 24 GB
+of the build machine and about two hours. The block is therefore laid out unit
+by unit, and the decoder only at a reduced size.
 
 Running it
 ~~~~~~~~~~
@@ -571,14 +570,14 @@ You need ``FLOW_HOME`` pointing at the OpenROAD flow. Then run one of these:
      - writes the summary of the layouts that have finished, without running
        the flow
 
-Each unit has its own work folder ``build/pnr/<unit>``, so two units can be
-laid out at once from two commands. Keep to two at a time, because memory is
-the limit. The flow uses as many threads as the machine has cores unless you
-set ``NUM_CORES`` on the command line (for example ``NUM_CORES=3``). A run is
-stopped after ``PNR_TIMEOUT`` seconds (default 21,600). ``make pnr`` fails if a
-unit does not finish, if a report or figure is missing or cannot be parsed,
-or if any unit has a negative setup or hold slack at either corner, a router
-DRC violation or an unrouted net.
+Because each unit has a separate work folder ``build/pnr/<unit>``, you can lay
+out two units at once from two commands. Keep to two at a time, because memory
+is the limit. The flow uses as many threads as the machine has cores unless
+you set ``NUM_CORES`` on the command line (for example ``NUM_CORES=3``). A run
+is stopped after ``PNR_TIMEOUT`` seconds (default 21,600). ``make pnr`` fails
+if a unit does not finish, if a report or figure is missing or cannot be
+parsed, or if any unit has a negative setup or hold slack at either corner, a
+router DRC violation or an unrouted net.
 
 .. list-table::
    :header-rows: 1
@@ -605,15 +604,15 @@ DRC violation or an unrouted net.
 Flow settings
 ~~~~~~~~~~~~~
 
-Every unit is synthesized by the flow with the settings of the whole design,
+The flow synthesizes each unit with the settings of the whole design,
 hierarchy included. The core is sized for 40 % utilization and placed at a
 density of 0.55. The RAM macros of ``plw_skip_ctrl`` and ``plw_rate_recover``
 are placed by the flow's macro placer with a halo of 2 µm, and their LEF and
 Liberty come from ``syn/macros.mk``. The ``fakeram7`` and ``fakeregfile``
-shapes have no GDS, so the flow is told to accept them empty. Synthesis maps
-to the slow-corner (WC) libraries. The later steps read the Liberty files of
-both corners, macros included, so timing repair also sees the fast corner
-(BC).
+shapes have no GDS, and the flow is therefore told to accept them empty.
+Synthesis maps to the slow-corner (WC) libraries. The later steps read the
+Liberty files of both corners, macros included, which lets timing repair also
+see the fast corner (BC).
 
 The flow's final report merges the corners. ``syn/pnr_sta.tcl`` therefore
 loads the final database with the extracted parasitics of ``6_final.spef``
@@ -624,9 +623,9 @@ Once the clock tree is built, ``syn/pnr_latency.tcl`` reads the shortest and
 longest insertion delay of ``core_clock`` from ``report_clock_latency`` and
 gives them to ``port_clock`` as its early and late source latency. It does so
 before every timing repair and again in ``syn/pnr_sta.tcl`` with the
-extracted parasitics. An SDC latency cannot differ by corner, so setup
-analysis takes the span at the slow corner (WC) and hold analysis the span at
-the fast corner (BC). An input is then launched at the earliest or latest
+extracted parasitics. An SDC latency cannot differ by corner. Setup analysis
+therefore takes the span at the slow corner (WC), and hold analysis the span
+at the fast corner (BC). An input is then launched at the earliest or latest
 edge that any flop of the unit sees, and an output is captured at the earliest
 or latest such edge, whichever is pessimistic for the check. Checking an
 output at the other corner is optimistic on the capturing side, and the unit
@@ -636,10 +635,10 @@ delay was counted from the clock root while the flops behind it were clocked
 after the whole insertion delay, and hold repair buffered almost every input
 (10,022 hold buffers in ``plw_report_wr``).
 
-``syn/pnr_repair.tcl`` also lets timing repair add as many buffers as the
-unit has instances, and repeats the repair from the larger design when that
-limit is reached, because a unit whose inputs mostly go straight to flops
-(``plw_descramble`` has more input bits than flops) can need more hold
+``syn/pnr_repair.tcl`` also lets timing repair add as many buffers as the unit
+has instances, and repeats the repair from the larger design when that limit
+is reached. This is needed because a unit whose inputs mostly go straight to
+flops (``plw_descramble`` has more input bits than flops) can need more hold
 buffers than the flow's default limit of 20 % of the instances allows. The
 summary gives the number of hold buffers of each unit.
 
@@ -647,17 +646,17 @@ Hold is repaired to 20 ps of slack (``HOLD_SLACK_MARGIN``) rather than to
 zero. The flow repairs on wires estimated from the global route, and the
 parasitics extracted from the detailed route take a few picoseconds off the
 shortest paths. The clock uncertainty of 50 ps applies to hold as well as to
-setup, so even a flop that feeds itself through one gate needs that margin at
-the fast corner.
+setup. Even a flop that feeds itself through one gate therefore needs that
+margin at the fast corner.
 
 Decoder at a reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The decoder is laid out with fewer list paths through the parameter
-``LIST_MAX`` of ``plw_list_dec``, which ``make pnr`` passes to the flow as
-``VERILOG_TOP_PARAMS`` (``PNR_LIST_MAX``, default 2). Two paths is the smallest
-size, because the decoder must keep a list. The RTL is the same as in the
-full design.
+The decoder is laid out with fewer list paths. You set their number with
+``PNR_LIST_MAX`` (default 2), and ``make pnr`` passes it to the flow as the
+parameter ``LIST_MAX`` of ``plw_list_dec`` through ``VERILOG_TOP_PARAMS``. Two
+paths is the smallest size, because the decoder must keep a list. The RTL is
+the same as in the full design.
 
 At two paths the flow's synthesis of ``plw_list_dec``, the first step of
 ``make pnr UNIT=plw_list_dec``, gives 94,582 cells and 12,208 µm². Each path
@@ -667,31 +666,31 @@ are about 27,100 more. The detailed router of the layouts below peaked at
 0.30 to 0.35 MB per final cell (``plw_report_wr``, ``plw_crc_check`` and
 ``plw_pm_sort``, with few hold buffers), which gives 28 to 33 GB for the
 decoder at two paths, more than the 24 GB of the build machine. This is an
-estimate, and the decoder has not been laid out. A try needs the machine to
-itself, because a layout of that size leaves no memory for anything else.
-``make pnr`` runs the decoder last.
+estimate, and the decoder has not been laid out. If you try a decoder layout,
+give it the machine to itself, because a layout of that size leaves no memory
+for anything else. ``make pnr`` runs the decoder last.
 
 What the layouts do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * The whole design is not laid out. The reset synchronizer ``u_sync`` and the
-  decoder clock gate ``u_dec_clock_gate`` sit in ``plw_top`` outside every
-  unit, so the path from the synchronizer to the clock gate's enable, which
-  also carries the reset term that holds the gate open in reset, and the
-  skew between the gated decoder sinks and the free-running sinks are not
-  measured by any layout.
+  decoder clock gate ``u_dec_clock_gate`` sit in ``plw_top`` outside all
+  units. No layout therefore measures the path from the synchronizer to the
+  clock gate's enable, which also carries the reset term that holds the gate
+  open in reset, or the skew between the gated decoder sinks and the
+  free-running sinks.
 * The decoder is not laid out at any size. Its timing is the ``make synth``
   figure above (Units), before placement.
-* A path between two units is timed as two halves against the port budgets
-  of the SDC, each launched or captured at the span of the unit's own clock
-  tree rather than at the other unit's flop.
+* A path between two units is timed as two halves against the port budgets of
+  the SDC, each launched or captured at the span of the clock tree of its unit
+  rather than at the flop of the other unit.
 
 Layout results
 ~~~~~~~~~~~~~~
 
 The table below is the output of ``syn/pnr_summary.py`` for the units laid
 out by ``make pnr UNIT=<unit>`` on the current RTL, with ports timed against
-the port clock and its latency from the unit's own tree, and with the corner
+the port clock and its latency from the unit's clock tree, and with the corner
 timing of ``syn/pnr_sta.tcl``. Cells are the standard cells of the final
 layout, hold buffers and tap cells included, and area and utilization are
 those of the standard cells. Slack and total negative slack (setup and hold
@@ -769,11 +768,11 @@ other builds running on the same machine.
      - 4.3
      - 1:30
 
-No unit here has a macro. Every one meets every check at both corners: every
-net routed, no router DRC violation, and no negative setup or hold slack,
-with recovery and removal of ``rst_ni`` included. The port clock latency
-spans 63 to 116 ps at the fast corner and 113 to 206 ps at the slow corner
-across these units.
+No unit here has a macro. The three units meet all checks at both corners. All
+nets are routed, the router reports no DRC violation, and no setup or hold
+slack is negative, with recovery and removal of ``rst_ni`` included. The port
+clock latency spans 63 to 116 ps at the fast corner and 113 to 206 ps at the
+slow corner across these units.
 
 Timing the ports against the port clock removed almost all hold buffers.
 ``plw_report_wr`` needed 61 instead of 10,022, ``plw_crc_check`` 245 instead
@@ -797,8 +796,8 @@ congestion too high (GRT-0232). Without the thousands of hold buffers of its
 earlier layouts the unit is about 2,200 cells with 790 port bits, on a die
 of 987 µm². ``make pnr`` therefore lays it out at 20 % utilization
 (``PNR_PARAMS_plw_descramble``). That layout was stopped in detailed routing
-at the end of the session, after three iterations that left 2,208, 701 and
-772 violations, so it does not count as an attempt.
+at the end of the session, after three iterations that left 2,208, 701 and 772
+violations, so it does not count as an attempt.
 
 Earlier layouts, on the RTL before the unit readies took their reset term
 from state and with the port delays taken from the ideal clock, are
@@ -814,14 +813,14 @@ out. Their best figures are the unit synthesis rows above.
 Where the run time goes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The flow's step logs show that the detailed router takes about two thirds of
-a layout: 3,648 of 5,284 s for ``plw_pm_sort`` and 1,760 of 2,637 s for
-``plw_report_wr``. Global routing with its timing repair takes 12 to 15 %,
+The flow's step logs show that the detailed router takes about two thirds of a
+layout (3,648 of 5,284 s for ``plw_pm_sort`` and 1,760 of 2,637 s for
+``plw_report_wr``). Global routing with its timing repair takes 12 to 15 %,
 and placement about 10 %. The router is limited by processor time. With three
 threads on the shared machine it used 1 h 44 min of processor time in 54
 minutes for ``plw_pm_sort``. The hold buffers were the largest share that a
 setting could remove, and timing the ports against the port clock shortened
 ``plw_pm_sort`` from 2:12 to 1:30 and ``plw_report_wr`` from 1:58 to 0:45.
-The rest scales with the router's threads and the load of the machine, so a
-layout on an otherwise idle machine should be run with ``NUM_CORES`` set to
-its number of cores. No check is eased to shorten a layout.
+The rest scales with the router's threads and the load of the machine. If you
+lay out a unit on an otherwise idle machine, set ``NUM_CORES`` to the number
+of cores of that machine. No check is eased to shorten a layout.

@@ -1,14 +1,14 @@
 # Plaster-WUS
 
 Plaster-WUS is a 5G NR PDCCH blind-decode subsystem for a handset or RedCap
-modem. For every monitoring occasion that software queues, it enumerates the
-candidates of the monitored search space sets, reads their soft bits from the
-demodulator's LLR buffer, descrambles and rate-recovers them, decodes them with
-a CRC-aided fast simplified successive-cancellation list decoder, and writes
-each DCI found, and one summary per occasion, into a ring in system memory. A
-DCI format 2_6 wake-up mode searches the wake-up candidates in the order that
-earlier occasions predict and gives the power controller its wake-up and SCell
-dormancy decision.
+modem. For each monitoring occasion that you queue from software, it
+enumerates the candidates of the monitored search space sets, reads their soft
+bits from the demodulator's LLR buffer, descrambles and rate-recovers them,
+decodes them with a CRC-aided fast simplified successive-cancellation list
+decoder, and writes each DCI found, and one summary per occasion, into a ring
+in system memory. A DCI format 2_6 wake-up mode searches the wake-up
+candidates in the order that earlier occasions predict and gives the power
+controller its wake-up and SCell dormancy decision.
 
 ```
  APB ──► regs ──cfg, commands──► cand_gen ──candidate list──► skip_ctrl ──trials──► llr_fetch ◄──► LLR buffer
@@ -25,9 +25,10 @@ dormancy decision.
 
 ## Features
 
-- APB4 configuration with shadow registers that take effect at an occasion
-  boundary through a commit marker in the occasion queue (eight entries).
-- Up to three CORESETs (interleaved or not, every bundle size, durations 1 to
+- APB4 configuration with shadow registers. What you write takes effect at an
+  occasion boundary through a commit marker in the occasion queue (eight
+  entries).
+- Up to three CORESETs (interleaved or not, any bundle size, durations 1 to
   3), ten search space sets, four DCI size classes (payloads of 12 to 140
   bits), eight RNTIs, subcarrier spacing 15 to 120 kHz.
 - Search-space hashing per TS 38.213 section 10.1 with reciprocal tables and a
@@ -41,11 +42,11 @@ dormancy decision.
 - Fast-SSCL list decoder with Rate-0, Rate-1, repetition and SPC nodes, list
   size 1, 2, 4 or 8 at run time, N up to 512, distributed CRC with sticky fail
   flags and early stop. When several paths pass the CRC, the lowest list index
-  wins, which the top-level case `two_paths` checks with two paths that pass
-  for two configured RNTIs. The largest list size is the parameter
-  `LIST_MAX` of `plw_top` (2, 4 or 8, default 8), and a commit of a larger
-  list size is refused with `CFG_ERROR` code 1, which the case `list_max`
-  checks on a two-path build.
+  wins. The top-level case `two_paths` checks this with two paths that pass
+  for two configured RNTIs. You set the largest list size with the parameter
+  `LIST_MAX` of `plw_top` (2, 4 or 8, default 8). A commit of a larger list
+  size is refused with `CFG_ERROR` code 1, which the case `list_max` checks
+  on a two-path build.
 - Format 2_6 wake-up mode with a history of earlier wake hits that orders the
   tries, a try budget per occasion after a window decided by a hit, the rest
   of a decided window skipped, and the default decision for a window that
@@ -58,49 +59,53 @@ dormancy decision.
   simulation runs on the models in `rtl/macros`.
 - A decoder clock gate, which is the library's integrated clock-gate cell in
   synthesis and a latch-and-AND model in simulation. It is open while the
-  decoder has work and for `CLK_CTRL.HOLDOFF` idle cycles after, and always
-  with `CLK_CTRL.FORCE_CLOCK` or with `test_enable_i` high. Every top-level
-  test checks the gate against that rule in every cycle, and the case
-  `clock_scan` drives `test_enable_i` high across idle and busy stretches.
-  The gate is also held open while the internal reset is asserted, which is
-  the one use of the reset as logic that `make elab` allows.
+  decoder has work and for `CLK_CTRL.HOLDOFF` idle cycles after. If you set
+  `CLK_CTRL.FORCE_CLOCK` or drive `test_enable_i` high, it is always open.
+  All top-level tests check the gate against that rule in each cycle, and
+  the case `clock_scan` drives `test_enable_i` high across idle and busy
+  stretches. The gate is also held open while the internal reset is
+  asserted. This is the one use of the reset as logic that `make elab`
+  allows.
 
-The interface, registers and record formats are in `doc/interface.rst`, the
-decoder algorithm and its schedule in `doc/decoder.rst`, the reference model
-in `doc/model.rst`, the test plan in `doc/verification.rst`, the proofs in
-`doc/formal.rst`, the mutants in `doc/mutants.rst`, the statistical
-measurements in `doc/statistics.rst`, the synthesis and layout results in
-`doc/synthesis.rst` and the design review in
-`doc/design_review.rst`. The register header for software is `sw/plw_regs.h`,
-which `make test-model` compiles and compares with the model's register map.
+You will find the interface, registers and record formats in
+`doc/interface.rst`, the decoder algorithm and its schedule in
+`doc/decoder.rst`, the reference model in `doc/model.rst`, the test plan in
+`doc/verification.rst`, the proofs in `doc/formal.rst`, the mutants in
+`doc/mutants.rst`, the statistical measurements in `doc/statistics.rst`, the
+synthesis and layout results in `doc/synthesis.rst` and the design review in
+`doc/design_review.rst`. The register header for your software is
+`sw/plw_regs.h`. `make test-model` compiles it and compares it with the
+model's register map.
 
 ## LLR buffer size
 
 The LLR buffer holds one occasion of the largest CORESET that a 100 MHz carrier
 allows. At 30 kHz subcarrier spacing a 100 MHz carrier has 273 PRBs. A CORESET
-is configured in groups of six PRBs, so it spans at most 45 groups, or 270
-PRBs, and at most three symbols. Each PRB carries 12 resource elements per
-symbol, of which three hold the PDCCH DM-RS, so nine carry QPSK data, which is
-18 LLRs per PRB and symbol. One symbol row of 270 PRBs is 4,860 LLRs, which
-take 304 beats of 16 LLRs (270 + ⌈270 / 8⌉), and three rows take 912 beats.
-The buffer is therefore 1,024 beats of 128 bits, with a 10-bit beat address.
+is configured in groups of six PRBs. It therefore spans at most 45 groups, or
+270 PRBs, and at most three symbols. Each PRB carries 12 resource elements per
+symbol. Three of them hold the PDCCH DM-RS and nine carry QPSK data, which
+gives 18 LLRs per PRB and symbol. One symbol row of 270 PRBs is 4,860 LLRs.
+These take 304 beats of 16 LLRs (270 + ⌈270 / 8⌉), and three rows take 912
+beats. The buffer is therefore 1,024 beats of 128 bits, with a 10-bit beat
+address.
 
 ## Build and test
 
 The reference model takes its CRC, polar encoding, repetition rate matching,
 scrambling sequence and tables from py3gpp 0.6.0. That version has no DCI,
-PDCCH or list-decoding functions and implements only the repetition case of
-polar rate matching, so the model implements search-space hashing, CCE-to-REG
-mapping, puncturing, shortening, the pre-frozen set and the fixed-point
-decoder from the TS sections (`doc/model.rst`). The statistical runs use a C
-copy of the model's decoders, built with the system C compiler and checked
-bit for bit against the model in CI.
+PDCCH or list-decoding functions, and of polar rate matching it implements
+only the repetition case. The model therefore implements search-space
+hashing, CCE-to-REG mapping, puncturing, shortening, the pre-frozen set and
+the fixed-point decoder from the TS sections (`doc/model.rst`). The
+statistical runs use a C copy of the model's decoders, built with the system
+C compiler and checked bit for bit against the model in CI.
 
-The tools come with the machine image: Verilator 5.052, slang, Yosys with
-`read_slang`, SymbiYosys, OpenSTA and the OpenROAD flow on ASAP7, and Python
-3.11. Python packages are pinned in `dv/requirements.txt` (NumPy, SciPy,
-py3gpp 0.6.0) and installed into `build/venv` by `make venv`. `.ci/run`
-installs gcc, ccache and python3-venv with apt where they are missing.
+The tools that you need come with the machine image: Verilator 5.052, slang,
+Yosys with `read_slang`, SymbiYosys, OpenSTA and the OpenROAD flow on ASAP7,
+and Python 3.11. Python packages are pinned in `dv/requirements.txt` (NumPy,
+SciPy, py3gpp 0.6.0), and `make venv` installs them into `build/venv`.
+`.ci/run` installs gcc, ccache and python3-venv with apt where they are
+missing.
 
 | Command | What it does |
 |---|---|
@@ -115,10 +120,10 @@ installs gcc, ccache and python3-venv with apt where they are missing.
 | `make gl` | gate-level simulation of the `make synth-top` netlist with the ASAP7 cell models: reset from X in Icarus (`gl-reset`) and one top-level case in Verilator (`gl-top`) (outside CI) |
 | `.ci/run` | installs what is missing and runs lint, test, elab, coverage, formal and the mutants |
 
-The test command is `make lint test elab`. `.ci/run` runs it with one make
-job per core, then `make coverage`, `make formal` and `make mutants` with one
-proof or mutant per core, and prints each stage's wall-clock and processor
-time. The CI figures are in the results table below and in
+You run the tests with `make lint test elab`. `.ci/run` runs that command
+with one make job per core, then `make coverage`, `make formal` and
+`make mutants` with one proof or mutant per core, and prints each stage's
+wall-clock and processor time. The CI figures are in the results table below and in
 `doc/verification.rst` (Continuous integration).
 
 ## Measured results
@@ -155,27 +160,28 @@ time. The CI figures are in the results table below and in
 | Top-level test on the netlist | one top-level case bit for bit | not run: the two-path netlist verilated in 58 minutes at 8.5 GB into 571 MB of C++, whose compile was stopped by the kernel's out-of-memory killer and did not finish within the 90 minutes given to it | `make gl-top GL_LIST_MAX=2` |
 
 The decoder figures are bit-exact against the reference model at every list
-size. The statistical figures, their methods and confidence bounds are in
-`doc/statistics.rst`, the synthesis figures in `doc/synthesis.rst`.
+size. You will find the statistical figures, with their methods and
+confidence bounds, in `doc/statistics.rst` and the synthesis figures in
+`doc/synthesis.rst`.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Full-CRC false-detection bound at L = 8 not shown | a run of 2.4 × 10^8 decodes at A = 12, fixed before it started, measured 4.75e-7, which is the law itself (8 × 2^-24 = 4.77e-7), so its 95% upper bound of 5.55e-7 stays above it and more decodes will not bring it below |
-| N = 32 and 64 never occur through the ports | with K of at least 36 and E = 108 × AL, the mother code is 128 or more; those paths are checked only in the rate-recovery unit's N-selection sweep and the decoder's direct N = 64 trial |
-| Decode length proved in parts | the schedule length and every instruction's cost are proved for all time for every N and L; rate recovery uses only N = 128 to 512, so the proved compositions at N = 32 and 64 (421 and 842 cycles) apply to no legal code; for each of the 589 legal codes, `make test-list_dec-codes` shows in simulation, instruction by instruction, that the walker issues the reference model's schedule, whose proved costs then sum to at most 1,053 cycles at L = 8 (A = 140, AL8 or AL16); not proved are the walker's equality with the model (simulated once per code and list size) and the cycles in which the CRC check holds the decoder (measured at 15 or fewer at L = 8 and 28 at L = 1, with one payload and one RNTI per code), so the worst trial's 1,068 cycles are a measurement; an arbitrary frozen mask at N = 512 still composes to 6,838 cycles, and the stop bound is proved only to 24 cycles from reset |
-| Sorter proved at L = 2 and 4 only | the L = 8 sorter was undecided after 28 minutes and is checked in simulation; the occasion queue is proved at depths 3 and 4, and depth 8 (9 minutes) is outside `make formal` |
-| Mutant equivalence not proved with eqy or mcy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour, so `dv/mutants/equiv.py` runs Yosys's equivalence passes directly (M16); M28, M29, M30 and M33 are proved by `dv/mutants/nextstate.py`, which compares the next-state logic of the two copies with Yosys's SAT solver or ABC |
-| Platform register-file stubs disagree with their LEF | the Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins; the models in `rtl/macros` follow the LEF and Liberty, and a same-cycle read and write of one row is modelled as returning the old word, which a real macro must be checked for |
-| Reset paths not timed in the whole design | before placement the synchronized reset is one unbuffered net, so the timing step of `make synth` sets the synchronizer's paths false. The unit layouts time recovery and removal from the unit's reset port and meet both at both corners, but the synchronizer, its buffer tree and the decoder clock gate sit in `plw_top`, which is not laid out whole, so the path from the synchronizer to the clock gate's enable is not timed |
-| Synthesis figures predate the abort fix and the reset change | the whole-design figures come from the RTL before the decoder's abort was keyed to the command's bank, and the unit figures also from the RTL before the decoder leaf's and sorter's valids got their reset and the extractor's ready its valid qualifier; both predate the unit readies taking their reset term from state and the reset term moving into the clock gate wrapper; the decoder's new abort input has not been timed |
-| Gate-level reset check not rerun on the current RTL | `make gl-reset` passes on the netlist of the RTL before the abort was keyed to the command's bank and before the unit readies took their reset term from state; neither change has been synthesized and checked from X |
-| Top-level test not run on the netlist | the full netlist was not tried, because a Verilator build of the 94,582-cell decoder netlist alone did not compile in 5 minutes; the two-path netlist (`GL_LIST_MAX=2`) needs 58 minutes and 8.5 GB to verilate and an estimated 70 to 90 minutes of C++ compile at two jobs, and its compile was stopped by the out-of-memory killer on the shared machine; Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing; Icarus cannot compile the testbench |
-| Layouts not finished | `plw_regs`, `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_rate_recover` and `plw_dci_extract` have not been laid out, and their best figures are the unit synthesis figures; a unit took 45 minutes to 1.5 hours here with three threads and two layouts at a time, two thirds of it in the detailed router |
-| Descrambler not laid out on the current RTL | its layout at the 40 % utilization of the other units stopped in global routing with congestion too high, because without hold buffers its 790 port bits sit on a 987 µm² die; `make pnr` now lays it out at 20 %, and that layout was stopped in detailed routing at the end of the session with 772 violations left after three iterations; the earlier layouts of older RTL missed setup by 0.4 ps on a reset path that the current RTL no longer has |
-| Decoder not laid out | at two list paths, the smallest size, the flow's synthesis gives 94,582 cells; the unit layouts of this release peaked at 0.30 to 0.35 MB per cell in the detailed router, which gives an estimated 28 to 33 GB, more than the build machine's 24 GB, and a try needs the machine to itself; the decoder's timing is the `make synth` figure before placement |
-| Decoder clock tree not measured | the decoder clock gate and the reset synchronizer sit in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks and the path from the synchronizer to the gate's enable are not measured |
-| Some register header fields checked against the specification only | the model holds no field layout for `AXI_ERROR`, for the two fields of `CLK_CTRL` or for the widths of the `CFG_ERROR` fields, so `make test-model` takes those from the interface specification's register table and checks only the model's writable bits of `CLK_CTRL` and positions of the `CFG_ERROR` fields against them |
-| CI above the ten-minute and half-hour aims on two cores | limited to two cores `.ci/run` took 36 minutes (lint, test and elab 12.8, formal 5.5, mutants 17.3); the mutants stage is the longest, with proofs of 5 to 8 minutes for M16 and M28 |
-| Two mutant proofs rest on stated limits | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction); without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants) |
+| Full-CRC false-detection bound at L = 8 not shown | A run of 2.4 × 10^8 decodes at A = 12, fixed before it started, measured 4.75e-7, which is the law itself (8 × 2^-24 = 4.77e-7). Its 95% upper bound of 5.55e-7 therefore stays above the law, and more decodes will not bring it below. |
+| N = 32 and 64 never occur through the ports | With K of at least 36 and E = 108 × AL, the mother code is 128 or more. Those paths are checked only in the N-selection sweep of the rate-recovery unit and in the direct N = 64 trial of the decoder. |
+| Decode length proved in parts | The schedule length and the cost of each instruction are proved for all time for all N and L. Rate recovery uses only N = 128 to 512, and the proved compositions at N = 32 and 64 (421 and 842 cycles) therefore apply to no legal code. For each of the 589 legal codes, `make test-list_dec-codes` shows in simulation, instruction by instruction, that the walker issues the schedule of the reference model, whose proved costs then sum to at most 1,053 cycles at L = 8 (A = 140, AL8 or AL16). Two parts are not proved. One is the equality of the walker with the model (simulated once per code and list size), and the other is the cycles in which the CRC check holds the decoder (measured at 15 or fewer at L = 8 and 28 at L = 1, with one payload and one RNTI per code). The 1,068 cycles of the worst trial are therefore a measurement. An arbitrary frozen mask at N = 512 still composes to 6,838 cycles, and the stop bound is proved only to 24 cycles from reset. |
+| Sorter proved at L = 2 and 4 only | The L = 8 sorter was undecided after 28 minutes and is checked in simulation. The occasion queue is proved at depths 3 and 4, and depth 8 (9 minutes) is outside `make formal`. |
+| Mutant equivalence not proved with eqy or mcy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour. `dv/mutants/equiv.py` therefore runs the equivalence passes of Yosys directly (M16). M28, M29, M30 and M33 are proved by `dv/mutants/nextstate.py`, which compares the next-state logic of the two copies with the SAT solver of Yosys or with ABC. |
+| Platform register-file stubs disagree with their LEF | The Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins. The models in `rtl/macros` follow the LEF and Liberty, and they model a same-cycle read and write of one row as returning the old word. If you use a real macro, you must check it for this. |
+| Reset paths not timed in the whole design | Before placement the synchronized reset is one unbuffered net, and the timing step of `make synth` therefore sets the paths of the synchronizer false. The unit layouts time recovery and removal from the reset port of the unit and meet both at both corners. However, the synchronizer, its buffer tree and the decoder clock gate sit in `plw_top`, which is not laid out whole. The path from the synchronizer to the enable of the clock gate is therefore not timed. |
+| Synthesis figures predate the abort fix and the reset change | The whole-design figures come from the RTL before the abort of the decoder was keyed to the bank of the command. The unit figures come from the RTL before that change and also before the valids of the decoder leaf and the sorter got their reset and the ready of the extractor got its valid qualifier. Both sets of figures predate the unit readies taking their reset term from state and the reset term moving into the clock gate wrapper. The new abort input of the decoder has not been timed. |
+| Gate-level reset check not rerun on the current RTL | `make gl-reset` passes on the netlist of the RTL before the abort was keyed to the bank of the command and before the unit readies took their reset term from state. Neither change has been synthesized and checked from X. |
+| Top-level test not run on the netlist | The full netlist was not tried, because a Verilator build of the 94,582-cell decoder netlist alone did not compile in 5 minutes. The two-path netlist (`GL_LIST_MAX=2`) needs 58 minutes and 8.5 GB to verilate and an estimated 70 to 90 minutes of C++ compile at two jobs, and its compile was stopped by the out-of-memory killer on the shared machine. Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing, and Icarus cannot compile the testbench. |
+| Layouts not finished | `plw_regs`, `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_rate_recover` and `plw_dci_extract` have not been laid out, and their best figures are the unit synthesis figures. A unit layout took 45 minutes to 1.5 hours here with three threads and two layouts at a time, two thirds of it in the detailed router. |
+| Descrambler not laid out on the current RTL | Its layout at the 40 % utilization of the other units stopped in global routing with congestion too high, because without hold buffers its 790 port bits sit on a 987 µm² die. `make pnr` now lays it out at 20 %. That layout was stopped in detailed routing at the end of the session, with 772 violations left after three iterations. The earlier layouts of older RTL missed setup by 0.4 ps on a reset path that the current RTL no longer has. |
+| Decoder not laid out | At two list paths, the smallest size, the flow's synthesis gives 94,582 cells. The unit layouts of this release peaked at 0.30 to 0.35 MB per cell in the detailed router, which gives an estimated 28 to 33 GB, more than the 24 GB of the build machine. A try needs the machine to itself. The timing of the decoder is the `make synth` figure before placement. |
+| Decoder clock tree not measured | The decoder clock gate and the reset synchronizer sit in `plw_top`, which is not laid out whole. The skew between the gated and the free-running sinks and the path from the synchronizer to the enable of the gate are therefore not measured. |
+| Some register header fields checked against the specification only | The model holds no field layout for `AXI_ERROR`, for the two fields of `CLK_CTRL` or for the widths of the `CFG_ERROR` fields. `make test-model` therefore takes those from the register table of the interface specification, and it checks against them only the writable bits of `CLK_CTRL` and the positions of the `CFG_ERROR` fields that the model holds. |
+| CI above the ten-minute and half-hour aims on two cores | Limited to two cores, `.ci/run` took 36 minutes (lint, test and elab 12.8, formal 5.5, mutants 17.3). The mutants stage is the longest, with proofs of 5 to 8 minutes for M16 and M28. |
+| Two mutant proofs rest on stated limits | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction). Without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants). |
