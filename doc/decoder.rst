@@ -2,22 +2,27 @@ Plaster-WUS decoder algorithm
 =============================
 
 The decoder is a fast simplified successive-cancellation list (Fast-SSCL)
-decoder with min-sum updates, aided by the DCI CRC. This document fixes its
-arithmetic, node decomposition, list management and CRC handling exactly, so
-that the decoded bits, the path metric, the matched RNTI and the outcome of
-every decode are a function of the trial context alone. The reference model
-and the RTL must agree bit for bit.
+decoder with min-sum updates, aided by the DCI CRC. Its arithmetic, node
+decomposition, list management and CRC handling are specified here in full,
+to make the decoded bits, the path metric, the matched RNTI and the outcome of
+each decode a function of the trial context alone. The reference model and
+the RTL must agree bit for bit.
 
 Inputs
 ------
 
-A decode starts from the trial context: N = 2^n (32 to 512), the channel LLRs
-λ_0 to λ_(N−1) in codeword order (8-bit, −127 to +127), the frozen mask, K,
-the list size L (1, 2, 4 or 8), the candidate's RNTI set, and the input
-interleaver pattern Π of TS 38.212 section 5.3.1.1 for this K. Decoded bit k
-in decode order (the k-th information position in increasing index) is the
-interleaved bit c'_k = c_Π(k), where c is the payload followed by the 24 CRC
-bits.
+A decode starts from the trial context, which consists of the following:
+
+* N = 2^n (32 to 512)
+* the channel LLRs λ_0 to λ_(N−1) in codeword order (8-bit, −127 to +127)
+* the frozen mask and K
+* the list size L (1, 2, 4 or 8)
+* the RNTI set of the candidate
+* the input interleaver pattern Π of TS 38.212 section 5.3.1.1 for this K
+
+Decoded bit k in decode order (the k-th information position in increasing
+index) is the interleaved bit c'_k = c_Π(k), where c is the payload followed
+by the 24 CRC bits.
 
 Arithmetic
 ----------
@@ -28,23 +33,24 @@ length 2m, the left child gets
 
    f(α_i, α_(i+m)) = s × min(abs(α_i), abs(α_(i+m))), i < m
 
-with s = −1 when exactly one of the two is negative and +1 otherwise. Once the
-left child has returned its partial sums β_l, the right child gets
+with s = −1 when one of the two is negative and the other is not, and +1
+otherwise. Once the left child has returned its partial sums β_l, the right
+child gets
 
    g_i = clip(α_(i+m) + α_i) when β_l,i = 0, clip(α_(i+m) − α_i) when β_l,i = 1
 
 where clip limits to −127 to +127. A node returns β = [β_l ⊕ β_r, β_r].
 
-Path metrics are unsigned 12-bit values. Every metric update computes the new
-value exactly and then clips it to 0 to 4,095. The first path starts with
-metric 0.
+Path metrics are unsigned 12-bit values. Each metric update computes the new
+value at full precision and then clips it to 0 to 4,095. The first path starts
+with metric 0.
 
 Node decomposition
 ------------------
 
 The code tree is walked depth first, left before right, from the root of size
 N. A node of size Nv covering frozen-mask bits v_0 to v_(Nv−1) is taken as the
-first of these that applies:
+first type in this table that applies:
 
 .. list-table::
    :header-rows: 1
@@ -52,52 +58,54 @@ first of these that applies:
    * - Type
      - Condition
    * - Rate-0
-     - every bit frozen, any size
+     - all bits frozen, any size
    * - Rate-1
      - no bit frozen, Nv ≤ 16
    * - Repetition
-     - every bit frozen except the last, 2 ≤ Nv ≤ 32
+     - all bits frozen except the last, 2 ≤ Nv ≤ 32
    * - SPC
      - only the first bit frozen, 4 ≤ Nv ≤ 16
    * - leaf
      - Nv = 1 (a frozen leaf is Rate-0, an information leaf is Rate-1)
    * - split
-     - otherwise: compute f, decode the left child, compute g, decode the
-       right child, combine
+     - otherwise (compute f, decode the left child, compute g, decode the
+       right child, combine)
 
 Node processing
 ---------------
 
-Each active path p holds its LLRs α, metric PM_p, partial sums, decoded bits,
-CRC state and fail flag. At a node, every active path is processed with its
-own α. Where the node splits the list, the candidates are formed from every
-active path, selected (see List selection), and the survivors carry on with
-the node from their parent's state.
+Each active path p holds LLRs α, a metric PM_p, partial sums, decoded bits, a
+CRC state and a fail flag. At a node, each active path is processed with the α
+of that path. Where the node splits the list, candidates are formed from all
+active paths and selected (see List selection), and the survivors carry on
+with the node from the state of their parent.
 
 **Rate-0.** β = 0 and PM_p += Σ abs(α_i) over the i with α_i < 0. No bits are
 decoded.
 
-**Repetition.** Two candidates per path: bit b = 0 with metric PM_p + Σ abs(α_i)
-over α_i < 0, and b = 1 with metric PM_p + Σ abs(α_i) over α_i > 0. Candidate
-2p + b. After selection β is all b, and the one decoded bit (the last
-position) is b.
+**Repetition.** Each path gives two candidates, bit b = 0 with metric
+PM_p + Σ abs(α_i) over α_i < 0, and b = 1 with metric PM_p + Σ abs(α_i) over
+α_i > 0. They are numbered 2p + b. After selection, β is all b, and the one
+decoded bit (the last position) is b.
 
-**Rate-1.** β_i = HD(α_i), metric unchanged. The positions are ordered by
-increasing abs(α_i), equal values by increasing i, giving q_0, q_1, and so on.
-Then for t = 0 to T − 1 with T = min(L − 1, Nv), one split: candidate 2p keeps
-β (metric unchanged), candidate 2p + 1 flips β at q_t (metric + abs(α_(q_t))).
-Each split is a separate selection, and survivors keep their parent's order q.
+**Rate-1.** β_i = HD(α_i), and the metric is unchanged. The positions are
+ordered by increasing abs(α_i), with equal values ordered by increasing i,
+which gives q_0, q_1 and so on. Then one split is made for each t = 0 to
+T − 1, with T = min(L − 1, Nv). In each split, candidate 2p keeps β with the
+metric unchanged, and candidate 2p + 1 flips β at q_t and adds abs(α_(q_t)) to
+the metric. Each split is a separate selection, and the survivors keep the
+order q of their parent.
 
-**SPC.** β_i = HD(α_i) and the positions are ordered as for Rate-1. When the
-parity of β is odd, β at q_0 is flipped and PM_p += abs(α_(q_0)). Then for t = 1
-to T − 1 with T = min(L, Nv), one split: candidate 2p keeps β, candidate
-2p + 1 flips β at q_t and at q_0, with metric PM_p + abs(α_(q_t)) + abs(α_(q_0))
-when β at q_0 currently equals HD(α_(q_0)), and PM_p + abs(α_(q_t)) − abs(α_(q_0))
-otherwise.
+**SPC.** β_i = HD(α_i), and the positions are ordered as for Rate-1. When the
+parity of β is odd, β at q_0 is flipped and PM_p += abs(α_(q_0)). Then one
+split is made for each t = 1 to T − 1, with T = min(L, Nv). In each split,
+candidate 2p keeps β, and candidate 2p + 1 flips β at q_t and at q_0. Its
+metric is PM_p + abs(α_(q_t)) + abs(α_(q_0)) when β at q_0 currently equals
+HD(α_(q_0)), and PM_p + abs(α_(q_t)) − abs(α_(q_0)) otherwise.
 
-For Rate-1, SPC and repetition nodes the decoded bits are u = β G_Nv, with
-G_Nv the n-fold Kronecker power of [[1, 0], [1, 1]], taken at the node's
-information positions in increasing index. With L = 1 no Rate-1 or SPC split
+For Rate-1, SPC and repetition nodes, the decoded bits are u = β G_Nv, with
+G_Nv the n-fold Kronecker power of [[1, 0], [1, 1]], taken at the information
+positions of the node in increasing index. With L = 1, no Rate-1 or SPC split
 takes place, and a repetition node keeps the better of its two candidates.
 
 List selection
@@ -105,10 +113,10 @@ List selection
 
 At a split with A active paths (list indices 0 to A − 1), there are 2A
 candidates, numbered 2p + b. The min(L, 2A) candidates with the smallest
-metrics survive; equal metrics are ordered by the lower candidate number. The
-survivors become the new list in that order, so list index 0 always holds the
-smallest metric. The list starts with one active path and grows at splits
-until it holds L.
+metrics survive, and equal metrics are ordered by the lower candidate number.
+The survivors become the new list in that order. List index 0 therefore always
+holds the smallest metric. The list starts with one active path and grows at
+splits until it holds L.
 
 CRC and early stop
 ------------------
@@ -116,52 +124,54 @@ CRC and early stop
 Each path keeps a 24-bit syndrome S and a sticky fail flag F. At the start,
 S = Σ_(t=A)^(A+23) r(t) and F = 0, where r(t) = x^(24+t) mod g(x) for the
 CRC24C generator g, as a 24-bit vector whose bit j is the coefficient of
-x^(23−j). When a path decodes bit k (in decode order) with value u:
+x^(23−j). When a path decodes bit k (in decode order) with value u, one of
+two cases applies:
 
-* if i = Π(k) < A, the bit is payload bit a_i, and S ⊕= u × r(A − 1 − i);
-* otherwise the bit is CRC bit j = Π(k) − A, and S_j ⊕= u. Then the path
-  checks bit j: when j < 8, or when every RNTI of the candidate has the same
-  bit 23 − j, F is set if S_j differs from the expected value (0 for j < 8,
-  that common RNTI bit otherwise).
+* If i = Π(k) < A, the bit is payload bit a_i, and S ⊕= u × r(A − 1 − i).
+* Otherwise, the bit is CRC bit j = Π(k) − A, and S_j ⊕= u. The path then
+  checks bit j when j < 8, or when all RNTIs of the candidate have the same
+  bit 23 − j. In that check, F is set if S_j differs from the expected value,
+  which is 0 for j < 8 and that common RNTI bit otherwise.
 
-The bits of a node are decoded once its last split is done, and are applied
-to S and F one at a time in decode order.
+The bits of a node are decoded once its last split is done, and they are
+applied to S and F one at a time in decode order.
 
-The interleaver places every CRC bit after all payload bits it depends on, so
-S_j is complete when bit j is checked. A survivor takes a copy of its parent's
-S and F. A flagged path keeps its list slot and metric, and selection ignores
-the flag, so the list evolves exactly as without the distributed check.
+Because the interleaver places each CRC bit after all payload bits that it
+depends on, S_j is complete when bit j is checked. A survivor takes a copy of
+S and F from its parent. A flagged path keeps its list slot and metric, and
+selection ignores the flag. The list therefore evolves in the same way as it
+would without the distributed check.
 
 At the end, path p passes for RNTI entry r of the candidate when F_p = 0 and
-S_p equals eight zeros followed by r's 16-bit value (S_8 is the value's most
-significant bit). The outcome is:
+S_p equals eight zeros followed by the 16-bit value of r (S_8 is the most
+significant bit of the value). The outcome is one of these:
 
-* ``HIT``, when a path passes: the winner is the passing path with the lowest
-  list index, matched to the lowest passing RNTI entry; the outcome carries its
-  metric and its K decoded bits in decode order;
-* ``EARLY_STOP``, when every path of the final list is flagged;
-* ``CRC_FAIL``, otherwise.
+* ``HIT`` when a path passes. The winner is the passing path with the lowest
+  list index, matched to the lowest passing RNTI entry, and the outcome
+  carries its metric and its K decoded bits in decode order.
+* ``EARLY_STOP`` when all paths of the final list are flagged.
+* ``CRC_FAIL`` otherwise.
 
-Once every active path is flagged it stays so, because every later path
+Once all active paths are flagged, they stay flagged, because each later path
 descends from a flagged one. The decoder may therefore stop as soon as it sees
-that, and the outcome is the same as if it had run to the end.
+this, and the outcome is the same as if it had run to the end.
 
 Decode order and schedule
 -------------------------
 
-The decoder walks the code tree in the order given above. Every step of the
-walk is one instruction: an f or g step that fills the LLRs of a child node,
-or a Rate-0, Rate-1, repetition or SPC node, which includes every leaf. The
-instruction sequence depends on the frozen mask alone, so a schedule walker
-derives it from the context's mask while the trial runs, one instruction
-ahead of the datapath. The node types never sit on the datapath's timing
-path.
+The decoder walks the code tree in the order given above, and each step of
+the walk is one instruction. An instruction is either an f or g step that
+fills the LLRs of a child node, or a Rate-0, Rate-1, repetition or SPC node
+(each leaf is one of these). Because the instruction sequence depends on the
+frozen mask alone, a schedule walker derives it from the mask of the context
+while the trial runs, one instruction ahead of the datapath. The node types
+are not on the timing path of the datapath.
 
-For the worst trial (A = 140, aggregation level 16, E = 1,728, N = 512) the
+For the worst trial (A = 140, aggregation level 16, E = 1,728, N = 512), the
 frozen set gives the following schedule. Aggregation level 8 gives the same
-code, because a repetition code's frozen set does not depend on E. The counts
-come from the reference model's schedule function, and the walker issues
-exactly this schedule (see Legal codes below).
+code, because the frozen set of a repetition code does not depend on E. The
+counts come from the schedule function of the reference model, and the walker
+issues this same schedule (see Legal codes below).
 
 .. list-table:: Worst-trial schedule
    :header-rows: 1
@@ -181,8 +191,8 @@ exactly this schedule (see Legal codes below).
    * - selections at L = 1, 2, 4, 8
      - 12, 35, 77, 119
 
-Every path processes 16 LLRs per cycle, and all active paths work on the same
-node in lockstep. The cost of each instruction in cycles is:
+Each path processes 16 LLRs per cycle, and all active paths work on the same
+node in lockstep. The instructions cost the following numbers of cycles.
 
 .. list-table:: Instruction cost
    :header-rows: 1
@@ -203,14 +213,14 @@ node in lockstep. The cost of each instruction in cycles is:
      - one per 16-bit partial-sum row of the ancestor that the node returns
        to, 2^(t − 4) at an ancestor of stage t above 4, otherwise 1
 
-With these costs the worst trial needs 151 dispatches, 230 step cycles, 262
+With these costs, the worst trial needs 151 dispatches, 230 step cycles, 262
 node cycles, the extra node-end cycles of the returns to stages 5 to 8, and
 three cycles per selection. A decode also takes two cycles for the trial
-start and the walker's first instruction and three for the end instruction,
-and it waits in every cycle in which the CRC check holds it: an event that
-the CRC queue does not accept, or the final result after the finish event.
-The sum of the costs over a schedule, with the start and the end, is the
-model bound of the code at that list size.
+start and the first instruction of the walker, and three for the end
+instruction. It also waits in each cycle in which the CRC check holds it,
+that is, for an event that the CRC queue does not accept or for the final
+result after the finish event. The sum of the costs over a schedule, with the
+start and the end, is the model bound of the code at that list size.
 
 Legal codes
 ~~~~~~~~~~~
@@ -225,26 +235,32 @@ shortening) and 512 (387 codes, puncturing and repetition), and none uses N
 = 32 or 64. They have 391 distinct frozen sets, because a repetition code at
 N = 512 has the same frozen set at aggregation levels 8 and 16.
 
-``make test-list_dec-codes`` decodes every legal code at every list size,
-2,356 trials, each with a codeword that the model encodes from a random
-payload and passes through light noise (standard deviation 0.2 of the
-signal, which is 16 LLR steps), or sends noise-free where the model would
-stop early, so that every trial runs to its end. For every trial it checks the outcome against the model, the
-walker's instruction stream against the model's schedule instruction by
-instruction, the length from context hand-over to outcome against the model
-bound plus the CRC holds, and the length against the 1,250-cycle budget. A
-walker instruction carries its kind and stage, and a node also carries its
-first decoded bit, whether it is the last node, and the stage that it
-returns to (except for the last node). ``make test-list_dec`` applies the
-walker and bound checks to its own trials that run to their end, and
-compares the instructions of a trial that stops early with the start of the
-model's schedule.
+You run ``make test-list_dec-codes`` to decode each legal code at each list
+size, 2,356 trials in all. Each trial uses a codeword that the model encodes
+from a random payload and passes through light noise (standard deviation 0.2
+of the signal, which is 16 LLR steps). Where the model would stop early, the
+codeword is sent noise-free instead, so that each trial runs to its end. For
+each trial, the target checks:
 
-In every trial, the length was exactly the model bound plus the CRC holds.
-The worst code at every list size is A = 140 at aggregation level 8 or 16.
+* the outcome against the model
+* the instruction stream of the walker against the schedule of the model,
+  instruction by instruction
+* the length from context hand-over to outcome against the model bound plus
+  the CRC holds
+* the length against the 1,250-cycle budget
+
+A walker instruction carries its kind and stage. A node also carries its first
+decoded bit, whether it is the last node, and the stage that it returns to
+(except for the last node). ``make test-list_dec`` applies the walker and
+bound checks to those of its trials that run to their end, and it compares
+the instructions of a trial that stops early with the start of the schedule
+of the model.
+
+In each trial, the length was equal to the model bound plus the CRC holds.
+The worst code at each list size is A = 140 at aggregation level 8 or 16.
 The walker check was shown to fail on a copy of the walker that no longer
-takes a four-position SPC node: 2,312 of the 2,356 trials reported the first
-instruction that differs.
+takes a four-position SPC node. On that copy, 2,312 of the 2,356 trials
+reported the first instruction that differs.
 
 .. list-table:: Legal codes, context hand-over to outcome (``make test-list_dec-codes``)
    :header-rows: 1
@@ -280,18 +296,18 @@ instruction that differs.
      - 15
      - 1,250
 
-These figures use the product's four-entry CRC queue. With the two-entry
-queue that ``make test-list_dec`` also runs (``make test-list_dec-codes
-LIST_DEC_CODE_DEPTHS=2``), the longest trials take 760, 825, 947 and 1,073
-cycles at L = 1, 2, 4 and 8, with at most 28, 24, 20 and 20 CRC holds.
+These figures use the four-entry CRC queue of the product. ``make
+test-list_dec`` also runs a two-entry queue. With that queue (``make
+test-list_dec-codes LIST_DEC_CODE_DEPTHS=2``), the longest trials take 760,
+825, 947 and 1,073 cycles at L = 1, 2, 4 and 8, with at most 28, 24, 20 and
+20 CRC holds.
 
 The CRC holds are measured, not proved. Each code runs once per list size
 with one payload and one RNTI. A run with ``SEED=2``, which draws other
-payloads and noise, gave the same figures, and the trials of ``make
-test-list_dec``
-show the same holds for a clean and a noisy trial of one code, with one and
-four RNTIs, wherever both run to their end. An early stop or an abort ends a trial sooner, so neither is
-part of these figures.
+payloads and noise, gave the same figures. The trials of ``make
+test-list_dec`` show the same holds for a clean and a noisy trial of one
+code, with one and four RNTIs, wherever both run to their end. Because an
+early stop or an abort ends a trial sooner, neither is part of these figures.
 
 Microarchitecture
 -----------------
@@ -299,9 +315,10 @@ Microarchitecture
 The decoder path consists of three units on the gated decoder clock. The list
 decoder (``plw_list_dec``) walks the schedule and holds the path state. The
 path-metric sorter (``plw_pm_sort``) selects the survivors of each split. The
-CRC check (``plw_crc_check``) follows the list with its own syndromes and
-decides the outcome. Selection never depends on the CRC, so the CRC check
-runs behind the decoder through an event queue, and the outcome waits for it.
+CRC check (``plw_crc_check``) follows the list with a separate set of
+syndromes and decides the outcome. Because selection does not depend on the
+CRC, the CRC check runs behind the decoder through an event queue, and the
+outcome waits for it.
 
 .. list-table:: Decoder files
    :header-rows: 1
@@ -315,7 +332,7 @@ runs behind the decoder through an event queue, and the outcome waits for it.
    * - ``plw_list_dec_sched``
      - schedule walker and node classification
    * - ``plw_list_dec_bank``
-     - LLR storage of one path bank, lower and upper halves of every stage
+     - LLR storage of one path bank, lower and upper halves of each stage
    * - ``plw_list_dec_fg``
      - 16 f or g lanes of one path
    * - ``plw_list_dec_leaf``
@@ -325,7 +342,7 @@ runs behind the decoder through an event queue, and the outcome waits for it.
      - partial-sum storage of one path slot
    * - ``plw_list_dec_paths``
      - metrics, bank and partial-sum pointers, node return, decoded bits and
-       node state of every path, candidate metrics, survivor copy
+       node state of each path, candidate metrics, survivor copy
    * - ``plw_pm_sort``
      - two-stage sorter
    * - ``plw_crc_check``
@@ -340,26 +357,27 @@ LLR memory
 Each of the eight path banks holds stages 0 to 8 of the code tree, 511 LLRs
 (4,088 bits) in flops. The channel LLRs of stage 9 stay in the trial context
 and are read through the context port. A path reads stage s + 1 from the bank
-that its pointer for that stage names and writes stage s into its own bank,
-setting its pointer to itself. On a split, a survivor copies its parent's
-pointers, so no LLRs are copied. Because every path writes the same stage in
-the same cycle, a bank is never overwritten while another path still needs
-its contents.
+that its pointer for that stage names, writes stage s into the bank that
+belongs to the path, and sets its pointer to itself. On a split, a survivor
+copies the pointers of its parent, and no LLRs are copied. Because all paths
+write the same stage in the same cycle, no bank is overwritten while another
+path still needs its contents.
 
-Every stage above 4 is held as two arrays, the lower and the upper half of
-its rows. An f or g step at output row r needs row r of both halves of its
-parent, so each array has one read port and one write port, and every bank
-is read at one stage and row index per cycle. A node analysis reads the rows
-of its own stage in order and takes each from the half that holds it.
+Each stage above 4 is held as two arrays, one for the lower and one for the
+upper half of its rows. An f or g step at output row r needs row r of both
+halves of its parent. Each array therefore has one read port and one write
+port, and each bank is read at one stage and row index per cycle. A node
+analysis reads the rows of the stage of the node in order, and takes each row
+from the half that holds it.
 
 The root step reads channel rows through the context port, which has one
-cycle of latency. It reads row r, then row r + N / 32, and writes output row
-r, so it takes two cycles per output row.
+cycle of latency. It reads row r and then row r + N / 32, and writes output
+row r, which takes two cycles per output row.
 
 Path state
 ~~~~~~~~~~
 
-For every path the decoder holds the 12-bit metric, nine bank pointers, nine
+For each path, the decoder holds the 12-bit metric, nine bank pointers, nine
 partial-sum pointers, the K decoded bits, and the state of the current node
 (hard decisions, current beta, the eight least reliable positions with their
 magnitudes, and the two penalty sums). A selection copies the metric, the
@@ -367,26 +385,27 @@ pointers, the decoded bits and the node state from the parent to each
 survivor in one cycle.
 
 The partial sums of the pending left children (2^s bits at stage s, 511
-bits per path) sit in eight slots of 16-bit rows, shared through the
-partial-sum pointers in the same way as the LLR banks. When a node ends, its
-beta is combined with the left partial sums of every ancestor up to the first
-one that is a left child (stage t), and the result is written to that
-ancestor's row in the path's own slot, one 16-bit row per cycle. Row r of the
-result reads row r of every stage in between (wrapped to that stage's rows)
-through the pointers, so the return takes 2^(t − 4) cycles for t above 4 and one cycle otherwise. The
-decoded bits of the node, u = beta G, are written to rows of 16 bits at the
-node's first bit index, through a 16-bit shift into two adjacent rows.
+bits per path) are held in eight slots of 16-bit rows, which are shared
+through the partial-sum pointers in the same way as the LLR banks. When a
+node ends, its beta is combined with the left partial sums of each ancestor up
+to the first one that is a left child (stage t). The result is written, one
+16-bit row per cycle, to the row of that ancestor in the slot that belongs to
+the path. Row r of the result reads row r of each stage in between (wrapped to
+the rows of that stage) through the pointers. The return therefore takes
+2^(t − 4) cycles for t above 4, and one cycle otherwise. The decoded bits of
+the node, u = beta G, are written to rows of 16 bits at the first bit index
+of the node, through a 16-bit shift into two adjacent rows.
 
 Selection
 ~~~~~~~~~
 
 The candidate metrics of a split are computed from the path state and
-presented to the sorter. The sorter compares every pair of candidates in its
-first stage. In its second stage it counts, for each candidate, the
-candidates ranked ahead of it, and picks the candidate of each rank below
-min(L, 2A). Equal metrics rank by the lower candidate index. The decoder
-copies the survivors' state in the cycle after the sorter output, so one
-selection takes three cycles, within the split-loop budget.
+presented to the sorter. The sorter compares each pair of candidates in its
+first stage. In its second stage, it counts for each candidate the candidates
+ranked ahead of it, and picks the candidate of each rank below min(L, 2A).
+Equal metrics rank by the lower candidate index. The decoder copies the state
+of the survivors in the cycle after the sorter output. One selection
+therefore takes three cycles, which is within the split-loop budget.
 
 .. list-table:: ``plw_pm_sort`` ports
    :header-rows: 1
@@ -408,28 +427,28 @@ selection takes three cycles, within the split-loop budget.
      - result ready, two cycles after ``valid_i``
    * - ``survivor_valid_o[L]``, ``survivor_o[L]``, ``metric_o[L]``
      - out
-     - survivor of each rank, its candidate index and metric; held until the
+     - survivor of each rank, its candidate index and metric, held until the
        next result
 
 CRC check
 ~~~~~~~~~
 
-At the start of a trial the CRC check loads the interleaver pattern through
-the context port, one entry per cycle, and stores for each decode index
+At the start of a trial, the CRC check loads the interleaver pattern through
+the context port, one entry per cycle. For each decode index, it stores
 either the payload remainder index A − 1 − Π(k) or the parity bit index
-Π(k) − A. It also decides, for each parity bit, whether every RNTI of the
-candidate agrees on it. The decoder sends three kinds of events in decode
-order: a permutation after every selection, the decoded bits of every node
-that has information bits, and a finish event after the last node. The
-check applies one permutation or one decoded bit per cycle to all paths, so
-the syndromes and fail flags follow the list exactly as in the algorithm. A
-bit whose interleaver entry has not arrived yet waits.
+Π(k) − A. It also decides, for each parity bit, whether all RNTIs of the
+candidate agree on it. The decoder sends three kinds of events in decode
+order: a permutation after each selection, the decoded bits of each node
+that has information bits, and a finish event after the last node. The check
+applies one permutation or one decoded bit per cycle to all paths, and the
+syndromes and fail flags thereby follow the list in the same way as in the
+algorithm. A bit waits if its interleaver entry has not arrived yet.
 
-The queue holds four events. When it is full, the decoder holds its next
-selection or node end, so no event is lost. When every active path is
-flagged, the check raises its early-stop flag and the decoder ends the trial
-with ``EARLY_STOP``. On the finish event the check compares every unflagged
-path with every RNTI of the candidate and returns the lowest passing list
+The event queue holds four events. When it is full, the decoder holds back its
+next selection or node end, and no event is lost. When all active paths are
+flagged, the check raises its early-stop flag, and the decoder ends the trial
+with ``EARLY_STOP``. On the finish event, the check compares each unflagged
+path with each RNTI of the candidate and returns the lowest passing list
 index with its lowest passing RNTI entry.
 
 .. list-table:: ``plw_crc_check`` ports
@@ -452,7 +471,7 @@ index with its lowest passing RNTI entry.
      - event queue
    * - ``early_stop_o``
      - out
-     - every active path is flagged
+     - all active paths are flagged
    * - ``result_valid_o``, ``result_o``
      - out
      - result of the finish event, held until the next start or clear
@@ -468,25 +487,25 @@ must stay valid and unchanged until then. ``busy_o`` is high from the start
 of a trial until its outcome is accepted.
 
 Aborts act on commands, not on tags, because two commands in the block can
-share a tag. Every trial carries the skip controller's bank of its command
-(``occ_bank`` of the trial descriptor), and the skip controller holds
-``aborted_i`` high for a bank from the cycle after the abort until that
-command's summary is made. A running trial whose bank is marked ends in the
+share a tag. Each trial carries the skip-controller bank of its command
+(``occ_bank`` of the trial descriptor). The skip controller holds
+``aborted_i`` high for a bank from the cycle after the abort until the summary
+of that command is made. A running trial whose bank is marked ends in the
 next cycle with ``ABORTED``, and a trial whose bank is marked when it starts
 ends at once with ``ABORTED``. A trial of the other bank runs to its end,
-whatever its tag. Every trial of a command returns its outcome before the
-command's summary, so a bank that is used again starts unmarked. Outcomes
-other than ``HIT`` carry zero metric, RNTI index and bits.
+whatever its tag. Because all trials of a command return their outcomes
+before the summary of the command, a bank that is used again starts unmarked.
+Outcomes other than ``HIT`` carry zero metric, RNTI index and bits.
 
 Timing
 ~~~~~~
 
 The three decoder units were synthesized and timed alone by ``make
-build/synth/plw_list_dec/done`` (and likewise for the other two), the unit
-step of ``make synth``, at the slow corner against the 2,713 ps clock before
-placement. Slack is in picoseconds. The worst path includes the 40 % port
-budgets of the block constraints, and the internal path runs from register
-to register.
+build/synth/plw_list_dec/done`` (and likewise for the other two), which is the
+unit step of ``make synth``. They were timed at the slow corner against the
+2,713 ps clock before placement, and slack is given in picoseconds. The worst
+path includes the 40 % port budgets of the block constraints, and the
+internal path runs from register to register.
 
 .. list-table:: Decoder units at the slow corner (``make synth`` unit step)
    :header-rows: 1
@@ -526,51 +545,51 @@ to register.
 
 The f or g step is the longest register-to-register path of the decoder. It
 runs from the bank read selects, which are registered when the instruction
-is dispatched, through the row and stage multiplexers of every bank, the
-path's bank select, the f or g lanes with clipping, to the row write of the
-path's own bank. The stage, row mask and bank of every path are registered
-at dispatch because the first synthesis, which decoded them from the
-instruction in the same cycle, missed the clock by 86.6 ps on this path. No
-pointer that they read can change between dispatch and use, and an assertion
-checks this in simulation.
+is dispatched, through the row and stage multiplexers of each bank, the bank
+select of the path and the f or g lanes with clipping, to the row write of
+the bank that belongs to the path. The stage, row mask and bank of each path
+are registered at dispatch, because the first synthesis, which decoded them
+from the instruction in the same cycle, missed the clock by 86.6 ps on this
+path. No pointer that they read can change between dispatch and use, and an
+assertion checks this in simulation.
 
 The worst path with port budgets is an abort input that stops the trial and
 withdraws the sorter request in the same cycle. It gets only 20 % of the
 cycle because it runs from a unit input to a unit output, and both ends are
 registers of other units at the top level. The table was measured when the
-abort was an 8-bit tag compared with the running trial's tag. The abort is
-now the bank mark ``aborted_i``, selected by a registered bank bit, and the
+abort was an 8-bit tag compared with the tag of the running trial. The abort
+is now the bank mark ``aborted_i``, selected by a registered bank bit, and the
 unit has not been synthesized again since that change.
 
 Storage
 ~~~~~~~
 
 Each path bank (4,088 bits) and each partial-sum slot (511 bits) stays in
-flops, below the 4,096-bit size at which an array must sit behind a RAM
-wrapper. In the synthesized ``plw_list_dec`` the 32,704 LLR flops take
-11,921 µm² of the 52,443 µm² total, and the banks' generic gates are 25 %
-of the unit's 290,897 before mapping. The same LLRs would fit in about 46
-``fakeregfile_32x46`` macros of 102 µm² each (the lower and upper halves of
-eight paths at 1,024 bits per row), about 4,700 µm² by the macro outline,
-which was not synthesized.
+flops, and both are below the 4,096-bit size at which an array must sit behind
+a RAM wrapper. In the synthesized ``plw_list_dec``, the 32,704 LLR flops take
+11,921 µm² of the 52,443 µm² total, and the generic gates of the banks are
+25 % of the 290,897 of the unit before mapping. The same LLRs would fit in
+about 46 ``fakeregfile_32x46`` macros of 102 µm² each (the lower and upper
+halves of eight paths at 1,024 bits per row), which is about 4,700 µm² by the
+macro outline. This macro version was not synthesized.
 
-The flops are kept for three reasons. The f or g step meets the clock with
-457 ps to spare. A register file returns its read data one cycle late, so
-every f or g step below the root would take one cycle more, which is about
-100 cycles on the worst trial and about 1,170 of the 1,250 cycles at L = 8.
-The macros would also add 46 blocks to place next to logic that reads all of
-them in every step. Because every stage above 4 is already split into a
-lower and an upper array with one read and one write port each, moving the
-banks behind ``plw_ram_1r1w`` needs only the one-cycle read pipeline, with no
-change to the access pattern.
+The flops are kept for three reasons. First, the f or g step meets the clock
+with 457 ps to spare. Second, a register file returns its read data one cycle
+late, and each f or g step below the root would take one cycle more. That is
+about 100 cycles on the worst trial, and about 1,170 of the 1,250 cycles at
+L = 8. Third, the macros would add 46 blocks to place next to logic that
+reads all of them in each step. If you move the banks behind
+``plw_ram_1r1w``, you need only the one-cycle read pipeline, with no change to
+the access pattern, because each stage above 4 is already split into a lower
+and an upper array with one read and one write port each.
 
 Synthesis size
 ~~~~~~~~~~~~~~
 
 Before the partial sums were stored by row, the flat decoder came to 356,054
-generic gates and ABC did not finish within 30 minutes. With the hierarchy
+generic gates, and ABC did not finish within 30 minutes. With the hierarchy
 kept through mapping, the generic gate count per submodule is as follows
-(``generic_stat.txt`` of the unit step).
+(from ``generic_stat.txt`` of the unit step).
 
 .. list-table:: Generic gates of ``plw_list_dec`` per submodule
    :header-rows: 1
@@ -613,34 +632,42 @@ kept through mapping, the generic gate count per submodule is as follows
      - 290,897
 
 Most of the saving is in the partial sums. A survivor used to copy all 511
-bits of its parent's partial sums, and every node end evaluated the return
-network of every stage at once. Now a survivor copies nine 3-bit pointers,
-and a node end writes one 16-bit row per cycle. Splitting every bank into two
+bits of the partial sums of its parent, and each node end evaluated the return
+network of all stages at once. Now a survivor copies nine 3-bit pointers, and
+a node end writes one 16-bit row per cycle. Splitting each bank into two
 single-port halves removed the second read multiplexer of each bank. The
-unit synthesizes in 16 minutes, most of it in ABC.
+unit synthesizes in 16 minutes, most of them in ABC.
 
 Verification
 ~~~~~~~~~~~~
 
-``make test-list_dec`` runs the decoder, sorter and CRC check together on
-trials that the reference model encodes, passes through AWGN, quantizes and
-rate-recovers, with the expected outcome from the model's decoder. The
-testbench plays the rate recovery side of the two contexts, stalls the
-outcome at random, and compares result, RNTI index, metric and decoded bits
-of every trial, the number of selections of every trial that runs to the
-end, and the walker's instructions and the decode length as described under
-Legal codes. The trials cover every list size, N = 64 (built directly,
-because no DCI size reaches it through rate matching) and N = 128 to 512 in
-all three rate-matching modes, noise-only trials, several RNTIs per
-candidate, an RNTI set that misses the sent RNTI, two paths that pass the
-CRC for different RNTIs, random trials with coarse and saturating LLR
-scales, an abort in the middle of a trial followed by a trial of the same
-command, which ends at once, a trial of the other bank with the same tag,
-which decodes in full also when the first bank is marked during it, and a
-trial of the first bank after its mark is cleared, a reset in the middle of a trial, and the worst trial at each list
-size. N = 32 cannot carry the smallest K of 36 and is not tested. The same
-trials run a second time with a two-entry CRC queue, so that the decoder
-waits on a full queue, which the four-entry queue never fills in these
-trials. ``make test-list_dec-codes`` then decodes every legal code at every
-list size with the four-entry queue. Both targets are part of ``make
-test``.
+You run ``make test-list_dec`` to test the decoder, sorter and CRC check
+together on trials that the reference model encodes, passes through AWGN,
+quantizes and rate-recovers. The expected outcome comes from the decoder of
+the model. The testbench plays the rate recovery side of the two contexts and
+stalls the outcome at random. For each trial, it compares the result, RNTI
+index, metric and decoded bits. It also compares the number of selections of
+each trial that runs to the end, and the instructions of the walker and the
+decode length as described under Legal codes. The trials cover:
+
+* each list size
+* N = 64 (built directly, because no DCI size reaches it through rate
+  matching), and N = 128 to 512 in all three rate-matching modes
+* noise-only trials
+* several RNTIs per candidate
+* an RNTI set that misses the sent RNTI
+* two paths that pass the CRC for different RNTIs
+* random trials with coarse and saturating LLR scales
+* an abort in the middle of a trial, followed by a trial of the same command,
+  which ends at once
+* a trial of the other bank with the same tag, which decodes in full also
+  when the first bank is marked during it
+* a trial of the first bank after its mark is cleared
+* a reset in the middle of a trial
+* the worst trial at each list size
+
+N = 32 cannot carry the smallest K of 36 and is not tested. The same trials
+run a second time with a two-entry CRC queue to make the decoder wait on a
+full queue, because the four-entry queue does not fill in any of these
+trials. ``make test-list_dec-codes`` then decodes each legal code at each
+list size with the four-entry queue. Both targets are part of ``make test``.

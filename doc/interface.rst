@@ -4,23 +4,24 @@ Plaster-WUS interface specification
 Plaster-WUS searches one PDCCH monitoring occasion at a time for the downlink
 control information (DCI) addressed to the handset. You configure CORESETs,
 search space sets, DCI size classes and RNTIs over APB, commit the
-configuration, and push one command per occasion. For every command the block
-enumerates the candidates of the monitored search space sets, reads their soft
-bits from the demodulator's LLR buffer, descrambles and rate-recovers them,
-decodes them with a CRC-aided list decoder, and writes a 64-byte record for
-every DCI found and one summary record per command into a ring in system
-memory. In wake-up mode it also searches the format 2_6 candidates in a
-learned order and tells the power controller whether to wake up.
+configuration, and push one command per occasion. For each command, the block
+enumerates the candidates of the monitored search space sets, reads their
+soft bits from the LLR buffer of the demodulator, descrambles and
+rate-recovers them, and decodes them with a CRC-aided list decoder. It writes
+a 64-byte record for each DCI found, and one summary record per command, into
+a ring in system memory. In wake-up mode, it also searches the format 2_6
+candidates in a learned order and tells the power controller whether to wake
+up.
 
-Everything in this document is visible at the ports and registers. The decoding
-algorithm, which fixes the decoded bits and metrics bit for bit, is given in
-the document *Plaster-WUS decoder algorithm*.
+Everything that this document specifies can be observed at the ports and
+registers. The decoding algorithm, which fixes the decoded bits and metrics
+bit for bit, is given in the document *Plaster-WUS decoder algorithm*.
 
 Ports
 -----
 
 The top level is ``plw_top``. The request and response structs of each
-interface are type parameters whose defaults are in ``plw_pkg``.
+interface are type parameters, with their defaults in ``plw_pkg``.
 
 .. list-table::
    :header-rows: 1
@@ -40,7 +41,8 @@ interface are type parameters whose defaults are in ``plw_pkg``.
    * - ``test_enable_i``
      - in
      - logic
-     - forces the decoder clock gate open (scan); tie low in operation
+     - forces the decoder clock gate open (scan), and you tie it low in
+       operation
    * - ``apb_req_i``, ``apb_rsp_o``
      - in, out
      - ``plw_apb_req_t``, ``plw_apb_rsp_t``
@@ -48,7 +50,8 @@ interface are type parameters whose defaults are in ``plw_pkg``.
    * - ``llr_req_o``, ``llr_rsp_i``
      - out, in
      - ``plw_llr_req_t``, ``plw_llr_rsp_t``
-     - LLR buffer read port: ``en``, ``addr`` (10 bits), ``data`` (128 bits)
+     - LLR buffer read port with ``en``, ``addr`` (10 bits) and ``data``
+       (128 bits)
    * - ``axi_req_o``, ``axi_rsp_i``
      - out, in
      - ``plw_axi_req_t``, ``plw_axi_rsp_t``
@@ -60,7 +63,8 @@ interface are type parameters whose defaults are in ``plw_pkg``.
    * - ``irq_o``
      - out
      - logic
-     - level interrupt, ``INT_STATUS & INT_ENABLE`` non-zero
+     - level interrupt, asserted while ``INT_STATUS & INT_ENABLE`` is
+       non-zero
 
 .. list-table:: Parameters
    :header-rows: 1
@@ -70,16 +74,16 @@ interface are type parameters whose defaults are in ``plw_pkg``.
      - Description
    * - ``LLR_ADDR_WIDTH``
      - 10
-     - LLR buffer beat address width; must match the port struct
+     - LLR buffer beat address width, which must match the port struct
    * - ``LLR_READ_LATENCY``
      - 2
      - cycles from a read enable to its data
    * - ``AXI_ADDR_WIDTH``
      - 32
-     - AXI address width; must match the port struct
+     - AXI address width, which must match the port struct
    * - ``AXI_ID_WIDTH``, ``AXI_ID``
      - 4, 0
-     - width and value of the one AXI ID the block uses
+     - width and value of the single AXI ID that the block uses
    * - ``AXI_MAX_OUTSTANDING``
      - 4
      - bursts in flight without a write response
@@ -91,68 +95,71 @@ interface are type parameters whose defaults are in ``plw_pkg``.
      - decodes per occasion after duplicate merging
    * - ``LIST_MAX``
      - 8
-     - largest list size, 2, 4 or 8; the decoder, the path-metric sorter and
+     - largest list size, 2, 4 or 8. The decoder, the path-metric sorter and
        the CRC check hold this many paths, and a commit of a larger
-       ``GLOBAL.LIST_SIZE`` is refused with code 1
+       ``GLOBAL.LIST_SIZE`` is refused with code 1.
 
 Reset
 -----
 
-Every register, queue, table, history entry and pointer returns to its reset
-value when ``rst_ni`` is asserted, and the whole block is one reset domain. The
-internal reset is released two rising clock edges after ``rst_ni`` rises.
-While the internal reset is asserted, ``PREADY`` and ``PSLVERR`` are low, so no
-APB transfer is accepted, and ``llr_req_o.en``, ``axi_req_o.aw_valid``,
-``axi_req_o.w_valid``, ``axi_req_o.b_ready``, ``pwr_req_o.valid`` and ``irq_o``
-are low, so no transfer is issued or accepted on the other ports. An APB access
-may start in the first cycle after the internal reset ends and is served
-normally. An access whose setup phase falls in reset is decoded in the first
-cycle after the reset ends, so it takes one wait state more than it would
+All registers, queues, tables, history entries and pointers return to their
+reset values when ``rst_ni`` is asserted, and the whole block is one reset
+domain. The internal reset is released two rising clock edges after
+``rst_ni`` rises. While the internal reset is asserted, ``PREADY`` and
+``PSLVERR`` are low, and no APB transfer is accepted. ``llr_req_o.en``,
+``axi_req_o.aw_valid``, ``axi_req_o.w_valid``, ``axi_req_o.b_ready``,
+``pwr_req_o.valid`` and ``irq_o`` are also low, and no transfer is issued or
+accepted on the other ports. You may start an APB access in the first cycle
+after the internal reset ends, and it is served normally. If the setup phase
+of an access falls in reset, the access is decoded in the first cycle after
+the reset ends and therefore takes one wait state more than it would
 otherwise.
 
-A reset in the middle of a decode discards every command, candidate, record and
-decision in the block. AXI bursts that were in flight are abandoned, so the
-testbench's memory may hold a partly written slot; ``RING_WR_PTR`` is zero
-after reset and software must treat the ring as empty. You must hold the LLR
-buffer and the power controller in reset with the block, or drop the
-transactions that were in flight.
+A reset in the middle of a decode discards all commands, candidates, records
+and decisions in the block. AXI bursts that were in flight are abandoned, and
+the testbench memory may therefore hold a partly written slot. ``RING_WR_PTR``
+is zero after reset, and your software must treat the ring as empty. You must
+hold the LLR buffer and the power controller in reset with the block, or drop
+the transactions that were in flight.
 
 APB access
 ----------
 
-Every access completes with ``PREADY`` high after zero or more wait states. A
+Each access completes with ``PREADY`` high after zero or more wait states. A
 write to ``CTRL`` with ``COMMIT`` set may take up to 16 wait states while the
-configuration is checked; every other access takes none. ``PSLVERR`` is
-returned, and nothing changes, for an access to an unmapped address, a write to
-a read-only register and a write to ``RING_BASE`` or ``RING_SIZE`` while the
-report writer is not idle. ``PSLVERR`` is also returned for a push to a full
-queue, a commit into a full queue and a commit while another is pending; these
-have the side effects listed below. ``PSTRB`` selects the bytes written; a byte
-whose strobe is low keeps its value. Reserved bits read as zero and ignore
-writes. ``PPROT`` is ignored.
+configuration is checked, and all other accesses take none.
 
-The block decodes each transfer in its setup phase, so the report writer is
-judged idle or not in that cycle. A record that reaches the writer during the
-access phase of an accepted ``RING_BASE`` or ``RING_SIZE`` write waits until
-the write is done.
+``PSLVERR`` is returned, and nothing changes, when you access an unmapped
+address, write a read-only register, or write ``RING_BASE`` or ``RING_SIZE``
+while the report writer is not idle. ``PSLVERR`` is also returned for a push
+to a full queue, a commit into a full queue and a commit while another is
+pending, and these three have the side effects described below. ``PSTRB``
+selects the bytes written, and a byte whose strobe is low keeps its value.
+Reserved bits read as zero and ignore writes. ``PPROT`` is ignored.
+
+The block decodes each transfer in its setup phase, and whether the report
+writer is idle is judged in that cycle. A record that reaches the writer
+during the access phase of an accepted ``RING_BASE`` or ``RING_SIZE`` write
+waits until the write is done.
 
 Configuration and commit
 ------------------------
 
 The configuration registers (address ``0x100`` and above) are shadow
-registers. Writes change only the shadow copy, and reads return it. A write to
-``CTRL`` with ``COMMIT`` set checks the shadow configuration. When the check
-passes, the shadow is copied into a pending bank, ``STATUS.COMMIT_PENDING`` is
-set and a commit marker is placed in the occasion queue behind the commands
-already pushed. When the marker leaves the queue, the pending bank becomes the
-active configuration, the epoch count (``STATUS.EPOCH``) advances by one and
-``COMMIT_PENDING`` clears. A command is searched with the active configuration
-at the time it leaves the queue, so every command pushed before a commit uses
-the old configuration, every command pushed after it uses the new one, and
-shadow writes made after the commit never reach the committed set.
+registers. Your writes change only the shadow copy, and reads return it. When
+you write ``CTRL`` with ``COMMIT`` set, the shadow configuration is checked.
+When the check passes, the shadow is copied into a pending bank,
+``STATUS.COMMIT_PENDING`` is set, and a commit marker is placed in the
+occasion queue behind the commands already pushed. When the marker leaves the
+queue, the pending bank becomes the active configuration, the epoch count
+(``STATUS.EPOCH``) advances by one, and ``COMMIT_PENDING`` clears. A command
+is searched with the configuration that is active at the time it leaves the
+queue. All commands pushed before a commit therefore use the old
+configuration, all commands pushed after it use the new one, and shadow
+writes made after the commit do not reach the committed set.
 
-A commit is refused, leaving the queue and the configuration in force
-unchanged, in these cases:
+A commit is refused in the following cases, which leave the queue and the
+configuration in force unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -174,17 +181,24 @@ unchanged, in these cases:
      - code of the first failing check
      - ``CFG_ERROR``
 
-The three cases are tested in the order of the table, so a commit while
-another is pending returns code 15 even if its shadow would also fail a check,
-and a refused commit answers without wait states. The other bits of the same
-``CTRL`` write still take effect.
+The three cases are tested in the order of the table. A commit while another
+is pending therefore returns code 15 even if its shadow would also fail a
+check, and a refused commit answers without wait states. The other bits of
+the same ``CTRL`` write still take effect.
+
 A commit that passes clears ``CFG_ERROR`` to zero. The checks run in the order
-of the table below, each over its entries in increasing index, and the first
-one that fails is reported with the entry's index in ``CFG_ERROR.INDEX``: the
-CORESET for codes 2 to 7, the search space set for codes 8, 9 and 11, the size
-class for codes 10, 13 and 14, the second flagged RNTI entry for code 12, and
-0 for codes 1 and 15. Only enabled CORESETs and search space sets, and the
-size classes that an enabled set monitors, are checked.
+of the table below, each over its entries in increasing index. The first check
+that fails is reported, with the index of the failing entry in
+``CFG_ERROR.INDEX``. That index is:
+
+* the CORESET for codes 2 to 7
+* the search space set for codes 8, 9 and 11
+* the size class for codes 10, 13 and 14
+* the second flagged RNTI entry for code 12
+* 0 for codes 1 and 15
+
+Only enabled CORESETs and search space sets, and the size classes that an
+enabled set monitors, are checked.
 
 .. list-table:: Configuration checks
    :header-rows: 1
@@ -241,20 +255,26 @@ size classes that an enabled set monitors, are checked.
        above 5, or ``WAKE_POSITION`` + 1 + ``DORMANCY_BITS`` above
        ``PAYLOAD_SIZE``
 
-The commit also records whether the wake-up part of the configuration
-changes: ``WAKE_CTRL``, any RNTI entry's ``PS_RNTI`` flag, or its value where
-the flag is set, or any field of a search space set whose ``WAKE_UP`` bit is
-set before or after the commit, enabled or not. When such a commit takes effect, the wake-up history is
-cleared (see Wake-up mode).
+The commit also records whether it changes the wake-up part of the
+configuration, which consists of the following:
+
+* ``WAKE_CTRL``
+* the ``PS_RNTI`` flag of any RNTI entry, or its value where the flag is set
+* any field of a search space set whose ``WAKE_UP`` bit is set before or after
+  the commit, enabled or not
+
+When such a commit takes effect, the wake-up history is cleared (see Wake-up
+mode).
 
 Occasion commands
 -----------------
 
 You write a command into ``CMD0`` and ``CMD1`` and then write 1 to
 ``CMD_PUSH.PUSH``. The queue holds ``OCC_QUEUE_DEPTH`` entries, each a command
-or a commit marker, and entries leave it in the order they entered. A push to
-a full queue returns ``PSLVERR``, drops the command and sets ``QUEUE_OVERFLOW``
-in ``INT_STATUS``. The staging registers keep their values after a push.
+or a commit marker, and entries leave it in the order they entered. If you
+push to a full queue, the push returns ``PSLVERR``, the command is dropped,
+and ``QUEUE_OVERFLOW`` is set in ``INT_STATUS``. The staging registers keep
+their values after a push.
 
 .. list-table:: Command fields
    :header-rows: 1
@@ -270,7 +290,7 @@ in ``INT_STATUS``. The staging registers keep their values after a push.
      - slot number in the frame, 0 to 10 × 2^μ − 1
    * - ``CORESET``
      - 2
-     - CORESET of the occasion; every candidate of the command lies in it
+     - CORESET of the occasion, which contains all candidates of the command
    * - ``SEARCH_SPACE_MASK``
      - 10
      - search space sets monitored in this occasion
@@ -287,10 +307,11 @@ in ``INT_STATUS``. The staging registers keep their values after a push.
      - 1
      - the occasion is the last of its window
 
-Each command that was accepted produces exactly one summary record, even if it
-fails its own checks, is flushed or is aborted. A command fails, with status
-``CMD_ERROR``, no candidates and a raw count of 0 in its summary, when the
-first of these applies (a ``CORESET`` value of 3 counts as disabled):
+Each accepted command produces one summary record, and only one, even if it
+fails the command checks, is flushed or is aborted. A command fails, with
+status ``CMD_ERROR``, no candidates and a raw count of 0 in its summary, when
+the first of these checks applies (a ``CORESET`` value of 3 counts as
+disabled):
 
 .. list-table:: Command checks
    :header-rows: 1
@@ -320,21 +341,22 @@ first of these applies (a ``CORESET`` value of 3 counts as disabled):
      - ``CANDIDATE_LIMIT``
      - more than 64 candidates remain to decode after duplicate merging
 
-A write to ``CTRL.FLUSH`` marks every command then in the queue as flushed.
-Commit markers are not affected and take effect in their place. A flushed
-command leaves the queue in its turn and produces only its summary record,
-with status ``FLUSHED``, no candidates, and the epoch in force at its place in
-the queue. A command that leaves the queue in the same cycle as the flush
-write is not flushed.
+If you write ``CTRL.FLUSH``, all commands in the queue at that time are
+marked as flushed. Commit markers are not affected and take effect in their
+place. A flushed command leaves the queue in its turn and produces only its
+summary record, which has status ``FLUSHED``, no candidates, and the epoch in
+force at its place in the queue. A command that leaves the queue in the same
+cycle as the flush write is not flushed.
 
 Candidates
 ----------
 
-The candidates of a command are numbered in this order, which is the raw
-candidate index used in every record: search space set in increasing index
-(masked sets only), then aggregation level 1, 2, 4, 8, 16, then size class in
-increasing index (classes in the set's ``CLASS_MASK``), then candidate index
-m from 0 to M − 1, where M is the set's count for that level.
+The candidates of a command are numbered in the order below, and this number
+is the raw candidate index used in all records. They are ordered by search
+space set in increasing index (masked sets only), then by aggregation level
+1, 2, 4, 8, 16, then by size class in increasing index (classes in
+``CLASS_MASK`` of the set), and then by candidate index m from 0 to M − 1,
+where M is the count of the set for that level.
 
 For candidate m at aggregation level L in CORESET p with N_CCE = ``NUM_GROUPS``
 × ``DURATION`` CCEs, the first CCE follows TS 38.213 section 10.1 with
@@ -343,8 +365,8 @@ n_CI = 0:
    first CCE = L × ((Y + ⌊m × N_CCE / (L × M)⌋) mod ⌊N_CCE / L⌋)
 
 Y is 0 for a common set. For a UE-specific set, Y = (A_p^(n+1) × C-RNTI) mod
-65,537, with n the command's slot and A_p equal to 39,827, 39,829 and 39,839
-for CORESET 0, 1 and 2.
+65,537, with n the slot of the command and A_p equal to 39,827, 39,829 and
+39,839 for CORESET 0, 1 and 2.
 
 A candidate is ``INFEASIBLE`` when L is above N_CCE, or when K = A + 24 is
 above E = 108 × L, with A the payload size of its class. Its first CCE is
@@ -353,40 +375,43 @@ then reported as zero.
 A feasible candidate is a ``DUPLICATE`` of the first earlier feasible,
 non-duplicate candidate of the same command with the same first CCE,
 aggregation level, size class and scrambling kind (common or UE-specific, see
-Descrambling). The earlier candidate absorbs the duplicate's search space set
-into its set mask and the duplicate's RNTIs into its RNTI set, and it stays a
-wake-up candidate only if both are. The remaining candidates are the decodes
-of the command. The RNTI set of a candidate is the set's ``RNTI_MASK`` and the
-class's ``RNTI_MASK`` over the enabled RNTI entries.
+Descrambling). The earlier candidate adds the search space set of the
+duplicate to its set mask and the RNTIs of the duplicate to its RNTI set. It
+stays a wake-up candidate only if both are wake-up candidates. The remaining
+candidates are the decodes of the command. The RNTI set of a candidate is the
+set's ``RNTI_MASK`` and the class's ``RNTI_MASK`` over the enabled RNTI
+entries.
 
 LLR buffer
 ----------
 
-The demodulator writes the occasion's CORESET as one row per OFDM symbol. A row
-holds the CORESET's PRBs in increasing frequency with 18 LLRs per PRB, the two
-LLRs of each of the nine data resource elements in increasing subcarrier order
-(subcarriers 0, 2, 3, 4, 6, 7, 8, 10 and 11; the DM-RS on 1, 5 and 9 is
-removed). A row starts on a beat. With N_PRB = 6 × ``NUM_GROUPS`` the row
-stride is N_PRB + ⌈N_PRB / 8⌉ beats, and symbol l starts at beat ``LLR_BASE``
-+ l × stride. LLR j of a row is byte j mod 16 (bits 8(j mod 16) + 7 down to
-8(j mod 16)) of beat ⌊j / 16⌋ of the row. An LLR is 8-bit two's complement,
-positive when the bit is more likely 0, and −128 is read as −127.
+The demodulator writes the CORESET of the occasion as one row per OFDM symbol.
+A row holds the PRBs of the CORESET in increasing frequency with 18 LLRs per
+PRB, which are the two LLRs of each of the nine data resource elements in
+increasing subcarrier order (subcarriers 0, 2, 3, 4, 6, 7, 8, 10 and 11, with
+the DM-RS on 1, 5 and 9 removed). A row starts on a beat. With N_PRB =
+6 × ``NUM_GROUPS``, the row stride is N_PRB + ⌈N_PRB / 8⌉ beats, and symbol l
+starts at beat ``LLR_BASE`` + l × stride. LLR j of a row is byte j mod 16
+(bits 8(j mod 16) + 7 down to 8(j mod 16)) of beat ⌊j / 16⌋ of the row. An
+LLR is 8-bit two's complement, positive when the bit is more likely 0, and
+−128 is read as −127.
 
 The read port has no stall and no error. Data for a read enabled at cycle t is
 on ``llr_rsp_i.data`` at cycle t + ``LLR_READ_LATENCY``.
 
 The buffer cannot wait for the block. When no candidate of an accepted command
-can be fetched any more and every read issued for it has returned, the block
-writes the command's tag to ``LLR_RELEASE.TAG``, increments
+can be fetched any more and all reads issued for it have returned, the block
+writes the tag of the command to ``LLR_RELEASE.TAG``, increments
 ``LLR_RELEASE.COUNT`` and sets ``INT_STATUS.LLR_RELEASE``. Releases come in
-queue order, for every accepted command, including those that read nothing
-(command errors, flushed commands, commands whose candidates are all skipped).
-You must not overwrite a command's part of the buffer before its release.
+queue order for all accepted commands, including those that read nothing
+(command errors, flushed commands, commands whose candidates are all
+skipped). You must not overwrite the part of the buffer that a command uses
+before its release.
 
 REG bundles and transmit order
 ------------------------------
 
-REGs of a CORESET are numbered time first: REG r lies in PRB ⌊r / D⌋ and
+REGs of a CORESET are numbered time first. REG r lies in PRB ⌊r / D⌋ and
 symbol r mod D of the CORESET, with D = ``DURATION``. Bundle b of size L_B
 (``BUNDLE_SIZE``) holds REGs b × L_B to b × L_B + L_B − 1. CCE j holds the
 bundles f(6j / L_B + i) for i from 0 to 6 / L_B − 1, where f(x) = x for a
@@ -396,60 +421,61 @@ R), x = cR + r with r in 0 to R − 1 and c in 0 to C − 1 maps to
 f(x) = (rC + c + ``SHIFT_INDEX``) mod (N_REG / L_B).
 
 The E = 108 × L soft bits of a candidate are taken in the order of TS 38.211
-section 7.3.2.5: for each symbol of the CORESET in turn, every PRB that one
-of the candidate's REGs occupies in that symbol, in increasing frequency, with
-its 18 LLRs in row order.
+section 7.3.2.5. For each symbol of the CORESET in turn, the PRBs that REGs of
+the candidate occupy in that symbol are taken in increasing frequency, each
+with its 18 LLRs in row order.
 
 Descrambling
 ------------
 
 Soft bit i of a candidate (i from 0) is negated when bit i of the scrambling
 sequence c of TS 38.211 section 5.2.1 is 1, after −128 has been read as −127.
-The sequence starts at bit 0 for every candidate, with c_init = (n_RNTI ×
+The sequence starts at bit 0 for each candidate, with c_init = (n_RNTI ×
 2^16 + n_ID) mod 2^31. n_ID is ``SCRAMBLING_ID`` when ``SCRAMBLING_ID_VALID``
 is set for the CORESET, and ``GLOBAL.CELL_ID`` otherwise. n_RNTI is the C-RNTI
 for a UE-specific set in a CORESET with ``SCRAMBLING_ID_VALID``, and 0
-otherwise; such candidates have UE-specific scrambling, all others common
-scrambling.
+otherwise. Candidates of a UE-specific set in such a CORESET have UE-specific
+scrambling, and all other candidates have common scrambling.
 
 Rate recovery and code construction
 -----------------------------------
 
-The payload size A of the candidate's class gives K = A + 24, and E = 108 ×
-L. The mother code length N = 2^n follows TS 38.212 section 5.3.1 with
-n_max = 9 and n_min = 5. The E soft bits e_k are combined into N positions of
-the rate-matching buffer per TS 38.212 section 5.4.1.2:
+The payload size A of the class of the candidate gives K = A + 24, and
+E = 108 × L. The mother code length N = 2^n follows TS 38.212 section 5.3.1
+with n_max = 9 and n_min = 5. The E soft bits e_k are combined into N
+positions of the rate-matching buffer per TS 38.212 section 5.4.1.2, in one
+of three modes:
 
-* repetition, when E ≥ N: e_k adds to position k mod N;
-* puncturing, when E < N and 16K ≤ 7E: e_k goes to position k + N − E, and the
-  first N − E positions are 0;
-* shortening, otherwise: e_k goes to position k, and the last N − E positions
-  are +127.
+* In repetition (E ≥ N), e_k adds to position k mod N.
+* In puncturing (E < N and 16K ≤ 7E), e_k goes to position k + N − E, and the
+  first N − E positions are 0.
+* In shortening (all other cases), e_k goes to position k, and the last N − E
+  positions are +127.
 
 Sums are exact and then clipped to −127 to +127. Position j of the buffer is
 codeword bit J(j) of the sub-block interleaver of TS 38.212 section 5.4.1.1.
 The frozen set follows TS 38.212 sections 5.3.1.2 and 5.4.1.1 with no parity
-check bits: the punctured or shortened positions and the extra pre-frozen
+check bits. The punctured or shortened positions and the extra pre-frozen
 positions of the puncturing case are frozen first, and the K most reliable of
-the rest carry information. The K bits (payload, then 24 CRC bits) are
-interleaved per TS 38.212 section 5.3.1.1 with K_IL,max = 164 and placed on
-the information positions in increasing index.
+the remaining positions carry information. The K bits (payload, then 24 CRC
+bits) are interleaved per TS 38.212 section 5.3.1.1 with K_IL,max = 164 and
+placed on the information positions in increasing index.
 
-The CRC is CRC24C over 24 ones followed by the payload; the last 16 CRC bits
-are XORed with the RNTI, most significant bit first. A candidate passes for
-RNTI entry r when the decoded word satisfies the CRC with r's value.
+The CRC is CRC24C over 24 ones followed by the payload, and the last 16 CRC
+bits are XORed with the RNTI, most significant bit first. A candidate passes
+for RNTI entry r when the decoded word satisfies the CRC with the value of r.
 
 Trial order and dispositions
 ----------------------------
 
-Commands are processed in queue order and the candidates of one command are
+Commands are processed in queue order, and the candidates of one command are
 decoded before those of the next. Within a command, the decodes of normal
-candidates run first, in raw index order, then the wake-up candidates in the
-order given under Wake-up mode. The decoder works on one candidate at a time,
-so records come out in this order.
+candidates run first, in raw index order, and then the wake-up candidates in
+the order given under Wake-up mode. The decoder works on one candidate at a
+time, and records therefore come out in this order.
 
-Every candidate of a command receives exactly one disposition, written into
-the summary record:
+Each candidate of a command receives one disposition, and only one, which is
+written into the summary record. The dispositions are:
 
 .. list-table::
    :header-rows: 1
@@ -459,13 +485,14 @@ the summary record:
      - Meaning
    * - 1
      - ``HIT``
-     - decoded, CRC passed for an RNTI of the candidate; a DCI record was written
+     - decoded and passed the CRC for an RNTI of the candidate, and a DCI
+       record was written
    * - 2
      - ``CRC_FAIL``
      - decoded, no path passed
    * - 3
      - ``EARLY_STOP``
-     - decoding ended because every path had failed a CRC bit
+     - decoding ended because all paths had failed a CRC bit
    * - 4
      - ``DUPLICATE``
      - same CCEs, size class and scrambling as an earlier candidate
@@ -474,13 +501,15 @@ the summary record:
      - the aggregation level does not fit the CORESET, or K > E
    * - 6
      - ``FOUND``
-     - wake-up candidate not tried, the 2_6 DCI was found in this occasion
+     - wake-up candidate not tried because the 2_6 DCI was found in this
+       occasion
    * - 7
      - ``BUDGET``
-     - wake-up candidate not tried, the occasion's try budget was spent
+     - wake-up candidate not tried because the try budget of the occasion was
+       spent
    * - 8
      - ``WINDOW``
-     - wake-up candidate not tried, its window was already decided
+     - wake-up candidate not tried because its window was already decided
    * - 9
      - ``ABORTED``
      - removed by an abort
@@ -490,45 +519,46 @@ Wake-up mode
 
 A wake-up candidate is a decode whose search space sets are all wake-up sets
 (``SS_CFG.WAKE_UP``), in a command with ``WAKE_OCCASION`` set whose
-configuration has ``WAKE_CTRL.ENABLE`` set. Every other candidate is a normal
-candidate, including one merged from a wake-up set and a normal set.
+configuration has ``WAKE_CTRL.ENABLE`` set. All other candidates are normal
+candidates, including one merged from a wake-up set and a normal set.
 
-The block keeps the last four wake hits as (search space set, aggregation
-level, m) of the hit candidate, most recent first; a new hit moves an equal
-entry to the front. The set is the lowest-numbered set of the candidate. A
-wake hit is a ``HIT`` of a wake-up candidate whose matched RNTI entry has
-``PS_RNTI`` set. A commit that changes the wake-up configuration clears the
-history when it takes effect, and a wake hit from a command older than that
-commit is not entered.
+A wake hit is a ``HIT`` of a wake-up candidate whose matched RNTI entry has
+``PS_RNTI`` set. The block keeps the last four wake hits, most recent first,
+each as the (search space set, aggregation level, m) of the hit candidate,
+where the set is the lowest-numbered set of the candidate. A new hit moves an
+equal entry to the front. A commit that changes the wake-up configuration
+clears the history when it takes effect, and a wake hit from a command older
+than that commit is not entered.
 
 The wake-up candidates of a command are tried in history order (for each
-history entry, the candidates that match it, in raw order), then the others in
-raw order. A try is issued only when every earlier wake-up try, of this and of
-earlier commands, has returned its outcome, and when the decision queue has
-room for a decision (see Power sideband). So no decode is spent on a
-candidate that an earlier hit makes unnecessary.
+history entry, the candidates that match it, in raw order), and then the
+others in raw order. A try is issued only when all earlier wake-up tries, of
+this and of earlier commands, have returned their outcomes, and when the
+decision queue has room for a decision (see Power sideband). No decode is
+therefore spent on a candidate that an earlier hit makes unnecessary.
 
-The block follows one window at a time. When a wake-up command's
-``WINDOW_TAG`` differs from the current window, the current window is closed
-first: if it is still undecided once all earlier wake-up outcomes are in, the
-default decision is sent for it. Then:
+The block follows one window at a time. When the ``WINDOW_TAG`` of a wake-up
+command differs from the current window, the current window is closed first.
+If that window is still undecided once all earlier wake-up outcomes are in,
+the default decision is sent for it. Then the following rules apply:
 
-* if the window is already decided, every wake-up candidate of the command is
-  ``WINDOW``;
-* the first wake hit decides the window: its decision is sent, and the
-  command's untried wake-up candidates are ``FOUND``;
-* a ``HIT`` by another RNTI is reported as a normal DCI and the search goes on;
-* when ``WAKE_CTRL.BUDGET`` is not zero, the history holds an entry and the
+* If the window is already decided, all wake-up candidates of the command are
+  ``WINDOW``.
+* The first wake hit decides the window. Its decision is sent, and the
+  untried wake-up candidates of the command are ``FOUND``.
+* A ``HIT`` by another RNTI is reported as a normal DCI, and the search goes
+  on.
+* When ``WAKE_CTRL.BUDGET`` is not zero, the history holds an entry and the
   previous window was decided by a wake hit, each command tries at most
-  ``BUDGET`` wake-up candidates and the rest are ``BUDGET``; otherwise every
-  wake-up candidate is tried until a wake hit;
-* when a command with ``WINDOW_LAST`` completes and its window is still
+  ``BUDGET`` wake-up candidates, and the rest are ``BUDGET``. Otherwise, all
+  wake-up candidates are tried until a wake hit.
+* When a command with ``WINDOW_LAST`` completes and its window is still
   undecided, the default decision is sent.
 
 A command with ``CMD_ERROR`` status that has ``WAKE_OCCASION`` set, in a
 configuration with ``WAKE_CTRL.ENABLE``, takes part in the window rules like
-any other (a new tag closes the current window, ``WINDOW_LAST`` sends the
-default). A flushed command does not touch the window state.
+any other command (a new tag closes the current window, and ``WINDOW_LAST``
+sends the default). A flushed command does not touch the window state.
 
 A default decision carries ``WAKE_CTRL.DEFAULT_WAKE`` of the configuration of
 the command that sends it (for a window closed by a new tag, the command with
@@ -538,8 +568,9 @@ decision queue before the summary record of the command that made it, and
 
 ``DUPLICATE`` and ``INFEASIBLE`` are given when the candidate list is built.
 ``WINDOW``, ``FOUND`` and ``BUDGET`` are given at the point in trial order
-where they are decided, which is after the command's normal decodes have been
-issued, so an abort that comes first turns those candidates into ``ABORTED``.
+where they are decided, which is after the normal decodes of the command have
+been issued. An abort that comes before that point turns those candidates
+into ``ABORTED``.
 
 Power sideband
 --------------
@@ -552,8 +583,8 @@ Power sideband
    * - ``valid``
      - a decision is presented
    * - ``wake``
-     - wake-up indication: payload bit ``WAKE_POSITION`` of a wake hit, or the
-       default
+     - wake-up indication, which is payload bit ``WAKE_POSITION`` of a wake
+       hit, or the default
    * - ``dormancy``
      - bit d is payload bit ``WAKE_POSITION`` + 1 + d for d below
        ``DORMANCY_BITS``, other bits 0
@@ -566,9 +597,9 @@ Power sideband
 
 A decision is presented with ``valid`` high and held unchanged until the cycle
 in which ``ready`` is high. Decisions are presented in the order they were
-made, from a queue of four. The block never drops a decision. When the queue
-has no free entry, the block issues no further wake-up try and sends no
-default until one is accepted; normal candidates go on decoding.
+made, from a queue of four. No decision is dropped. When the queue has no
+free entry, the block issues no further wake-up try and sends no default
+until one is accepted, while normal candidates go on decoding.
 
 Records
 -------
@@ -700,7 +731,7 @@ width 0 reads 0.
    * - 2 to 7
      - all
      - disposition of raw candidate i in word 2 + ⌊i / 16⌋, bits 4(i mod 16)
-       + 3 down to 4(i mod 16); 0 past the last candidate
+       + 3 down to 4(i mod 16), and 0 past the last candidate
 
 Report ring
 -----------
@@ -708,76 +739,80 @@ Report ring
 The ring holds 2^``RING_SIZE`` slots of 64 bytes from ``RING_BASE``.
 ``RING_WR_PTR`` and ``RING_RD_PTR`` are 16-bit counts of slots written and
 read, and slot index = pointer mod 2^``RING_SIZE``. The writer issues a record
-only while fewer than 2^``RING_SIZE`` slots are unread. Otherwise it waits,
-sets ``INT_STATUS.RING_FULL`` when it starts to wait, and the pipeline behind
-it backs up; no record is dropped. Records are written in the order they were
-made, and ``RING_WR_PTR`` advances in slot order past a slot only when that
-slot's write response was OKAY. So software never reads a slot before its data
-is in memory. ``INT_STATUS.OCC_DONE`` is set when the pointer passes a summary
-record.
+only while fewer than 2^``RING_SIZE`` slots are unread. Otherwise, it waits
+and sets ``INT_STATUS.RING_FULL`` when it starts to wait, and the pipeline
+behind it backs up. No record is dropped. Records are written in the order
+they were made, and ``RING_WR_PTR`` advances in slot order past a slot only
+when the write response of that slot was OKAY. As a result, software never
+reads a slot before its data is in memory. ``INT_STATUS.OCC_DONE`` is set
+when the pointer passes a summary record.
 
-A write response other than OKAY halts the writer: ``AXI_ERROR.HALTED`` is
-set with ``AXI_ERROR.INDEX`` holding the pointer value of the failed slot, and
-``INT_STATUS.AXI_ERROR`` is set. Bursts already in flight complete. Writing
-``CTRL.AXI_ERROR_CLEAR`` clears ``HALTED``, so the next APB access reads it as
-0, and the writer writes again, in slot order, every record from the failed
-slot on whose response was not OKAY, then goes on. ``RING_BASE`` and
-``RING_SIZE`` can be written only while the writer is idle (no record pending
-or in flight); a write to either sets both pointers to zero.
+A write response other than OKAY halts the writer. ``AXI_ERROR.HALTED`` is
+set, ``AXI_ERROR.INDEX`` holds the pointer value of the failed slot, and
+``INT_STATUS.AXI_ERROR`` is set. Bursts already in flight complete. When you
+write ``CTRL.AXI_ERROR_CLEAR``, ``HALTED`` clears in time for the next APB
+access to read it as 0. The writer then writes again, in slot order, each
+record from the failed slot on whose response was not OKAY, and then goes on.
+You can write ``RING_BASE`` and ``RING_SIZE`` only while the writer is idle
+(no record pending or in flight), and a write to either sets both pointers to
+zero.
 
 Abort
 -----
 
-A write to ``CTRL`` with ``ABORT`` set and ``ABORT_TAG`` = t aborts the
-command with tag t if its candidate list has been built and its summary has
-not yet been made; otherwise it has no effect. All candidates of that command
-without a disposition become ``ABORTED``, including decodes in flight, and no
-DCI record is written for them after the abort. A decode of that command that
-is running ends within 16 cycles. The summary has status ``ABORTED``, the LLR
-release follows once the reads already issued have returned, and the next
-command starts. An aborted wake-up command completes its window as any other
-command does. If two commands in the block carry tag t, the older one is
-aborted and the younger one is decoded and reported as if no abort had been
-written.
+You abort a command by writing ``CTRL`` with ``ABORT`` set and
+``ABORT_TAG`` = t. The command with tag t is aborted if its candidate list has
+been built and its summary has not yet been made. Otherwise, the abort has no
+effect. All candidates of that command without a disposition become
+``ABORTED``, including decodes in flight, and no DCI record is written for
+them after the abort. A running decode of that command ends within 16 cycles.
+The summary has status ``ABORTED``, the LLR release follows once the reads
+already issued have returned, and the next command starts. An aborted wake-up
+command completes its window as any other command does. If two commands in
+the block carry tag t, the older one is aborted, and the younger one is
+decoded and reported as if no abort had been written.
 
 Decoder clock
 -------------
 
 The list decoder, the path-metric sorter and the CRC check run on a gated copy
-of ``clk_i``. The gate is opened by the block itself whenever the decoder has
-work, so no ``CLK_CTRL`` setting changes a record, decision, release or
+of ``clk_i``. The block opens the gate itself whenever the decoder has work.
+No setting of ``CLK_CTRL`` therefore changes a record, decision, release or
 counter, and ``CLK_CTRL`` only sets how long the gate stays open after the
 work is done. The decoder has work in a cycle when:
 
-* a candidate's soft bits have been rate-recovered into one of the decoder's
-  two trial contexts and wait there, so the gate opens before the decode
-  starts;
+* the soft bits of a candidate have been rate-recovered into one of the two
+  trial contexts of the decoder and wait there, which opens the gate before
+  the decode starts
 * a decode runs, or its outcome waits to be taken, until the context is
-  released;
-* an abort takes effect (see Abort), for one cycle.
+  released
+* an abort takes effect (see Abort), for one cycle
 
-The gated clock gives the decoder the rising edge that ends a cycle exactly
-when one of the following holds in that cycle, and no edge otherwise:
+The gated clock gives the decoder the rising edge that ends a cycle if one of
+the following holds in that cycle, and no edge otherwise:
 
-* the decoder has work;
+* the decoder has work
 * the cycle is one of the first ``HOLDOFF`` cycles after the last cycle in
-  which the decoder had work, so with ``HOLDOFF`` = h the gate stays open for
+  which the decoder had work (with ``HOLDOFF`` = h, the gate stays open for
   h idle cycles and closes in the next one, and with h = 0 it closes in the
-  first idle cycle;
-* ``FORCE_CLOCK`` is set, which turns gating off;
-* the internal reset is asserted, so the decoder is clocked in reset;
-* ``test_enable_i`` is high.
+  first idle cycle)
+* ``FORCE_CLOCK`` is set, which turns gating off
+* the internal reset is asserted (the decoder is clocked in reset)
+* ``test_enable_i`` is high
 
-A write to ``CLK_CTRL`` takes effect from the cycle after the APB transfer
-that writes it. ``HOLDOFF`` is sampled in every cycle with work, so a new
-value applies from the next cycle with work, and an idle period that has
-already started keeps the value sampled in its last cycle with work. Hold-off
-cycles pass while ``FORCE_CLOCK`` is set, so clearing ``FORCE_CLOCK`` closes
-the gate at once unless the decoder has work or hold-off cycles are still
-left. After reset ``CLK_CTRL`` is zero, which is gating on with no hold-off.
+When you write ``CLK_CTRL``, the new setting takes effect from the cycle after
+the APB transfer that writes it. ``HOLDOFF`` is sampled in each cycle with
+work. A new value therefore applies from the next cycle with work, and an
+idle period that has already started keeps the value sampled in its last
+cycle with work. Hold-off cycles pass while ``FORCE_CLOCK`` is set. If you
+clear ``FORCE_CLOCK``, the gate therefore closes at once unless the decoder
+has work or hold-off cycles are still left. After reset, ``CLK_CTRL`` is
+zero, which means gating on with no hold-off.
 
 Requests that meet
 ------------------
+
+The table gives the outcome where two requests meet.
 
 .. list-table::
    :header-rows: 1
@@ -785,28 +820,30 @@ Requests that meet
    * - Requests
      - Outcome
    * - commit and push
-     - APB serializes them; the marker sits between the commands in write order
+     - APB serializes them, and the marker sits between the commands in write
+       order
    * - flush and a command leaving the queue
      - the leaving command is not flushed
    * - abort and the last decode of the command finishing
      - an outcome that reaches the disposition table before the abort keeps
-       its disposition; later ones become ``ABORTED``; an abort after the
-       summary was made has no effect
+       its disposition, and later ones become ``ABORTED``. An abort after the
+       summary was made has no effect.
    * - ring full and a write error
-     - the writer waits for both a free slot and the clear; order is free
+     - the writer waits for both a free slot and the clear, and their order is
+       free
    * - two decisions close together
      - both are queued and presented in order
    * - two interrupt events in one cycle
      - both bits are set
-   * - software clears an ``INT_STATUS`` bit as its event recurs
+   * - you clear an ``INT_STATUS`` bit as its event recurs
      - the bit stays set
 
 Registers
 ---------
 
-All registers are 32 bits. Access: RW read-write, RO read-only, W1C write one
-to clear, WO write-only (reads return 0), S shadow (see Configuration and
-commit).
+All registers are 32 bits. The access types are RW (read-write), RO
+(read-only), W1C (write one to clear), WO (write-only, reads return 0) and S
+(shadow, see Configuration and commit).
 
 .. list-table:: Control and status
    :header-rows: 1
@@ -823,8 +860,9 @@ commit).
      - ``CTRL``
      - WO
      - 0 ``COMMIT``, 1 ``FLUSH``, 2 ``ABORT``, 3 ``AXI_ERROR_CLEAR``,
-       15:8 ``ABORT_TAG``; with several bits set, they act in the order
-       flush, commit, abort, clear; a byte whose strobe is low is written as 0
+       15:8 ``ABORT_TAG``. If you set several bits, they act in the order
+       flush, commit, abort, clear. A byte whose strobe is low is written
+       as 0.
    * - 0x008
      - ``STATUS``
      - RO
@@ -907,9 +945,9 @@ commit).
      - wake-up decisions queued
 
 The counters wrap and reset to zero. ``INT_STATUS`` bits are set by events
-and stay set until cleared. ``RING_RD_PTR`` written with a value more than
-2^``RING_SIZE`` slots behind ``RING_WR_PTR`` is taken as written; software
-must not do that.
+and stay set until you clear them. If you write ``RING_RD_PTR`` with a value
+more than 2^``RING_SIZE`` slots behind ``RING_WR_PTR``, the value is taken as
+written, and you must not write such a value.
 
 .. list-table:: Configuration (shadow)
    :header-rows: 1
@@ -955,5 +993,5 @@ must not do that.
      - ``RNTI`` (entry r, 0 to 7)
      - 15:0 ``VALUE``, 16 ``ENABLE``, 17 ``PS_RNTI``
 
-Every configuration register resets to zero. Addresses not listed are
+All configuration registers reset to zero. Addresses not listed are
 unmapped.

@@ -1,23 +1,24 @@
 Plaster-WUS reference model
 ===========================
 
-The reference model is a Python package, ``plw_model`` in ``dv/model``, that
+The reference model is the Python package ``plw_model`` in ``dv/model``. It
 predicts at transaction level what the block does: the candidate list of an
-occasion, the soft bits each candidate reads, the decoder outcome bit for bit,
-and the records, power decisions and LLR releases of the whole block. It is
-written from the documents *Plaster-WUS interface specification* and
+occasion, the soft bits that each candidate reads, the decoder outcome bit for
+bit, and the records, power decisions and LLR releases of the whole block. It
+is written from the documents *Plaster-WUS interface specification* and
 *Plaster-WUS decoder algorithm* alone. Where the two documents and the model
 disagree, the documents decide.
 
 You need Python 3.11 with NumPy, SciPy and py3gpp 0.6.0 (``make venv``
 installs the pinned versions). Put ``dv/model`` on ``sys.path`` and import the
-submodules you need::
+submodules that you need::
 
    import sys
    sys.path.insert(0, "dv/model")
    from plw_model import config, candidates, fetch, scramble, polar, decoder, block
 
-Bits are 0/1 NumPy integer arrays and soft values are NumPy integer arrays.
+Bits are passed as NumPy integer arrays of 0 and 1, and soft values as NumPy
+integer arrays.
 
 Modules
 -------
@@ -29,18 +30,18 @@ Modules
      - Contents
    * - ``config``
      - ``Config`` (mirrors ``plw_cfg_t``) with ``WakeCfg``, ``CoresetCfg``,
-       ``SearchSpaceCfg``, ``ClassCfg``, ``FieldCfg`` and ``RntiCfg``;
-       ``Command`` (mirrors ``plw_occ_cmd_t``); conversion to and from the
+       ``SearchSpaceCfg``, ``ClassCfg``, ``FieldCfg`` and ``RntiCfg``,
+       ``Command`` (mirrors ``plw_occ_cmd_t``), and conversion to and from the
        register image (``to_registers``, ``from_registers``)
    * - ``candidates``
      - ``generate(cfg, cmd)`` gives an ``OccasionList`` with the command
        status, error code, raw and distinct counts, both scrambling
-       initializations and every ``Candidate`` in raw order; ``y_value``
-       and ``first_cce`` give the hashing alone
+       initializations and each ``Candidate`` in raw order. ``y_value`` and
+       ``first_cce`` give the hashing alone.
    * - ``fetch``
-     - ``llr_addresses`` gives the (beat, lane) of every soft bit of a
-       candidate in transmit order; ``read_candidate`` reads them from a
-       buffer image; ``write_candidate`` places them
+     - ``llr_addresses`` gives the (beat, lane) of each soft bit of a
+       candidate in transmit order. ``read_candidate`` reads these soft bits
+       from a buffer image, and ``write_candidate`` places them in one.
    * - ``scramble``
      - ``sequence(c_init, length)`` and ``descramble(llrs, c_init)``
    * - ``polar``
@@ -49,11 +50,11 @@ Modules
    * - ``decoder``
      - ``decode(llr, frozen, K, A, L, rntis)`` gives an ``Outcome``
        (``HIT``, ``CRC_FAIL`` or ``EARLY_STOP``, matched RNTI entry, metric,
-       decoded bits in decode order, and every passing path and RNTI entry);
-       ``schedule(frozen, L)`` gives the node decomposition and its counts;
-       ``bit_plan(K, A)`` gives the CRC work of each decoded bit
+       decoded bits in decode order, and all passing paths and RNTI entries).
+       ``schedule(frozen, L)`` gives the node decomposition and its counts,
+       and ``bit_plan(K, A)`` gives the CRC work of each decoded bit.
    * - ``block``
-     - ``Block``, the model of the whole block (see below)
+     - ``Block``, the model of the whole block (see Block model)
    * - ``stimulus``
      - transmit helpers that build LLR buffer images from payloads, and
        soft bits on which two list paths pass the CRC
@@ -68,17 +69,17 @@ Modules
        batched channel and noise-only runs, and the wake-up comparison
    * - ``fastdec``
      - the fixed-point list decoder of ``decoder`` and the floating-point
-       decoder of ``reference`` in C (``fastdec.c``), built with the system C
-       compiler at ``-O2`` on first use and called through ctypes, for the
-       statistical runs only; ``make test-stats`` checks it bit for bit
-       against ``decoder`` and ``reference``
+       decoder of ``reference`` in C (``fastdec.c``), for the statistical runs
+       only. It is built with the system C compiler at ``-O2`` on first use
+       and called through ctypes. ``make test-stats`` checks it bit for bit
+       against ``decoder`` and ``reference``.
 
 Sources of each function
 ------------------------
 
-py3gpp is the independent implementation wherever it has the function. The
-rest is implemented from the TS section named in the interface specification
-because py3gpp 0.6.0 does not have it.
+Wherever py3gpp has the function, it is the independent implementation. The
+rest is implemented from the TS section that the interface specification
+names, because py3gpp 0.6.0 does not have it.
 
 .. list-table::
    :header-rows: 1
@@ -88,18 +89,19 @@ because py3gpp 0.6.0 does not have it.
    * - CRC24C with the RNTI mask
      - py3gpp ``nrCRCEncode`` with its ``mask`` argument
    * - Polar transform and input interleaving
-     - py3gpp ``nrPolarEncode`` (``iil=True``, ``nmax`` = log2 N), where no
-       position is pre-frozen; the model's own transform otherwise, checked
-       against py3gpp in the repetition case on every call
+     - py3gpp ``nrPolarEncode`` (``iil=True``, ``nmax`` = log2 N) where no
+       position is pre-frozen, and otherwise a transform written in the model,
+       which is checked against py3gpp in the repetition case on each call
    * - Repetition rate matching
      - py3gpp ``nrRateMatchPolar``
    * - Reliability sequence, input interleaver pattern, sub-block interleaver
      - py3gpp ``helper`` tables and ``subblock_interleaving``
    * - Scrambling sequence
-     - own Gold-sequence generator, checked against py3gpp ``nrPRBS``
+     - a Gold-sequence generator written in the model, checked against py3gpp
+       ``nrPRBS``
    * - N selection, puncturing, shortening, pre-frozen set
      - TS 38.212 sections 5.3.1, 5.3.1.2 and 5.4.1 (py3gpp applies its
-       frozen set without pre-freezing, so it fits only the repetition case)
+       frozen set without pre-freezing, and it fits only the repetition case)
    * - Search-space hashing
      - TS 38.213 section 10.1
    * - CCE-to-REG mapping and transmit order
@@ -112,13 +114,14 @@ because py3gpp 0.6.0 does not have it.
 Block model
 -----------
 
-``Block`` is driven by APB writes and reads and by the LLR buffer image. It
-keeps accepted commands and commit markers in its own queue until you call
-``drain()``, which runs them in order as the block would with all the time it
-needs. Set ``block.llr_buffer`` (a 1,024 × 16 ``int8`` array) before each push
-because the model takes a copy of it at the push. ``Block(list_max=2)`` models
-a build of ``plw_top`` with ``LIST_MAX`` = 2, whose commit check also refuses
-list sizes above it; the default is 8. After a drain you read:
+You drive ``Block`` with APB writes and reads and with the LLR buffer image.
+It holds accepted commands and commit markers in an internal queue until you
+call ``drain()``, which runs them in order as the block would with all the
+time it needs. You must set ``block.llr_buffer`` (a 1,024 × 16 ``int8`` array)
+before each push, because the model takes a copy of it at the push.
+``Block(list_max=2)`` models a build of ``plw_top`` with ``LIST_MAX`` = 2, in
+which the commit check also refuses larger list sizes. The default is 8.
+After a drain, you read the results from these attributes:
 
 .. list-table::
    :header-rows: 1
@@ -127,34 +130,36 @@ list sizes above it; the default is 8. After a drain you read:
      - Contents
    * - ``records``
      - ``Record`` objects (kind ``DCI`` or ``SUMMARY``, tag, eight 64-bit
-       words) in ring order; ``ring_address(i)`` gives the slot address of
-       record *i* since the last ring reset
+       words) in ring order. ``ring_address(i)`` gives the slot address of
+       record *i* since the last ring reset.
    * - ``decisions``
      - power sideband decisions in order (wake, dormancy, dormancy valid,
        window tag, from hit)
    * - ``releases``
      - the tags of ``LLR_RELEASE`` in order
    * - ``trials``
-     - every decode in issue order with its outcome
+     - each decode in issue order with its outcome
 
-``apb_write`` returns the expected ``PSLVERR``. ``apb_read`` returns the
-expected data and a mask of the bits the model predicts. Registers that follow
-progress (``STATUS``, the ``OCC_DONE``, ``LLR_RELEASE`` and ``WAKE`` bits of
-``INT_STATUS``, ``LLR_RELEASE``, ``QUEUE_STATUS``, ``RING_WR_PTR`` and the
-counters) are predicted only while the model's queue is empty, and then for a
-design that has finished everything drained so far. The ``RING_FULL`` and
-``AXI_ERROR`` bits of ``INT_STATUS`` are left to the testbench. The model sees
-no AXI response, so it predicts the ``AXI_ERROR`` register from what you tell
-it: after ``axi_error_injected()`` the register is not predicted until
-``axi_error_seen(index)`` reports the halt on the slot with pointer value
-``index``. A ``CTRL`` write with ``AXI_ERROR_CLEAR`` then clears ``HALTED``,
-after ``FLUSH``, ``COMMIT`` and ``ABORT`` of the same write, and ``INDEX`` is
-not predicted after the clear because the specification does not say what it
-holds then.
+``apb_write`` returns the expected ``PSLVERR``, and ``apb_read`` returns the
+expected data with a mask of the bits that the model predicts. Registers that
+follow progress (``STATUS``, the ``OCC_DONE``, ``LLR_RELEASE`` and ``WAKE``
+bits of ``INT_STATUS``, ``LLR_RELEASE``, ``QUEUE_STATUS``, ``RING_WR_PTR`` and
+the counters) are predicted only while the queue of the model is empty, and
+the prediction is then for a design that has finished everything drained so
+far. The model leaves the ``RING_FULL`` and ``AXI_ERROR`` bits of
+``INT_STATUS`` to the testbench.
+
+The model sees no AXI response, and it predicts the ``AXI_ERROR`` register
+from what you tell it. After you call ``axi_error_injected()``, the register
+is not predicted until you report the halt with ``axi_error_seen(index)``,
+where ``index`` is the pointer value of the halted slot. A later ``CTRL`` write
+with ``AXI_ERROR_CLEAR`` clears ``HALTED`` after the ``FLUSH``, ``COMMIT`` and
+``ABORT`` of the same write. ``INDEX`` is not predicted after the clear,
+because the specification does not say what it holds then.
 
 A few outcomes depend on how far the design has progressed when a write
-arrives. For these you pass what the design did, and the model follows it
-where its own state cannot decide:
+arrives. For these, you pass in what the design did, and the model follows it
+where the model state alone cannot decide the case:
 
 .. list-table::
    :header-rows: 1
@@ -168,7 +173,7 @@ where its own state cannot decide:
      - ``flush_in_queue``, the number of the youngest undrained commands still
        in the design's queue (all of them by default)
    * - abort
-     - ``abort_completed``, the number of the command's decodes whose
+     - ``abort_completed``, the number of decodes of the command whose
        outcome came before the abort (``None`` when the abort missed), and
        ``abort_issued``, the number issued before it
 
@@ -178,59 +183,67 @@ in ``block.mismatches``.
 Readings of open points
 -----------------------
 
-The model takes these readings where the specification leaves a choice:
+Where the specification leaves a choice, the model takes these readings:
 
 * ``STATUS.FIRST_TAG`` is the tag of the first command that leaves the queue
   after the commit took effect (or after reset), flushed commands included.
 * A window that is already decided gives ``WINDOW`` to the wake-up
-  candidates of a command once all its normal decodes have been issued, so an
-  abort after that point leaves them ``WINDOW``. ``FOUND`` is given with the
-  outcome of the wake hit and ``BUDGET`` with the outcome of the last try the
-  budget allows.
+  candidates of a command once all normal decodes of the command have been
+  issued. An abort after that point therefore leaves them ``WINDOW``.
+  ``FOUND`` is given with the outcome of the wake hit, and ``BUDGET`` with the
+  outcome of the last try that the budget allows.
 
 Decoder figures
 ---------------
 
-``make test-model`` prints the node decomposition of the worst trial (A = 140,
-aggregation level 16, N = 512) at L = 8: 16 Rate-0, 11 Rate-1, 12 repetition
-and 12 SPC nodes, 50 internal nodes and 119 list selections. The same target
-times one decode at N = 512 and L = 8 and requires it to take less than one
-second.
+When you run ``make test-model``, it prints the node decomposition of the
+worst trial (A = 140, aggregation level 16, N = 512) at L = 8, which has
+16 Rate-0, 11 Rate-1, 12 repetition and 12 SPC nodes, 50 internal nodes and
+119 list selections. The same target times one decode at N = 512 and L = 8
+and requires it to take less than one second.
 
 Decoder statistics
 ------------------
 
-The module ``plw_model.stats`` holds the plain helper functions (floating-point
-rate recovery for the reference decoder and Clopper-Pearson bounds) that the
-statistical measurements use. The block error rate and false-detection
-figures, with their trial counts and bounds, are given in the document
-*Plaster-WUS decoder statistics*.
+The module ``plw_model.stats`` holds the plain helper functions that the
+statistical measurements use (floating-point rate recovery for the reference
+decoder, and Clopper-Pearson bounds). The block error rate and
+false-detection figures, with their trial counts and bounds, are given in the
+document *Plaster-WUS decoder statistics*.
 
 Self-checks
 -----------
 
-``make test-model`` runs ``dv/model/tests/run_checks.py``. It checks N
-selection against hand-worked cases, the frozen set, the encoder and the CRC
-against py3gpp, the interleaver property that every CRC bit follows all
-payload bits it depends on (every K from 36 to 164), encode and decode at high
-SNR for N = 128, 256 and 512 in all three modes and at L = 1, 2, 4 and 8,
-agreement of the fixed-point decoder at L = 1 with the floating-point SC
-decoder, agreement with the floating-point list decoder at high SNR, early
-stop, the hashing against hand-worked values of TS 38.213 section 10.1, the
-scrambling sequence against py3gpp ``nrPRBS``, the REG mapping against
-hand-worked cases, a case where two list paths pass the CRC, the
-false-detection rate with 8 CRC bits checked against L × 2^-8 (800 noise-only
-decodes), a coarse BLER comparison at one point (fixed point at 5.5 dB
-against floating point at 5.25 dB, A = 12, 300 trials each), and block
-scenarios (records, commit order, queue overflow, flush, command errors,
-abort, wake-up windows, and random configurations in which every DCI placed
-in the LLR buffer must be found).
+``make test-model`` runs ``dv/model/tests/run_checks.py``, which checks the
+following:
+
+* N selection against hand-worked cases
+* the frozen set, the encoder and the CRC against py3gpp
+* the interleaver property that each CRC bit follows all payload bits that it
+  depends on (each K from 36 to 164)
+* encode and decode at high SNR for N = 128, 256 and 512 in all three modes
+  and at L = 1, 2, 4 and 8
+* agreement of the fixed-point decoder at L = 1 with the floating-point SC
+  decoder
+* agreement with the floating-point list decoder at high SNR
+* early stop
+* the hashing against hand-worked values of TS 38.213 section 10.1
+* the scrambling sequence against py3gpp ``nrPRBS``
+* the REG mapping against hand-worked cases
+* a case where two list paths pass the CRC
+* the false-detection rate with 8 CRC bits checked, against L × 2^-8
+  (800 noise-only decodes)
+* a coarse BLER comparison at one point (fixed point at 5.5 dB against
+  floating point at 5.25 dB, A = 12, 300 trials each)
+* block scenarios (records, commit order, queue overflow, flush, command
+  errors, abort, wake-up windows, and random configurations in which each DCI
+  placed in the LLR buffer must be found)
 
 The comparison with the floating-point SC decoder skips trials in which an
-internal value of the floating-point decoder exceeds 127 and trials with a
+internal value of the floating-point decoder exceeds 127, and trials with a
 tie at a Rate-1 or SPC node (an input of zero, or two equal smallest
-magnitudes at an SPC node with odd parity), because both decisions are then
-equally good and the two decoders may take different ones.
+magnitudes at an SPC node with odd parity). In such a tie both decisions are
+equally good, and the two decoders may take different ones.
 
 The block scenarios check the model against the rules of the interface
 specification as the model reads them. They do not check timing, which only
@@ -240,23 +253,29 @@ Register header
 ~~~~~~~~~~~~~~~
 
 ``make test-model`` also runs ``dv/model/tests/check_header.py``, which checks
-the hand-written register header ``sw/plw_regs.h``. It builds the expected
-value of every name in the header from the model: register addresses from the
-model's constants, the fields of the configuration registers and the command
-words from where ``Config`` and ``Command`` place a field set to all ones, the
-fields of the status registers from what the block model reads back with one
-piece of its state set to all ones, ``CTRL.ABORT_TAG`` and ``CMD_PUSH.PUSH``
-from the bits that reach an abort or a push, and every ``CFG_ERROR`` code from
-a configuration that fails that one check. The model holds no field layout for
-``AXI_ERROR``, for the two fields of ``CLK_CTRL`` or for the widths of the
-``CFG_ERROR`` fields, so those come from the register table of the interface
-specification, checked against the model's writable bits of ``CLK_CTRL`` and
-its positions of the ``CFG_ERROR`` fields. The script also compares every named
-field, register address and check code of the specification with the model.
+the hand-written register header ``sw/plw_regs.h``. The script builds the
+expected value of each name in the header from the model:
 
-It then writes a C program that includes the header and prints every expected
+* register addresses from the constants of the model
+* the fields of the configuration registers and the command words from where
+  ``Config`` and ``Command`` place a field set to all ones
+* the fields of the status registers from what the block model reads back
+  with one piece of its state set to all ones
+* ``CTRL.ABORT_TAG`` and ``CMD_PUSH.PUSH`` from the bits that reach an abort
+  or a push
+* each ``CFG_ERROR`` code from a configuration that fails that one check
+
+The model holds no field layout for ``AXI_ERROR``, for the two fields of
+``CLK_CTRL`` or for the widths of the ``CFG_ERROR`` fields. Those come from
+the register table of the interface specification, and the script checks them
+against the writable bits of ``CLK_CTRL`` and the positions of the
+``CFG_ERROR`` fields in the model. The script also compares each named field,
+register address and check code of the specification with the model.
+
+It then writes a C program that includes the header and prints each expected
 name (with each index of the address macros), compiles it with the system C
-compiler (``-std=c99 -Wall -Wextra -Werror -pedantic``, ``CC`` to choose
-another compiler) and compares the output with the model. A value that
-differs, an expected name that the header lacks, a name of the header that the
-model does not know and a header that does not compile all fail the target.
+compiler (``-std=c99 -Wall -Wextra -Werror -pedantic``), and compares the
+output with the model. You can set ``CC`` to choose another compiler. The
+target fails on a value that differs, on an expected name that the header
+lacks, on a name in the header that the model does not know, and on a header
+that does not compile.
