@@ -378,9 +378,9 @@ aggregation level, size class and scrambling kind (common or UE-specific, see
 Descrambling). The earlier candidate adds the search space set of the
 duplicate to its set mask and the RNTIs of the duplicate to its RNTI set. It
 stays a wake-up candidate only if both are wake-up candidates. The remaining
-candidates are the decodes of the command. The RNTI set of a candidate is the
-set's ``RNTI_MASK`` and the class's ``RNTI_MASK`` over the enabled RNTI
-entries.
+candidates are the decodes of the command. The RNTI set of a candidate holds
+the enabled RNTI entries whose bits are set in both the set's ``RNTI_MASK`` and
+the class's ``RNTI_MASK``.
 
 LLR buffer
 ----------
