@@ -769,8 +769,12 @@ them after the abort. A running decode of that command ends within 16 cycles.
 The summary has status ``ABORTED``, the LLR release follows once the reads
 already issued have returned, and the next command starts. An aborted wake-up
 command completes its window as any other command does. If two commands in
-the block carry tag t, the older one is aborted, and the younger one is
-decoded and reported as if no abort had been written.
+the block carry tag t, the abort goes to the older one, and the younger one is
+decoded and reported as if no abort had been written. This holds when the
+older command failed the command checks, where the abort has no effect on it,
+and when it has already been aborted and its summary waits, where a second
+abort of t has no effect. A flushed command never has its candidate list
+built, and an abort therefore passes over it.
 
 Decoder clock
 -------------
@@ -825,9 +829,10 @@ The table gives the outcome where two requests meet.
    * - flush and a command leaving the queue
      - the leaving command is not flushed
    * - abort and the last decode of the command finishing
-     - an outcome that reaches the disposition table before the abort keeps
-       its disposition, and later ones become ``ABORTED``. An abort after the
-       summary was made has no effect.
+     - an outcome that reaches the disposition table before the abort, or in
+       the same cycle, keeps its disposition, and so do the ``FOUND`` and
+       ``BUDGET`` dispositions that it decides. Later outcomes become
+       ``ABORTED``. An abort after the summary was made has no effect.
    * - ring full and a write error
      - the writer waits for both a free slot and the clear, and their order is
        free
