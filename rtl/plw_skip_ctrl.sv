@@ -582,22 +582,26 @@ module plw_skip_ctrl
     .item_ready_i          (item_ready_i)
   );
 
-  // Abort the oldest matching command
+  // Find the oldest command the abort names
   logic [NUM_BANKS-1:0] abort_match;
+  logic [NUM_BANKS-1:0] abort_live;
   logic abort_hit;
 
+  // Match a command with an error or an earlier abort too, so that the abort stops there and
+  // leaves a younger command of the same tag alone. Only a flushed command is passed over.
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       abort_match[b] = abort_valid_i &&
           (bank_state_q[b] inside {BANK_READY, BANK_ISSUING, BANK_ISSUED}) &&
-          (bank_occ[b].status == OCC_OK) && !bank_aborted[b] &&
-          (bank_occ[b].cmd.tag == abort_tag_i) && !(summary_fire && (retire_bank == 1'(b)));
+          (bank_occ[b].status != OCC_FLUSHED) && (bank_occ[b].cmd.tag == abort_tag_i) &&
+          !(summary_fire && (retire_bank == 1'(b)));
+      abort_live[b] = (bank_occ[b].status == OCC_OK) && !bank_aborted[b];
     end
     bank_abort = '0;
     if (abort_match[retire_bank]) begin
-      bank_abort[retire_bank] = 1'b1;
+      bank_abort[retire_bank] = abort_live[retire_bank];
     end else if (abort_match[!retire_bank]) begin
-      bank_abort[!retire_bank] = 1'b1;
+      bank_abort[!retire_bank] = abort_live[!retire_bank];
     end
   end
 
@@ -713,6 +717,24 @@ module plw_skip_ctrl
   plw_skip_aborted_until_retire :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ($past(dec_aborted_o) & ~dec_aborted_o) != '0 |-> $past(summary_fire));
+
+  // Abort the oldest command of the tag that is not flushed, even when it cannot take the abort
+  plw_skip_abort_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bank_abort[!retire_bank] |->
+        !((bank_state_q[retire_bank] inside {BANK_READY, BANK_ISSUING, BANK_ISSUED}) &&
+          (bank_occ[retire_bank].status != OCC_FLUSHED) &&
+          (bank_occ[retire_bank].cmd.tag == abort_tag_i) && !summary_fire));
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_abort_checks
+    plw_skip_abort_accepted_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_abort[b] |-> (bank_occ[b].status == OCC_OK) && !bank_aborted[b]);
+
+    plw_skip_aborted_accepted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_aborted[b] |-> (bank_occ[b].status == OCC_OK));
+  end
 
   // Idle in reset, past the power-up edge
   plw_skip_idle_in_reset :
