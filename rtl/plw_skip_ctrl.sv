@@ -389,13 +389,23 @@ module plw_skip_ctrl
 
   assign history_clear = issue_start && bank_occ[issue_bank].hist_clear;
 
-  // Untried wake-up candidates become FOUND with the hit itself
+  // Untried wake-up candidates become FOUND with the hit itself, and BUDGET with the outcome
+  // of the last try the budget allows. Both are given with the deciding outcome rather than
+  // later by the sequencer, so that an abort right after that outcome leaves them.
+  logic budget_spent;
+
+  assign budget_spent = outcome_fire && !bank_aborted[head_bank] && head_wake && budget_active_q &&
+                        (tries_q == bank_occ[head_bank].wake.budget);
+
   always_comb begin
     bank_skip_valid = '0;
     skip_disp = fsm_skip_disp;
     if (wake_hit) begin
       bank_skip_valid[head_bank] = 1'b1;
       skip_disp = DISP_FOUND;
+    end else if (budget_spent) begin
+      bank_skip_valid[head_bank] = 1'b1;
+      skip_disp = DISP_BUDGET;
     end else begin
       bank_skip_valid[issue_bank] = fsm_skip;
     end

@@ -132,6 +132,18 @@ module plw_skip_ctrl_bank
         end
       end
 
+      // Abort every undecided candidate. A skip or an outcome in the same cycle decided its
+      // candidates before the abort, so both are applied after it and win.
+      if (abort_i) begin
+        for (int unsigned i = 0; i < MAX_RAW_CANDIDATES; i++) begin
+          if (exists_q[i] && (disposition_q[i] == DISP_NONE)) begin
+            disposition_q[i] <= DISP_ABORTED;
+          end
+        end
+        normal_todo_q <= '0;
+        wake_todo_q   <= '0;
+      end
+
       // Issue and skip
       if (issue_valid_i) begin
         normal_todo_q[issue_idx_i] <= 1'b0;
@@ -146,18 +158,7 @@ module plw_skip_ctrl_bank
         wake_todo_q <= '0;
       end
 
-      // Abort every undecided candidate
-      if (abort_i) begin
-        for (int unsigned i = 0; i < MAX_RAW_CANDIDATES; i++) begin
-          if (exists_q[i] && (disposition_q[i] == DISP_NONE)) begin
-            disposition_q[i] <= DISP_ABORTED;
-          end
-        end
-        normal_todo_q <= '0;
-        wake_todo_q   <= '0;
-      end
-
-      // Outcome wins over an abort in the same cycle
+      // Record the outcome
       if (result_valid_i) begin
         disposition_q[result_idx_i] <= result_disp_i;
       end
@@ -185,6 +186,16 @@ module plw_skip_ctrl_bank
   assign decoded_count_o = decoded_count_q;
   assign hit_count_o = hit_count_q;
 
+  function automatic logic all_hold(plw_disp_e [MAX_RAW_CANDIDATES-1:0] table_value,
+                                    logic [MAX_RAW_CANDIDATES-1:0] mask, plw_disp_e value);
+    for (int unsigned i = 0; i < MAX_RAW_CANDIDATES; i++) begin
+      if (mask[i] && (table_value[i] != value)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   (* unused *) logic unused_cand;
   assign unused_cand = ^{cand_i.dup_of, cand_i.ss_mask, cand_i.size_class, cand_i.first_cce,
                          cand_i.rnti_mask, cand_i.ue_scrambling};
@@ -205,6 +216,12 @@ module plw_skip_ctrl_bank
   plw_bank_issue_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     issue_valid_i |-> (normal_todo_q[issue_idx_i] || wake_todo_q[issue_idx_i]));
+
+  // A skip keeps its disposition against an abort in the same cycle
+  plw_bank_skip_given :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skip_valid_i |=> all_hold(
+      disposition_q, $past(wake_todo_q), $past(skip_disp_i)
+  ));
 
   plw_bank_todo_undecided :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
