@@ -40,9 +40,10 @@ the testbench:
   undrained, unflushed command with the tag after n of its decodes have
   returned their outcome and i (default n) have been issued; with n None the
   abort is taken to have missed (the list was not built yet or the summary
-  was already made). WINDOW dispositions survive when every normal decode
-  had been issued; FOUND and BUDGET survive with the outcome that decided
-  them.
+  was already made). A younger command with the tag is left alone, also
+  when the oldest one cannot take the abort. WINDOW dispositions survive
+  when every normal decode had been issued; FOUND and BUDGET survive with
+  the outcome that decided them.
 
 apb_read() returns ApbResult(pslverr, data, mask); only bits set in mask are
 predicted. Registers that follow progress (STATUS, the OCC_DONE,
@@ -547,14 +548,18 @@ class Block:
 
         completed decodes of the command returned their outcome before the
         abort, and issued (at least completed, default completed) had been
-        issued; the latter decides whether WINDOW was already given.
+        issued; the latter decides whether WINDOW was already given. The
+        oldest command takes the abort even where it has no effect on it (a
+        command error, or an earlier abort), and a younger one with the same
+        tag runs as if no abort had been written.
         """
         if completed is None:
             return
         for entry in self.queue:
-            if not entry.marker and not entry.flushed and entry.command.tag == tag and entry.abort_completed is None:
-                entry.abort_completed = completed
-                entry.abort_issued = max(issued, completed) if issued is not None else completed
+            if not entry.marker and not entry.flushed and entry.command.tag == tag:
+                if entry.abort_completed is None:
+                    entry.abort_completed = completed
+                    entry.abort_issued = max(issued, completed) if issued is not None else completed
                 return
 
     def _commit(self, dut_pslverr):

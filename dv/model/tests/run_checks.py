@@ -542,6 +542,37 @@ def block_abort():
 
 
 @check
+def block_abort_shared_tag():
+    rng = np.random.default_rng(SEED + 14)
+    cfg = _base_config()
+    model = block.Block()
+    _program(model, cfg)
+    model.apb_write(block.REG_CTRL, 1)
+    model.drain()
+    model.llr_buffer = stimulus.noise_buffer(rng)
+
+    # Older command error, then older abort, then older flushed command
+    _push(model, config.Command(tag=5, slot=1, search_space_mask=0))
+    _push(model, config.Command(tag=5, slot=1, search_space_mask=0b01))
+    model.apb_write(block.REG_CTRL, block.CTRL_ABORT | 5 << 8, abort_completed=0)
+    _push(model, config.Command(tag=6, slot=1, search_space_mask=0b01))
+    _push(model, config.Command(tag=6, slot=1, search_space_mask=0b01))
+    model.apb_write(block.REG_CTRL, block.CTRL_ABORT | 6 << 8, abort_completed=1)
+    model.apb_write(block.REG_CTRL, block.CTRL_ABORT | 6 << 8, abort_completed=0)
+    _push(model, config.Command(tag=7, slot=1, search_space_mask=0b01))
+    model.flush(in_queue=1)
+    _push(model, config.Command(tag=7, slot=1, search_space_mask=0b01))
+    model.apb_write(block.REG_CTRL, block.CTRL_ABORT | 7 << 8, abort_completed=0)
+    model.drain()
+
+    summary = [r.words[0] for r in model.records if r.kind == "SUMMARY"]
+    statuses = [(words >> 16) & 3 for words in summary]
+    decoded = [(words >> 48) & 0x7F for words in summary]
+    expect(statuses == [1, 0, 3, 0, 2, 3], f"statuses {statuses}")
+    expect(decoded[1] == decoded[3] > 0 and decoded[2] == 1 and decoded[5] == 0, f"decoded {decoded}")
+
+
+@check
 def block_ctrl_bits_together():
     rng = np.random.default_rng(SEED + 13)
     cfg = _base_config()
