@@ -176,6 +176,34 @@ watchdog expiry or assertion.
      - abort of a command whose list is built, abort in the middle of a
        decode, abort of an absent tag
      -
+   * - ``abort_shared``
+     - three command errors fill a one-slot ring that nobody reads and the
+       stages behind it. Then a command error and a command of 22 decodes
+       with two DCIs share a tag, and the abort of that tag must leave the
+       younger command to be decoded and reported in full
+     -
+   * - ``abort_flushed``
+     - a command flushed in the queue and a younger command of 22 decodes
+       share a tag. The abort of the tag, written while the command before
+       them decodes and the flushed summary waits, must abort the younger
+       command
+     -
+   * - ``abort_twice``
+     - two commands with one tag behind a one-slot ring that nobody reads.
+       The first abort of the tag reaches the older command at any point of
+       its run, and a second abort while the older summary waits must leave
+       the younger command to be decoded and reported in full
+     -
+   * - ``abort_meet``
+     - 63 rounds of two wake-up commands of one window, each with the same
+       2_6 DCI at AL4 m = 1 (the fourth try), with the abort of the first
+       command placed 1,760, 1,860 to 1,920 and 2,020 cycles after its push,
+       one offset per round. ``RING_WR_PTR``, read 800 cycles after the abort,
+       tells which outcome the records must show. Either the hit is kept with
+       its record and decision and the untried candidate is ``FOUND``, or the
+       hit is discarded and the second command decides the window. The first
+       round must discard the hit and the last must keep it.
+     -
    * - ``flush``
      - flush with a commit marker in the queue while the block is stalled
      -
@@ -602,7 +630,8 @@ The random test does not draw these parts of the interface specification:
 * an abort of a command that carries a DCI or of a wake-up command, whose
   outputs would depend on the abort point that the program leaves open, and
   an abort of a tag that two commands in the block share, because the tags
-  run in sequence (``ctrl_bits`` makes each at a pinned abort point);
+  run in sequence (``ctrl_bits``, ``abort_shared``, ``abort_twice`` and
+  ``abort_flushed`` make them);
 * a flush in the cycle the queue head leaves (``flush_pop``);
 * more than one failed burst at a time, or a failed rewrite after the clear;
 * two enabled RNTI entries with one value, the value 0, a C-RNTI above
@@ -1377,6 +1406,11 @@ These are not checked at the top level:
   because the ports show the pop only through ``QUEUE_STATUS``. For this
   reason ``flush_pop`` accepts either outcome when the head leaves within two
   cycles of the flush;
+* the cycle in which the outcome of a wake hit reaches the disposition
+  table, which the ports do not show. ``abort_meet`` therefore accepts
+  either outcome in the rounds between its first and its last, and it tells
+  them apart by ``RING_WR_PTR`` 800 cycles after the abort. That read relies
+  on the four tries of the second command taking longer than 800 cycles;
 * ``RING_RD_PTR`` written more than the ring size behind ``RING_WR_PTR``.
 
 The queue-fill steps take the block as stalled once the queue level has held
