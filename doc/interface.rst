@@ -772,8 +772,9 @@ command completes its window as any other command does. If two commands in
 the block carry tag t, the abort goes to the older one, and the younger one is
 decoded and reported as if no abort had been written. This holds when the
 older command failed the command checks, where the abort has no effect on it,
-and when it has already been aborted and its summary waits, where a second
-abort of t has no effect. A flushed command never has its candidate list
+and when it has already been aborted but its summary is not yet made, where a
+second abort of t has no effect. Once the summary of the older command is
+made, it no longer counts, and a later abort of t goes to the younger one. A flushed command never has its candidate list
 built, and an abort therefore passes over it.
 
 Decoder clock
