@@ -776,9 +776,9 @@ and when it has already been aborted but its summary is not yet made, where a
 second abort of t has no effect. Once the summary of the older command is
 made, it no longer counts, and a later abort of t goes to the younger one.
 The summary of a command is made when it leaves the command's place in the
-block for the record path. While the ring is full, that path holds two records
-behind the ring, so the summary of a third command finds no room and is not
-yet made. A flushed command never has its candidate list
+block for the record path. While the ring is full, that path holds at most
+two summaries behind the ring. When two summaries wait there, the summary of
+a third command finds no room and is not yet made. A flushed command never has its candidate list
 built, and an abort therefore passes over it.
 
 Decoder clock
