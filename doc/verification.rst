@@ -183,16 +183,29 @@ watchdog expiry or assertion.
        younger command to be decoded and reported in full
      -
    * - ``abort_flushed``
-     - a command flushed in the queue and a younger command of 22 decodes
-       share a tag. The abort of the tag, written while the command before
-       them decodes and the flushed summary waits, must abort the younger
-       command
+     - two commands of 22 decodes and a command flushed in the queue fill a
+       one-slot ring that nobody reads and the two places behind it. A
+       younger command of 22 decodes shares the tag of the flushed one. The
+       abort of the tag, written once ``CNT_TRIALS`` shows all 66 decodes
+       done, must pass over the flushed command and abort the younger one,
+       whose summary finds no room
      -
    * - ``abort_twice``
-     - two commands with one tag behind a one-slot ring that nobody reads.
-       The first abort of the tag reaches the older command at any point of
-       its run, and a second abort while the older summary waits must leave
-       the younger command to be decoded and reported in full
+     - three command errors fill a one-slot ring that nobody reads and the
+       two places behind it, and then two commands of 22 decodes share a
+       tag. The first abort of the tag reaches the older command at any
+       point of its run. A second abort 3,000 cycles later, while the older
+       summary finds no room, must leave the younger command to be decoded
+       and reported in full
+     -
+   * - ``abort_twice_made``
+     - two command errors fill a one-slot ring that nobody reads and one of
+       the two places behind it. A command of 22 decodes is aborted at any
+       point of its run, or not at all if its summary comes first. After its
+       LLR release, a younger command of 22 decodes with the same tag is
+       pushed. The abort of the tag, written after the first LLR read of the
+       younger command, must abort it, because the older summary is made
+       and the younger one finds no room
      -
    * - ``abort_meet``
      - 63 rounds of two wake-up commands of one window, each with the same
@@ -330,7 +343,7 @@ watchdog expiry or assertion.
 A case on the known-failing list (``TOP_KNOWN_FAILING`` in
 ``dv/top/test.mk``) runs each time, prints ``known failing case NAME:`` before
 its result and does not fail the target. Each such case is listed with its
-reason under known issues in the README. The list is empty.
+reason under known issues in the README. The list holds ``abort_twice_made``.
 
 R13 (the statistical targets in CI) is covered by ``make test-stats``, and the
 full measurement by ``make stats``, which is described in the document

@@ -1,7 +1,7 @@
 # Abort of a tag whose older command was flushed
 
 from abort import config, occasion
-from plw_vectors import QUEUE_STATUS, Command, Scenario
+from plw_vectors import LLR_RELEASE, QUEUE_STATUS, RING_SIZE, Command, Scenario
 
 
 def build():
@@ -9,19 +9,30 @@ def build():
     cfg = config()
     sc.start_committed(cfg)
 
+    # Stall the records behind a one-slot ring that nobody reads
     sc.say("abort passes over an older flushed command with the same tag")
+    sc.write(RING_SIZE, 0, err=0)
+    sc.ring(False)
     occasion(sc, cfg, 0x30, 0, hits=False)
     occasion(sc, cfg, 0x31, 320, hits=False)
+
+    # Flush an older command of the tag in the queue
     sc.poll(QUEUE_STATUS, 0, mask=0xF)
     sc.push(Command(tag=0x77, slot=7, coreset=0, search_space_mask=0b1, llr_base=640))
     sc.read(QUEUE_STATUS, 1, mask=0xF, progress=True)
     sc.flush(in_queue=1)
-    occasion(sc, cfg, 0x77, 640)
 
-    # Abort while 0x31 decodes, once the younger 0x77 has left the queue
-    sc.wait_records(1)
-    sc.wait(1000)
-    sc.read(QUEUE_STATUS, 0, mask=0xF, progress=True)
-    sc.abort(0x77, completed=0)
+    # Push the younger command once every older one is released, so that its reads show its list
+    sc.poll(LLR_RELEASE, 3 << 8 | 0x77, mask=0xFFFF)
+    sc.drain()
+    occasion(sc, cfg, 0x77, 640, hits=False)
+    sc.wait_llr(1)
+    sc.abort_any(0x77, missed=False)
+    sc.ring(True)
+    sc.sync()
+
+    sc.say("the ring back at 64 slots")
+    sc.write(RING_SIZE, 6, err=0)
+    occasion(sc, cfg, 0x78, 0)
     sc.sync()
     return sc
