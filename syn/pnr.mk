@@ -21,6 +21,10 @@ PNR_PARAMS_plw_list_dec = VERILOG_TOP_PARAMS="LIST_MAX $(PNR_LIST_MAX)"
 # and global routing overflows at the 40 % utilization of the other units
 PNR_PARAMS_plw_descramble = CORE_UTILIZATION=20
 
+# Size the extractor's die the same way, because at 40 % its incremental global route after
+# timing repair overflowed (GRT-0232) around the pins of its record port
+PNR_PARAMS_plw_dci_extract = CORE_UTILIZATION=20
+
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(PNR_DIR)/$*) DESIGN_NAME=$* $(PNR_PARAMS_$*) $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES))
 PNR_RESULTS = $(PNR_DIR)/$*/results/asap7/plw/base
