@@ -21,8 +21,8 @@ PNR_PARAMS_plw_list_dec = VERILOG_TOP_PARAMS="LIST_MAX $(PNR_LIST_MAX)"
 # and global routing overflows at the 40 % utilization of the other units
 PNR_PARAMS_plw_descramble = CORE_UTILIZATION=20
 
-# Size the extractor's die the same way, because at 40 % its incremental global route after
-# timing repair overflowed (GRT-0232) around the pins of its record port
+# Give the extractor the same room, because at 40 % its incremental global route after
+# timing repair overflowed (GRT-0232) with about 19,500 cells on a core sized for 11,700
 PNR_PARAMS_plw_dci_extract = CORE_UTILIZATION=20
 
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
