@@ -41,7 +41,8 @@ module plw_skip_ctrl
     BANK_LOADING,
     BANK_READY,
     BANK_ISSUING,
-    BANK_ISSUED
+    BANK_ISSUED,
+    BANK_DRAINING
   } bank_state_e;
 
   typedef enum logic [3:0] {
@@ -70,6 +71,7 @@ module plw_skip_ctrl
   logic retire_ptr_q;
 
   logic [NUM_BANKS-1:0] bank_clear;
+  logic [NUM_BANKS-1:0] bank_drained;
   logic [NUM_BANKS-1:0] bank_cand_valid;
   logic [NUM_BANKS-1:0] bank_occ_valid;
   logic [NUM_BANKS-1:0] bank_abort;
@@ -521,10 +523,18 @@ module plw_skip_ctrl
   logic retire_bank;
 
   assign retire_bank = retire_ptr_q;
+
+  // Report an aborted command once its table is final rather than after its discarded trials
+  // return, so that its summary can be made ahead of its LLR release and a later abort of the
+  // tag passes over it. Its bank drains and is freed when those trials have returned.
   assign summary_due = (bank_state_q[retire_bank] == BANK_ISSUED) && bank_complete[retire_bank] &&
-                       (bank_inflight[retire_bank] == '0);
+                       ((bank_inflight[retire_bank] == '0) || bank_aborted[retire_bank]);
   assign summary_fire = summary_due && item_free;
-  assign outcome_ready_o = (inflight_count != '0) && !summary_due && item_free;
+
+  // Take a discarded outcome even when the item register is busy. It writes no item, and the
+  // trials of an aborted command must drain behind its summary while the record path is full.
+  assign outcome_ready_o = (inflight_count != '0) &&
+                           (outcome_discard || (!summary_due && item_free));
   assign outcome_fire = outcome_valid_i && outcome_ready_o;
   assign default_fire = default_request && item_free && !summary_due && !outcome_fire;
 
@@ -617,7 +627,7 @@ module plw_skip_ctrl
 
   assign abort_hit = |bank_abort;
 
-  // Mark aborted banks to the decoder until they retire, so that a trial of the command stops
+  // Mark aborted banks to the decoder until they are freed, so that a trial of the command stops
   // wherever it is and a reused tag or bank starts clean
   assign dec_aborted_o = bank_aborted;
 
@@ -635,12 +645,17 @@ module plw_skip_ctrl
 
   // Bank life cycle
   always_comb begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      bank_drained[b] = (bank_state_q[b] == BANK_DRAINING) && (bank_inflight[b] == '0);
+    end
     bank_cand_valid = '0;
     bank_occ_valid = '0;
-    bank_clear = '0;
+    bank_clear = bank_drained;
     bank_cand_valid[load_ptr_q] = cand_fire;
     bank_occ_valid[load_ptr_q] = occ_fire;
-    bank_clear[retire_bank] = summary_fire;
+    if (summary_fire && (bank_inflight[retire_bank] == '0)) begin
+      bank_clear[retire_bank] = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -665,8 +680,13 @@ module plw_skip_ctrl
         issue_ptr_q <= !issue_ptr_q;
       end
       if (summary_fire) begin
-        bank_state_q[retire_bank] <= BANK_FREE;
+        bank_state_q[retire_bank] <= (bank_inflight[retire_bank] == '0) ? BANK_FREE : BANK_DRAINING;
         retire_ptr_q <= !retire_ptr_q;
+      end
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        if (bank_drained[b]) begin
+          bank_state_q[b] <= BANK_FREE;
+        end
       end
     end
   end
@@ -724,9 +744,9 @@ module plw_skip_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (dec_aborted_o & ~$past(dec_aborted_o)) != '0 |-> dec_abort_valid_o);
 
-  plw_skip_aborted_until_retire :
+  plw_skip_aborted_until_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ($past(dec_aborted_o) & ~dec_aborted_o) != '0 |-> $past(summary_fire));
+    ($past(dec_aborted_o) & ~dec_aborted_o & ~$past(bank_clear)) == '0);
 
   // Abort the oldest command of the tag that is not flushed, even when it cannot take the abort
   plw_skip_abort_oldest :
@@ -744,6 +764,19 @@ module plw_skip_ctrl
     plw_skip_aborted_accepted :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       bank_aborted[b] |-> (bank_occ[b].status == OCC_OK));
+
+    // Drain only an aborted command whose summary is made, and free it with its last trial
+    plw_skip_draining_aborted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (bank_state_q[b] == BANK_DRAINING) |-> bank_aborted[b] && !bank_abort[b]);
+
+    plw_skip_drained_free :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_drained[b] |=> (bank_state_q[b] == BANK_FREE));
+
+    plw_skip_clear_drained :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_clear[b] |-> (bank_inflight[b] == '0));
   end
 
   // Idle in reset, past the power-up edge

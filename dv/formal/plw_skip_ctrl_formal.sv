@@ -372,7 +372,8 @@ module plw_skip_ctrl_formal
           table_ok &= (disposition == DISP_ABORTED && aborted_q)
               || (eligible_q[c] && disposition inside {DISP_FOUND, DISP_BUDGET, DISP_WINDOW});
         end
-        if (issued_q[c] && !returned_q[c]) begin
+        // An aborted occasion reports before its discarded trials return
+        if (issued_q[c] && !returned_q[c] && !aborted_q) begin
           drained_ok = 1'b0;
         end
       end
