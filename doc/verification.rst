@@ -343,7 +343,7 @@ watchdog expiry or assertion.
 A case on the known-failing list (``TOP_KNOWN_FAILING`` in
 ``dv/top/test.mk``) runs each time, prints ``known failing case NAME:`` before
 its result and does not fail the target. Each such case is listed with its
-reason under known issues in the README. The list holds ``abort_twice_made``.
+reason under known issues in the README. The list is empty.
 
 R13 (the statistical targets in CI) is covered by ``make test-stats``, and the
 full measurement by ``make stats``, which is described in the document
