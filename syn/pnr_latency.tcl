@@ -23,11 +23,11 @@ proc plw_core_latency_span {corner} {
   return [list [tcl::mathfunc::min {*}$shortest] [tcl::mathfunc::max {*}$longest]]
 }
 
-# Give port_clock the span of the unit's own tree once the tree exists. Setup analysis
-# takes the slow corner's span and hold analysis the fast corner's, because an SDC
-# latency cannot differ by corner. A port timed at the other corner is optimistic only on
-# the capturing side of an output, and the unit that captures it checks the same path
-# as an input with the pessimistic edge.
+# Give port_clock the span of the unit's own tree once the tree exists, for timing repair.
+# OpenSTA takes the max values for a setup launch and a hold capture and the min values for
+# a setup capture and a hold launch, so with the slow span as max and the fast span as min
+# every corner sees the range from the fast corner's shortest to the slow corner's longest
+# insertion delay. That is pessimistic for every check, which suits repair.
 proc plw_set_port_latency {} {
   if {[llength [get_clocks -quiet port_clock]] != 1 || [llength [get_clocks -quiet core_clock]] != 1} {
     error "port latency: port_clock and core_clock must both exist"
@@ -46,4 +46,19 @@ proc plw_set_port_latency {} {
     puts [format "Port clock latency for %s analysis from corner %s: early %.1f ps, late %.1f ps" \
       $analysis $corner $early $late]
   }
+}
+
+# Give port_clock the span of one corner only, min and max alike, for the routed timing of
+# that corner, because the neighbouring unit's flops sit at the same corner
+proc plw_set_corner_port_latency {corner} {
+  if {![get_property [get_clocks core_clock] is_propagated]} {
+    puts "Port clock latency: core_clock is ideal, so port_clock keeps zero latency"
+    return
+  }
+  lassign [plw_core_latency_span $corner] early late
+  foreach analysis {min max} {
+    set_clock_latency -source -$analysis -early $early [get_clocks port_clock]
+    set_clock_latency -source -$analysis -late $late [get_clocks port_clock]
+  }
+  puts [format "Port clock latency at corner %s: early %.1f ps, late %.1f ps" $corner $early $late]
 }

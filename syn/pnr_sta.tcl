@@ -11,13 +11,13 @@ if {![file exists $spef]} {
 }
 read_spef $spef
 source [file join [file dirname [info script]] pnr_latency.tcl]
-plw_set_port_latency
 
 set reports $::env(REPORTS_DIR)
 set figures [open $reports/7_corners.txt w]
 set fields {slew cap input_pins fanout}
 foreach corner $::env(CORNERS) {
   puts "== $::env(DESIGN_NAME): timing at corner $corner"
+  plw_set_corner_port_latency $corner
   set setup_slack [sta::worst_slack -corner $corner -max]
   set setup_tns [sta::total_negative_slack -corner $corner -max]
   set hold_slack [sta::worst_slack -corner $corner -min]
