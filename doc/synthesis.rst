@@ -621,19 +621,23 @@ skew of each corner, and counts the signal nets that have no wire.
 
 Once the clock tree is built, ``syn/pnr_latency.tcl`` reads the shortest and
 longest insertion delay of ``core_clock`` from ``report_clock_latency`` and
-gives them to ``port_clock`` as its early and late source latency. It does so
-before every timing repair and again in ``syn/pnr_sta.tcl`` with the
-extracted parasitics. An SDC latency cannot differ by corner. Setup analysis
-therefore takes the span at the slow corner (WC), and hold analysis the span
-at the fast corner (BC). An input is then launched at the earliest or latest
-edge that any flop of the unit sees, and an output is captured at the earliest
-or latest such edge, whichever is pessimistic for the check. Checking an
-output at the other corner is optimistic on the capturing side, and the unit
-that captures the output checks the same path as an input with the
-pessimistic edge. Before this latency was modelled, the 20 ps minimum input
-delay was counted from the clock root while the flops behind it were clocked
-after the whole insertion delay, and hold repair buffered almost every input
-(10,022 hold buffers in ``plw_report_wr``).
+gives them to ``port_clock`` as its early and late source latency. An input
+is then launched at the earliest or latest edge that any flop of the unit
+sees, and an output is captured at the earliest or latest such edge,
+whichever is pessimistic for the check.
+
+An SDC latency cannot differ by corner. Before each timing repair the slow
+corner's span is set as the maximum latency and the fast corner's span as the
+minimum. OpenSTA takes the maximum for a setup launch and a hold capture and
+the minimum for a setup capture and a hold launch, so repair sees the range
+from the fast corner's shortest to the slow corner's longest delay at both
+corners, which is pessimistic for every check. The routed timing of
+``syn/pnr_sta.tcl`` then sets the span of one corner at a time and times that
+corner with it, because the flops of the neighbouring unit sit at the same
+corner. Before this latency was modelled, the 20 ps minimum input delay was
+counted from the clock root while the flops behind it were clocked after the
+whole insertion delay, and hold repair buffered almost every input (10,022
+hold buffers in ``plw_report_wr``).
 
 ``syn/pnr_repair.tcl`` also lets timing repair add as many buffers as the unit
 has instances, and repeats the repair from the larger design when that limit
@@ -649,26 +653,35 @@ shortest paths. The clock uncertainty of 50 ps applies to hold as well as to
 setup. Even a flop that feeds itself through one gate therefore needs that
 margin at the fast corner.
 
-Decoder at a reduced size
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Decoder as submodules
+~~~~~~~~~~~~~~~~~~~~~
 
-The decoder is laid out with fewer list paths. You set their number with
-``PNR_LIST_MAX`` (default 2), and ``make pnr`` passes it to the flow as the
-parameter ``LIST_MAX`` of ``plw_list_dec`` through ``VERILOG_TOP_PARAMS``. Two
-paths is the smallest size, because the decoder must keep a list. The RTL is
-the same as in the full design.
+The decoder is laid out as its submodules, each at the full size and each as
+a unit of its own from the same ``syn/config.mk`` and SDC. These are the
+schedule walker ``plw_list_dec_sched``, the LLR bank ``plw_list_dec_bank``,
+the f and g unit ``plw_list_dec_fg``, the leaf ``plw_list_dec_leaf``, the
+partial sums ``plw_list_dec_psum`` and the path module ``plw_list_dec_paths``
+at eight paths. The bank, the f and g unit and the leaf are repeated once per
+path in the decoder. The glue of ``plw_list_dec`` itself (its state machine,
+the path multiplexers and the hand-over to the sorter and the CRC check) is
+timed only by ``make synth`` above.
 
-At two paths the flow's synthesis of ``plw_list_dec``, the first step of
-``make pnr UNIT=plw_list_dec``, gives 94,582 cells and 12,208 µm². Each path
+The whole decoder was not tried. At two paths, the smallest size, the flow's
+synthesis of ``plw_list_dec`` gives 94,582 cells and 12,208 µm². Each path
 brings its LLR bank (about 21,200 cells), its f and g unit (4,175) and its
 leaf (8,375), and the path state, the scheduler and the rest of the decoder
-are about 27,100 more. The detailed router of the layouts below peaked at
-0.30 to 0.35 MB per final cell (``plw_report_wr``, ``plw_crc_check`` and
-``plw_pm_sort``, with few hold buffers), which gives 28 to 33 GB for the
-decoder at two paths, more than the 24 GB of the build machine. This is an
-estimate, and the decoder has not been laid out. If you try a decoder layout,
-give it the machine to itself, because a layout of that size leaves no memory
-for anything else. ``make pnr`` runs the decoder last.
+are about 27,100 more. The detailed router of the unit layouts peaked at 0.30
+to 0.35 MB per final cell, which gives 28 to 33 GB for the decoder at two
+paths, more than the 24 GB of the build machine. The flow's support for hardened blocks
+was not tried either. You can still lay out the whole decoder with ``make pnr
+UNIT=plw_list_dec``, which sets its list size from ``PNR_LIST_MAX`` (default
+2) through ``VERILOG_TOP_PARAMS``. Give such a run the machine to itself.
+
+``plw_list_dec_fg`` has no flop. As a unit, each of its paths runs from an
+input port to an output port and gets only the 20 % of the cycle that the
+input and output budgets leave. In the decoder the same logic lies on a
+register-to-register path from the LLR bank back into it, which ``make synth``
+times with 475.7 ps of slack (Units).
 
 What the layouts do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
