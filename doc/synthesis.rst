@@ -348,9 +348,10 @@ Whole design at two list paths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The netlist of the gate-level test comes from ``make synth-top GL_LIST_MAX=2
-NUM_CORES=2``, run on the RTL with the ``LIST_MAX`` check of the commit, in
-which the readies of several units are still gated with the reset. It ran on
-the shared build machine beside two layouts and the tests.
+NUM_CORES=1``. It was run on the RTL after the unit readies took their reset
+term from state and before the abort fixes of the skip controller (which
+change only the skip controller), on the shared build machine beside two
+layouts and a full-size synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -358,38 +359,29 @@ the shared build machine beside two layouts and the tests.
    * - Figure
      - Value
    * - cells
-     - 318,387
+     - 319,255
    * - flops
-     - 45,699
+     - 45,708
    * - macros
      - 2 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
    * - clock gates
      - 1 ``ICGx1_ASAP7_75t_R``
    * - area
-     - 44,278 µm², macros included
+     - 44,429 µm², macros included
    * - flow synthesis
-     - 33 minutes (1,998 s), 1.0 GB peak in Yosys, 72 % of it in ABC
+     - 24 minutes (1,453 s), 1.0 GB peak in Yosys
    * - worst setup slack
-     - −1,342.9 ps, ``u_skip_ctrl/trial_valid_o`` to
-       ``u_llr_fetch.u_map/remaining_q[3]``
-   * - worst slack to an output
-     - 408.2 ps
+     - 408.2 ps, ``apb_req_i[53]`` to ``apb_rsp_o[33]``, input to output
+   * - worst register-to-register slack
+     - 836.5 ps, ``u_list_dec/state_q[0]`` to an LLR bank row of path 1
    * - worst hold slack
      - −27.3 ps, ``apb_req_i[53]`` to ``u_regs/decoded_q``, as in the full
        design
 
-The last full-size run above gave 661,427 cells on an earlier RTL. Two paths
-instead of eight therefore remove about half of the design. The decoder with
-its sorter and CRC check is still the largest part, at 106,768 cells.
-
-The negative setup slack is not a path of the logic. In ``plw_llr_fetch_map``
-the trial valid is ANDed with ``rst_ni`` (a NAND2 cell whose other input is
-the reset), and before placement the reset net has a slew of about 94 ns
-because it is unbuffered. The reset paths are set false, but the slew still
-reaches the output of that NAND2 (16.3 ns) and makes the NOR2 after it take
-2.8 ns. The LLR fetch does not depend on ``LIST_MAX``, and a full-size netlist
-of the same RTL will therefore have the same gate. None has been synthesized.
-A layout of ``plw_top`` would buffer the reset and give the real figure.
+Two paths instead of eight remove about half of the design. The reset-gated
+trial valid of the LLR fetch, whose unbuffered reset slew gave −1,342.9 ps in
+an earlier run of this netlist, is gone, and the worst path is again the APB
+response of ``plw_regs``.
 
 Units
 ~~~~~
