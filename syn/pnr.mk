@@ -2,9 +2,9 @@
 
 PNR_DIR := $(BUILD)/pnr
 PNR_TIMEOUT ?= 21600
-# The decoder is laid out as its submodules, each at the full size (the path module at eight
-# paths), because the whole decoder needs more memory than the build machine has even at two
-# paths. The glue of plw_list_dec itself is timed only by make synth.
+# The decoder is laid out as its submodules, each at the full size but for the path module,
+# because the whole decoder needs more memory than the build machine has even at two paths.
+# The glue of plw_list_dec itself is timed only by make synth.
 PNR_DECODER_UNITS := plw_list_dec_sched plw_list_dec_bank plw_list_dec_fg plw_list_dec_leaf \
   plw_list_dec_psum plw_list_dec_paths
 PNR_UNITS := plw_pm_sort plw_crc_check plw_dci_extract plw_report_wr plw_descramble plw_llr_fetch \
@@ -13,9 +13,11 @@ PNR_UNITS := plw_pm_sort plw_crc_check plw_dci_extract plw_report_wr plw_descram
 PNR_EXTRA_UNITS := plw_list_dec
 UNIT ?=
 
-# Lay out the whole decoder with fewer list paths
+# Lay out the whole decoder and its path module with fewer list paths. At eight paths the
+# path module alone synthesizes to 96,927 cells, as large as the whole decoder at two.
 PNR_LIST_MAX ?= 2
 PNR_PARAMS_plw_list_dec = VERILOG_TOP_PARAMS="LIST_MAX $(PNR_LIST_MAX)"
+PNR_PARAMS_plw_list_dec_paths = VERILOG_TOP_PARAMS="LIST_MAX $(PNR_LIST_MAX)"
 
 # Size the descrambler's die by its pins, because its 790 port bits reach about 2,200 cells
 # and global routing overflows at the 40 % utilization of the other units
