@@ -648,13 +648,15 @@ margin at the fast corner.
 Decoder as submodules
 ~~~~~~~~~~~~~~~~~~~~~
 
-The decoder is laid out as its submodules, each at the full size and each as
-a unit of its own from the same ``syn/config.mk`` and SDC. These are the
-schedule walker ``plw_list_dec_sched``, the LLR bank ``plw_list_dec_bank``,
-the f and g unit ``plw_list_dec_fg``, the leaf ``plw_list_dec_leaf``, the
-partial sums ``plw_list_dec_psum`` and the path module ``plw_list_dec_paths``
-at eight paths. The bank, the f and g unit and the leaf are repeated once per
-path in the decoder. The glue of ``plw_list_dec`` itself (its state machine,
+The decoder is laid out as its submodules, each as a unit of its own from the
+same ``syn/config.mk`` and SDC. These are the schedule walker
+``plw_list_dec_sched``, the LLR bank ``plw_list_dec_bank``, the f and g unit
+``plw_list_dec_fg``, the leaf ``plw_list_dec_leaf`` and the partial sums
+``plw_list_dec_psum``, each at the full size, and the path module
+``plw_list_dec_paths`` at ``PNR_LIST_MAX`` paths. At eight paths the path
+module alone synthesizes to 96,927 cells, as large as the whole decoder at
+two. The bank, the f and g unit and the leaf are repeated once per path in the
+decoder. The glue of ``plw_list_dec`` itself (its state machine,
 the path multiplexers and the hand-over to the sorter and the CRC check) is
 timed only by ``make synth`` above.
 
