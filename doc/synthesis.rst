@@ -303,14 +303,11 @@ Whole design
 The figures below come from ``make synth-top``, the first step of ``make
 synth``, which runs the flow's synthesis of ``plw_top`` with
 ``syn/config.mk`` and then the timing step of ``syn/sta_top.tcl`` on its
-netlist. The run used the RTL after the lane valids of the decoder leaf and
-the candidate valids of the sorter got their reset and the extractor's ready
-was qualified with its valid, and before the abort was keyed to the
-command's bank. The synthesis took 70 minutes on the shared build machine,
-with a layout and the tests running beside it, and about 1.9 GB at its peak.
-A whole ``make synth`` run earlier in the same session, on the RTL before
-those reset changes, passed with 656,475 cells and the same worst setup
-slack, and its unit rows are in the table under Units.
+netlist. The run used the current RTL, with the abort fixes of the skip
+controller. It took 51 minutes (3,067 s) with two threads on the shared build
+machine, beside two layouts, a gate-level build and the tests, and 1.9 GB at
+its peak in Yosys. The unit rows under Units come from an earlier whole
+``make synth`` run on older RTL.
 
 .. list-table::
    :header-rows: 1
@@ -318,19 +315,19 @@ slack, and its unit rows are in the table under Units.
    * - Figure
      - Value
    * - cells
-     - 661,427
+     - 662,657
    * - flops
-     - 80,546
+     - 80,551
    * - macros
      - 2 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
    * - clock gates
      - 1 ``ICGx1_ASAP7_75t_R``
    * - area
-     - 86,883 µm², macros included
+     - 86,808 µm², macros included
    * - worst setup slack
-     - 413.8 ps, ``apb_req_i[53]`` to ``apb_rsp_o[33]``, input to output
+     - 408.2 ps, ``apb_req_i[53]`` to ``apb_rsp_o[33]``, input to output
    * - worst register-to-register slack
-     - 587.6 ps, ``u_list_dec/state_q[1]`` to an LLR bank row of path 2
+     - 528.5 ps, ``u_list_dec/state_q[3]`` to an LLR bank row of path 4
        (the f or g step)
    * - worst hold slack
      - −27.3 ps, ``apb_req_i[53]`` to ``u_regs/decoded_q``, with ideal
@@ -339,10 +336,10 @@ slack, and its unit rows are in the table under Units.
 The decoder holds most of the design. The worst setup path is still the APB
 response of ``plw_regs``, which gets only 20 % of the cycle as a path from an
 input to an output. Because the transfer is decoded in its setup phase, the
-path has 413.8 ps of slack, up from 96.8 ps. The hold figure is at the slow
-corner before clock tree synthesis, where hold is not yet repaired, and it is
-not a check of this step. The maximum slew of the unbuffered reset net is also
-reported as violated until placement.
+path has 408.2 ps of slack. The hold figure is at the slow corner before clock
+tree synthesis, where hold is not yet repaired, and it is not a check of this
+step. The maximum slew of the unbuffered reset net is also reported as
+violated until placement.
 
 Whole design at two list paths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,7 +1,8 @@
 # Abort of a tag whose older command was flushed
 
 from abort import config, occasion
-from plw_vectors import LLR_RELEASE, QUEUE_STATUS, RING_SIZE, Command, Scenario
+from abort_shared import restore_ring, stall_ring
+from plw_vectors import LLR_RELEASE, QUEUE_STATUS, Command, Scenario
 
 
 def build():
@@ -11,8 +12,7 @@ def build():
 
     # Stall the records behind a one-slot ring that nobody reads
     sc.say("abort passes over an older flushed command with the same tag")
-    sc.write(RING_SIZE, 0, err=0)
-    sc.ring(False)
+    stall_ring(sc)
     occasion(sc, cfg, 0x30, 0, hits=False)
     occasion(sc, cfg, 0x31, 320, hits=False)
 
@@ -28,11 +28,5 @@ def build():
     occasion(sc, cfg, 0x77, 640, hits=False)
     sc.wait_llr(1)
     sc.abort_any(0x77, missed=False)
-    sc.ring(True)
-    sc.sync()
-
-    sc.say("the ring back at 64 slots")
-    sc.write(RING_SIZE, 6, err=0)
-    occasion(sc, cfg, 0x78, 0)
-    sc.sync()
+    restore_ring(sc, cfg, 0x78, 0)
     return sc

@@ -1,8 +1,8 @@
 # Second abort of a tag whose older command is aborted
 
 from abort import config, occasion
-from abort_shared import error_command
-from plw_vectors import RING_SIZE, Scenario
+from abort_shared import restore_ring, stall_ring
+from plw_vectors import Scenario
 
 
 def build():
@@ -12,10 +12,7 @@ def build():
 
     # Fill a one-slot ring that nobody reads and the two places behind it
     sc.say("second abort while the aborted summary finds no room")
-    sc.write(RING_SIZE, 0, err=0)
-    sc.ring(False)
-    for tag in (0x10, 0x11, 0x12):
-        error_command(sc, tag)
+    stall_ring(sc, (0x10, 0x11, 0x12))
     occasion(sc, cfg, 0x66, 0, hits=False)
     occasion(sc, cfg, 0x66, 320)
 
@@ -25,11 +22,5 @@ def build():
     sc.abort_any(0x66, missed=False)
     sc.wait(3000)
     sc.abort(0x66, completed=0)
-    sc.ring(True)
-    sc.sync()
-
-    sc.say("the ring back at 64 slots")
-    sc.write(RING_SIZE, 6, err=0)
-    occasion(sc, cfg, 0x67, 640)
-    sc.sync()
+    restore_ring(sc, cfg, 0x67, 640)
     return sc

@@ -1,8 +1,8 @@
 # Abort of a tag whose older command is aborted and its summary made
 
 from abort import config, occasion
-from abort_shared import error_command
-from plw_vectors import LLR_RELEASE, RING_SIZE, Scenario
+from abort_shared import restore_ring, stall_ring
+from plw_vectors import LLR_RELEASE, Scenario
 
 
 def build():
@@ -12,10 +12,7 @@ def build():
 
     # Leave room behind a one-slot ring that nobody reads for one more summary
     sc.say("second abort once the aborted summary is made")
-    sc.write(RING_SIZE, 0, err=0)
-    sc.ring(False)
-    for tag in (0x14, 0x15):
-        error_command(sc, tag)
+    stall_ring(sc, (0x14, 0x15))
     occasion(sc, cfg, 0x68, 0, hits=False)
     sc.wait_llr(1)
     sc.wait(200)
@@ -27,11 +24,5 @@ def build():
     occasion(sc, cfg, 0x68, 320, hits=False)
     sc.wait_llr(1)
     sc.abort_any(0x68, missed=False)
-    sc.ring(True)
-    sc.sync()
-
-    sc.say("the ring back at 64 slots")
-    sc.write(RING_SIZE, 6, err=0)
-    occasion(sc, cfg, 0x69, 640)
-    sc.sync()
+    restore_ring(sc, cfg, 0x69, 640)
     return sc

@@ -151,11 +151,11 @@ wall-clock and processor time. The CI figures are in the results table below and
 | Each decode finishes within a bound | proved with SymbiYosys | proved for all time for N = 32 to 512 and L = 1 to 8: a schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost; composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved; at N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget; for the 589 legal codes the walker is shown in simulation to issue the model's schedule, whose proved costs sum to at most 1,053 cycles at L = 8, and the worst trial measures 1,068 with CRC holds; stop bound (outcome within 16 cycles of an abort or early stop) bounded at 24 cycles | `make formal`, `make test-list_dec-codes` |
 | 30 one-line RTL faults, half in control logic | every one killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent, 2 waived (M01, M26), none surviving | `make mutants` |
 | CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | on all eight cores of an otherwise idle machine: 4.4 minutes for lint, test and elab and 17.7 minutes in all (70,940 checks passed, 0 failed; 95.6 minutes of processor time); limited to two cores, with layouts on the other six: 12.8 and 36 minutes (70.5 minutes of processor time), above the aim | `.ci/run` |
-| Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 661,427 cells, 80,546 flops, 12 register-file macros, 86,883 µm²; worst setup slack 413.8 ps (APB input to output), register to register 587.6 ps (decoder f or g step); RTL before the abort fix | `make synth-top` |
+| Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 662,657 cells, 80,551 flops, 12 register-file macros, 86,808 µm²; worst setup slack 408.2 ps (APB input to output), register to register 528.5 ps (decoder f or g step); current RTL, 51 minutes | `make synth-top` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 475.7 ps (decoder f or g step), narrowest port path 107.0 ps (decoder, input to output) | `make synth` |
 | Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | on the current RTL, with ports timed against the latency of the unit's own clock tree: `plw_report_wr` (20,429 cells, 61 hold buffers, WC setup 23.4 ps, BC hold 13.1 ps), `plw_crc_check` (25,060 cells, 245 hold buffers, 322.6 and 17.5 ps) and `plw_pm_sort` (12,434 cells, 197 hold buffers, 726.4 and 12.0 ps) meet every check with no DRC violation and no unrouted net; `plw_descramble` stopped in global routing with too much congestion at 40 % utilization, and a layout at 20 % was stopped in detailed routing at the end of the session; six units and the decoder are not laid out | `make pnr` |
 | Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the netlist of the RTL before the abort fix (661,427 cells and macros): the eight control ports, the decoder clock enable and 418 internal ready and valid nets, 86,281 checks; build 1.8 minutes and 6.9 GB, run 2 minutes; an earlier netlist left 292 nets unknown, which led to the reset fix | `make gl-reset` |
-| Whole design at two list paths (`LIST_MAX` = 2), slow corner before placement | 2,713 ps | 318,387 cells, 45,699 flops, 12 macros, 44,278 µm², 33 minutes; worst setup slack −1,342.9 ps, from the unbuffered reset's slew through the LLR fetch's reset-gated trial valid, a gate that the current RTL no longer has; RTL before the readies took their reset term from state | `make synth-top GL_LIST_MAX=2` |
+| Whole design at two list paths (`LIST_MAX` = 2), slow corner before placement | 2,713 ps | 319,255 cells, 45,708 flops, 12 macros, 44,429 µm², 24 minutes; worst setup slack 408.2 ps (APB input to output), register to register 836.5 ps (decoder state to an LLR bank row); RTL before the abort fixes of the skip controller | `make synth-top GL_LIST_MAX=2` |
 | Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-path netlist above: 273 internal nets, 56,991 checks; build 42 s and 3.5 GB, run 89 s and 1.3 GB | `make gl-reset GL_LIST_MAX=2` |
 | Top-level test on the netlist | one top-level case bit for bit | not run: the two-path netlist verilated in 58 minutes at 8.5 GB into 571 MB of C++, whose compile was stopped by the kernel's out-of-memory killer and did not finish within the 90 minutes given to it | `make gl-top GL_LIST_MAX=2` |
 
