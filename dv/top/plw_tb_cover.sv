@@ -248,6 +248,10 @@ module plw_tb_cover (
           plw_tb_top.u_dut.u_skip_ctrl.bank_wake_todo[plw_tb_top.u_dut.u_skip_ctrl.head_bank] != '0) begin
         wake_cg.sample(WAKE_FOUND);
       end
+      if (plw_tb_top.u_dut.u_skip_ctrl.budget_spent &&
+          plw_tb_top.u_dut.u_skip_ctrl.bank_wake_todo[plw_tb_top.u_dut.u_skip_ctrl.head_bank] != '0) begin
+        wake_cg.sample(WAKE_BUDGET);
+      end
       if (issue_state == ISSUE_WAKE_END && !plw_tb_top.u_dut.u_skip_ctrl.wake_hit &&
           wake_todo != '0) begin
         wake_cg.sample(plw_tb_top.u_dut.u_skip_ctrl.window_decided ? WAKE_WINDOW : WAKE_BUDGET);
