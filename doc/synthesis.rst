@@ -693,16 +693,22 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The table below is the output of ``syn/pnr_summary.py`` for the units laid
-out by ``make pnr UNIT=<unit>`` on the current RTL, with ports timed against
-the port clock and its latency from the unit's clock tree, and with the corner
-timing of ``syn/pnr_sta.tcl``. Cells are the standard cells of the final
-layout, hold buffers and tap cells included, and area and utilization are
-those of the standard cells. Slack and total negative slack (setup and hold
-added) are in picoseconds. Skew is the worst setup skew over both corners as
-OpenSTA reports it, which includes the 50 ps clock uncertainty. Memory is the
-largest peak of any flow step (always the detailed router), and run time is
-that of the flow with three threads, two layouts at a time, and tests and
-other builds running on the same machine.
+out by ``make pnr UNIT=<unit>``, with ports timed against the port clock and
+its latency from the unit's clock tree, and with the corner timing of
+``syn/pnr_sta.tcl``. Cells are the standard cells of the final layout, hold
+buffers and tap cells included, and area and utilization are those of the
+standard cells. Slack and total negative slack (setup and hold added) are in
+picoseconds. Skew is the worst setup skew over both corners as OpenSTA
+reports it, which includes the 50 ps clock uncertainty. Memory is the largest
+peak of any flow step (always the detailed router), and run time is that of
+the flow with three threads, two layouts at a time, and tests and other builds
+running on the same machine.
+
+The first three rows come from an earlier run, on RTL that differs from the
+current RTL only in the skip controller. Their routed timing used the range
+of the repair step at both corners (see Flow settings), which is pessimistic
+for every check. The other rows are on the current RTL and time each corner
+with the latency of that corner.
 
 .. list-table::
    :header-rows: 1
@@ -771,12 +777,87 @@ other builds running on the same machine.
      - 61.3
      - 4.3
      - 1:30
+   * - ``plw_list_dec_sched``
+     - 4,663
+     - 436
+     - 44 %
+     - 110
+     - 558.0
+     - 80.9
+     - 0.0
+     - 1,113.5
+     - 17.3
+     - 0.0
+     - 0
+     - 0
+     - 54.3
+     - 2.6
+     - 0:24
+   * - ``plw_list_dec_leaf``
+     - 10,374
+     - 1,189
+     - 47 %
+     - 298
+     - 976.6
+     - 79.4
+     - 0.0
+     - 1,284.8
+     - 17.3
+     - 0.0
+     - 0
+     - 0
+     - 67.2
+     - 3.5
+     - 0:33
+   * - ``plw_list_dec_psum``
+     - 4,679
+     - 516
+     - 55 %
+     - 179
+     - 62.7
+     - 87.5
+     - 0.0
+     - 273.4
+     - 22.0
+     - 0.0
+     - 0
+     - 0
+     - 50.0
+     - 2.0
+     - 0:20
+   * - ``plw_list_dec_fg``
+     - 5,977
+     - 590
+     - 55 %
+     - 0
+     - −126.8
+     - 111.1
+     - −9,676.6
+     - 206.0
+     - 47.7
+     - 0.0
+     - 0
+     - 0
+     - 0.0
+     - 1.5
+     - 0:16
 
-No unit here has a macro. The three units meet all checks at both corners. All
-nets are routed, the router reports no DRC violation, and no setup or hold
-slack is negative, with recovery and removal of ``rst_ni`` included. The port
-clock latency spans 63 to 116 ps at the fast corner and 113 to 206 ps at the
-slow corner across these units.
+No unit here has a macro. All units but ``plw_list_dec_fg`` meet all checks
+at both corners. All nets are routed, the router reports no DRC violation,
+and no setup or hold slack is negative, with recovery and removal of
+``rst_ni`` included. The port clock latency spans 34 to 116 ps at the fast
+corner and 65 to 206 ps at the slow corner across these units.
+
+``plw_list_dec_fg`` misses setup at the slow corner by 126.8 ps, from
+``alpha_a_i[33]`` to ``alpha_o[34]`` through 13 cells in 620 ps. It has no
+flop, and its paths get only the 20 % of the cycle that the port budgets
+leave (see Decoder as submodules). A second layout under the same
+constraints would time the same logic, and it was therefore not run.
+
+Timed with the wider range of the repair step, the layout of
+``plw_list_dec_psum`` showed −4.4 ps of setup slack at the slow corner and
+−28.9 ps of hold slack at the fast corner, and timed with the latency of each
+corner the same layout meets both with 62.7 and 22.0 ps.
 
 Timing the ports against the port clock removed almost all hold buffers.
 ``plw_report_wr`` needed 61 instead of 10,022, ``plw_crc_check`` 245 instead
@@ -799,9 +880,21 @@ minutes before it.
 congestion too high (GRT-0232). Without the thousands of hold buffers of its
 earlier layouts the unit is about 2,200 cells with 790 port bits, on a die
 of 987 µm². ``make pnr`` therefore lays it out at 20 % utilization
-(``PNR_PARAMS_plw_descramble``). That layout was stopped in detailed routing
-at the end of the session, after three iterations that left 2,208, 701 and 772
-violations, so it does not count as an attempt.
+(``PNR_PARAMS_plw_descramble``). A layout at 20 % was stopped in detailed
+routing, after three iterations that left 2,208, 701 and 772 violations, and
+it does not count as an attempt. No layout at 20 % has run to its end.
+
+The first layout of ``plw_dci_extract``, at 40 % utilization, stopped after
+4,058 s in the incremental global route that follows timing repair, with
+congestion too high (GRT-0232). The 11,744 synthesized cells had grown to
+19,478 placed instances, tap cells and 1,267 hold buffers included. ``make
+pnr`` now lays it out at
+20 % (``PNR_PARAMS_plw_dci_extract``), and that layout has not run yet.
+
+The path module ``plw_list_dec_paths`` synthesized to 96,927 cells at eight
+paths, and its layout was stopped in global placement because a unit of that
+size does not fit the machine beside another layout. ``make pnr`` now lays it
+out at ``PNR_LIST_MAX`` paths, which has not run yet.
 
 Earlier layouts, on the RTL before the unit readies took their reset term
 from state and with the port delays taken from the ideal clock, are
@@ -811,8 +904,9 @@ missed slow-corner setup by 0.4 ps on the path from ``rst_ni`` to
 ``trial_ready_o``, which the current RTL no longer has.
 
 ``plw_regs``, ``plw_cand_gen``, ``plw_skip_ctrl``, ``plw_llr_fetch``,
-``plw_rate_recover``, ``plw_dci_extract`` and the decoder have not been laid
-out. Their best figures are the unit synthesis rows above.
+``plw_rate_recover``, ``plw_dci_extract``, ``plw_descramble``,
+``plw_list_dec_bank`` and ``plw_list_dec_paths`` have no finished layout on
+the current RTL. Their best figures are the unit synthesis rows above.
 
 Where the run time goes
 ~~~~~~~~~~~~~~~~~~~~~~~
