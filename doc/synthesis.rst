@@ -683,8 +683,9 @@ What the layouts do not cover
   clock gate's enable, which also carries the reset term that holds the gate
   open in reset, or the skew between the gated decoder sinks and the
   free-running sinks.
-* The decoder is not laid out at any size. Its timing is the ``make synth``
-  figure above (Units), before placement.
+* The decoder is laid out only as its submodules, and the glue of
+  ``plw_list_dec`` between them is timed only by ``make synth`` (Units),
+  before placement.
 * A path between two units is timed as two halves against the port budgets of
   the SDC, each launched or captured at the span of the clock tree of its unit
   rather than at the flop of the other unit.
