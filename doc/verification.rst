@@ -1107,13 +1107,15 @@ target that fails, and you can run both with ``make -k gl``.
 Figures
 ~~~~~~~
 
-The figures below are from ``make gl-reset`` on three netlists of ``make
+The figures below are from ``make gl-reset`` on five netlists of ``make
 synth-top``, on the shared 8-core machine with other builds running. The first
 was synthesized from the RTL before the flops named below got their reset, the
 second after it (and before the abort was keyed to the bank of the command).
 The third is the two-path netlist of ``make synth-top GL_LIST_MAX=2``, checked
 with ``make gl-reset GL_LIST_MAX=2`` on the RTL with the ``LIST_MAX`` check of
-the commit.
+the commit. The fourth is the full-size netlist of the current RTL, and the
+fifth a two-path netlist of the RTL after the unit readies took their reset
+term from state and before the abort fixes of the skip controller.
 
 .. list-table::
    :header-rows: 1
@@ -1122,29 +1124,43 @@ the commit.
      - First netlist
      - Second netlist
      - Two list paths
+     - Current RTL
+     - Two list paths, later RTL
    * - cells and macros
      - 656,475
      - 661,427
      - 318,387
+     - 662,657
+     - 319,255
    * - internal ready and valid nets listed
      - 562
      - 418
+     - 273
+     - 417
      - 273
    * - Icarus build of the netlist
      - 1 min 53 s to 1 min 55 s, 6.5 GiB peak
      - 1 min 48 s, 6.9 GB peak
      - 42 s, 3.5 GB peak
+     - 2 min 0 s, 6.9 GB peak
+     - 3 min 44 s, 3.5 GB peak
    * - run of about 200 cycles from X
      - 2 min 11 s to 2 min 57 s, 2.4 GiB peak
      - 2 min 3 s, 2.5 GB peak
      - 1 min 29 s, 1.3 GB peak
+     - 2 min 27 s, 2.5 GB peak
+     - 4 min 40 s, 1.3 GB peak
    * - control outputs (eight ports and the decoder clock enable)
+     - 0 in reset and known after it in every cycle
+     - 0 in reset and known after it in every cycle
      - 0 in reset and known after it in every cycle
      - 0 in reset and known after it in every cycle
      - 0 in reset and known after it in every cycle
    * - internal nets unknown after the release
      - 292 of 562 in every cycle up to the end of the run
      - none (86,281 checks passed, 0 failed)
+     - none (56,991 checks passed, 0 failed)
+     - none (86,079 checks passed, 0 failed)
      - none (56,991 checks passed, 0 failed)
 
 On the first netlist ``make gl-reset`` failed. The nets that stayed unknown
@@ -1165,11 +1181,11 @@ while ``item_valid_i`` is high, and ``make gl-reset`` passes on the second
 netlist. The list of the second netlist holds all ``lane_valid_q`` and
 ``compare_cand_valid_q`` flops. The reason why it is shorter than the first
 list was not looked into. The nets are counted twice where a port and the flop
-that drives it carry the same name. The abort change made since then has not
-been synthesized and checked at gate level.
+that drives it carry the same name. ``make gl-reset`` also passes on the
+fourth and fifth netlists.
 
 ``make gl-top`` has not been run to the end, at the full size or at two list
-paths. Because Verilator builds each cell into the model, the build grows with
+paths, and no gate-level top-level check has passed. Because Verilator builds each cell into the model, the build grows with
 the cell count. A hand run of Verilator with the flags of ``gl-top`` on the
 decoder netlist that ``make pnr`` synthesizes at two list paths (94,582 cells)
 took 6 minutes and 2.2 GiB to verilate and wrote 161 MB of C++. The C++ had not
@@ -1208,8 +1224,14 @@ given 90 minutes:
 
 ``gl-top`` now passes ``--output-groups 0`` to Verilator, which keeps the
 generated files apart and lets each file compile separately. This was checked
-on the RTL testbench, whose files Verilator otherwise groups as well. No
-gate-level build has been run with it.
+on the RTL testbench, whose files Verilator otherwise groups as well.
+
+A second ``make gl-top GL_LIST_MAX=2`` with it, on the later two-path netlist
+of 319,255 cells and with two layouts, a synthesis and the tests beside it,
+built the model in 97 minutes (5,830 s, verilation and C++ compile at two
+jobs) at a peak of 8.5 GB. Its run of ``e2e_list1`` gave no output while it
+ran, because the simulator's output goes through a pipe, and it had not ended
+after 65 minutes, when it was stopped.
 
 The hierarchical mode of Verilator was tried as well, with a configuration
 that marks the units of the netlist and the path modules of its decoder as
