@@ -495,11 +495,11 @@ with its reason. They are of three kinds:
      - Make target
    * - lines of ``rtl/`` hit
      - at least 90 %
-     - 99.9 % (1,577 of 1,579)
+     - 99.9 % (1,594 of 1,596)
      - ``coverage``
    * - branches of ``rtl/`` hit
      - at least 90 %
-     - 99.6 % (910 of 914)
+     - 99.5 % (927 of 932)
      - ``coverage``
    * - cover point bins hit
      - every bin that is not a known gap
@@ -510,9 +510,11 @@ The figures are from ``make test`` with ``SEED`` 1 followed by
 ``make coverage``, with 28 points excluded, on a clean clone with the CI seeds
 of the random test included. The weakest files are ``plw_rate_recover_params``
 (21 of 22 branches), ``plw_cand_gen_enum`` (23 of 24 branches),
-``plw_list_dec_paths`` (58 of 59 lines, 29 of 30 branches) and
-``plw_skip_ctrl`` (42 of 43 lines, 69 of 70 branches). The 6 points that no
-test reaches are listed in ``build/cover/uncovered.txt``.
+``plw_list_dec_paths`` (58 of 59 lines, 29 of 30 branches),
+``plw_skip_ctrl_bank`` (31 of 32 branches) and ``plw_skip_ctrl`` (48 of 49
+lines, 73 of 74 branches). The 7 points that no test reaches are listed in
+``build/cover/uncovered.txt``. The branch of ``plw_skip_ctrl_bank`` is the
+failing side of a function that only an assertion calls.
 
 The flush whose queue head leaves in the same cycle
 (``plw_cg_flush.cp_stage.head_leaving``) is hit by ``flush_pop``, which places
