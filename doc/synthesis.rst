@@ -778,6 +778,22 @@ with the latency of that corner.
      - 61.3
      - 4.3
      - 1:30
+   * - ``plw_regs``
+     - 42,411
+     - 4,538
+     - 62 %
+     - 145
+     - 70.6
+     - 90.6
+     - 0.0
+     - 296.0
+     - 12.6
+     - 0.0
+     - 0
+     - 0
+     - 75.9
+     - 9.9
+     - 2:10
    * - ``plw_list_dec_sched``
      - 4,663
      - 436
@@ -846,8 +862,8 @@ with the latency of that corner.
 No unit here has a macro. All units but ``plw_list_dec_fg`` meet all checks
 at both corners. All nets are routed, the router reports no DRC violation,
 and no setup or hold slack is negative, with recovery and removal of
-``rst_ni`` included. The port clock latency spans 34 to 116 ps at the fast
-corner and 65 to 206 ps at the slow corner across these units.
+``rst_ni`` included. The port clock latency spans 34 to 131 ps at the fast
+corner and 65 to 229 ps at the slow corner across these units.
 
 ``plw_list_dec_fg`` misses setup at the slow corner by 126.8 ps, from
 ``alpha_a_i[33]`` to ``alpha_o[34]`` through 13 cells in 620 ps. It has no
@@ -904,7 +920,7 @@ superseded by these. They missed fast-corner hold by 0.3 ps
 missed slow-corner setup by 0.4 ps on the path from ``rst_ni`` to
 ``trial_ready_o``, which the current RTL no longer has.
 
-``plw_regs``, ``plw_cand_gen``, ``plw_skip_ctrl``, ``plw_llr_fetch``,
+``plw_cand_gen``, ``plw_skip_ctrl``, ``plw_llr_fetch``,
 ``plw_rate_recover``, ``plw_dci_extract``, ``plw_descramble``,
 ``plw_list_dec_bank`` and ``plw_list_dec_paths`` have no finished layout on
 the current RTL. Their best figures are the unit synthesis rows above.

@@ -153,7 +153,7 @@ wall-clock and processor time. The CI figures are in the results table below and
 | CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | on all eight cores of an otherwise idle machine: 4.4 minutes for lint, test and elab and 17.7 minutes in all (70,940 checks passed, 0 failed; 95.6 minutes of processor time); limited to two cores, with layouts on the other six: 12.8 and 36 minutes (70.5 minutes of processor time), above the aim | `.ci/run` |
 | Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 662,657 cells, 80,551 flops, 12 register-file macros, 86,808 µm²; worst setup slack 408.2 ps (APB input to output), register to register 528.5 ps (decoder f or g step); current RTL, 51 minutes | `make synth-top` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 475.7 ps (decoder f or g step), narrowest port path 107.0 ps (decoder, input to output) | `make synth` |
-| Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder as its submodules (`doc/synthesis.rst`, Layout); `plw_report_wr` (20,429 cells, 61 hold buffers, WC setup 23.4 ps, BC hold 13.1 ps), `plw_crc_check` (25,060 cells, 245 hold buffers, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 197 hold buffers, 726.4 and 12.0 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets; `plw_dci_extract` stopped in global routing at 40 % utilization; eight units and submodules have no finished layout | `make pnr` |
+| Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder as its submodules (`doc/synthesis.rst`, Layout); `plw_report_wr` (20,429 cells, 61 hold buffers, WC setup 23.4 ps, BC hold 13.1 ps), `plw_crc_check` (25,060 cells, 245 hold buffers, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 197 hold buffers, 726.4 and 12.0 ps), `plw_regs` (42,411 cells, 145 hold buffers, 70.6 and 12.6 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets; `plw_dci_extract` stopped in global routing at 40 % utilization; seven units and submodules have no finished layout | `make pnr` |
 | Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the netlist of the current RTL (662,657 cells and macros): the eight control ports, the decoder clock enable and 417 internal ready and valid nets, 86,079 checks; build 2.0 minutes and 6.9 GB, run 2.5 minutes | `make gl-reset` |
 | Whole design at two list paths (`LIST_MAX` = 2), slow corner before placement | 2,713 ps | 319,255 cells, 45,708 flops, 12 macros, 44,429 µm², 24 minutes; worst setup slack 408.2 ps (APB input to output), register to register 836.5 ps (decoder state to an LLR bank row); RTL before the abort fixes of the skip controller | `make synth-top GL_LIST_MAX=2` |
 | Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-path netlist above: 273 internal nets, 56,991 checks; build 3.7 minutes and 3.5 GB, run 4.7 minutes and 1.3 GB, on a loaded machine | `make gl-reset GL_LIST_MAX=2` |
@@ -181,7 +181,7 @@ confidence bounds, in `doc/statistics.rst` and the synthesis figures in
 | Top-level test not finished on the netlist | The full netlist was not tried, because a Verilator build of the 94,582-cell decoder netlist alone did not compile in 5 minutes, and Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing. Icarus cannot compile the testbench. The two-path netlist (`GL_LIST_MAX=2`, RTL before the abort fixes of the skip controller) now builds, in 97 minutes at 8.5 GB, but its run of `e2e_list1` had not ended after 65 minutes, and no gate-level top-level check has passed. |
 | Layouts not finished | `plw_regs`, `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_rate_recover` and `plw_dci_extract` have not been laid out, and their best figures are the unit synthesis figures. A unit layout took 45 minutes to 1.5 hours here with three threads and two layouts at a time, two thirds of it in the detailed router. |
 | Descrambler and DCI extractor not laid out on the current RTL | The descrambler's layout at the 40 % utilization of the other units stopped in global routing with congestion too high, because without hold buffers its 790 port bits sit on a 987 µm² die. The extractor's first layout at 40 % stopped the same way (GRT-0232) in the global route after timing repair. `make pnr` now lays both out at 20 %, and neither has run to its end there. The earlier layouts of older descrambler RTL missed setup by 0.4 ps on a reset path that the current RTL no longer has. |
-| Units without a layout | `plw_regs`, `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_rate_recover`, the decoder's LLR bank and its path module have no finished layout on the current RTL. Their best figures are the unit synthesis rows in `doc/synthesis.rst`. |
+| Units without a layout | `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_rate_recover`, the decoder's LLR bank and its path module have no finished layout on the current RTL. Their best figures are the unit synthesis rows in `doc/synthesis.rst`. |
 | Decoder laid out only in part | The whole decoder at two list paths (94,582 cells) would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine, so it is laid out as its submodules. The walker, the leaf and the partial sums meet every check. The f and g unit has no flop and misses WC setup by 126.8 ps because its paths get only the 20 % of the cycle that the port budgets leave; in the decoder it lies on a register-to-register path with 475.7 ps of slack in `make synth`. The LLR bank and the path module (96,927 cells at eight paths, now laid out at two) have no finished layout, and the glue of `plw_list_dec` is timed only by `make synth`. |
 | Decoder clock tree not measured | The decoder clock gate and the reset synchronizer sit in `plw_top`, which is not laid out whole. The skew between the gated and the free-running sinks and the path from the synchronizer to the enable of the gate are therefore not measured. |
 | Some register header fields checked against the specification only | The model holds no field layout for `AXI_ERROR`, for the two fields of `CLK_CTRL` or for the widths of the `CFG_ERROR` fields. `make test-model` therefore takes those from the register table of the interface specification, and it checks against them only the writable bits of `CLK_CTRL` and the positions of the `CFG_ERROR` fields that the model holds. |
