@@ -1233,7 +1233,7 @@ of 319,255 cells and with two layouts, a synthesis and the tests beside it,
 built the model in 97 minutes (5,830 s, verilation and C++ compile at two
 jobs) at a peak of 8.5 GB. Its run of ``e2e_list1`` gave no output while it
 ran, because the simulator's output goes through a pipe, and it had not ended
-after 65 minutes, when it was stopped.
+after 100 minutes, when it was stopped.
 
 The hierarchical mode of Verilator was tried as well, with a configuration
 that marks the units of the netlist and the path modules of its decoder as

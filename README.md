@@ -157,7 +157,7 @@ wall-clock and processor time. The CI figures are in the results table below and
 | Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the netlist of the current RTL (662,657 cells and macros): the eight control ports, the decoder clock enable and 417 internal ready and valid nets, 86,079 checks; build 2.0 minutes and 6.9 GB, run 2.5 minutes | `make gl-reset` |
 | Whole design at two list paths (`LIST_MAX` = 2), slow corner before placement | 2,713 ps | 319,255 cells, 45,708 flops, 12 macros, 44,429 µm², 24 minutes; worst setup slack 408.2 ps (APB input to output), register to register 836.5 ps (decoder state to an LLR bank row); RTL before the abort fixes of the skip controller | `make synth-top GL_LIST_MAX=2` |
 | Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-path netlist above: 273 internal nets, 56,991 checks; build 3.7 minutes and 3.5 GB, run 4.7 minutes and 1.3 GB, on a loaded machine | `make gl-reset GL_LIST_MAX=2` |
-| Top-level test on the netlist | one top-level case bit for bit | not finished: the two-path netlist above built into a Verilator model in 97 minutes at 8.5 GB peak (verilation and C++ at two jobs), and its run of `e2e_list1`, 70,316 cycles in the RTL, had not ended after 65 minutes | `make gl-top GL_LIST_MAX=2` |
+| Top-level test on the netlist | one top-level case bit for bit | not finished: the two-path netlist above built into a Verilator model in 97 minutes at 8.5 GB peak (verilation and C++ at two jobs), and its run of `e2e_list1`, 70,316 cycles in the RTL, had not ended after 100 minutes | `make gl-top GL_LIST_MAX=2` |
 
 The decoder figures are bit-exact against the reference model at every list
 size. You will find the statistical figures, with their methods and
@@ -178,7 +178,7 @@ confidence bounds, in `doc/statistics.rst` and the synthesis figures in
 | Reset paths not timed in the whole design | Before placement the synchronized reset is one unbuffered net, and the timing step of `make synth` therefore sets the paths of the synchronizer false. The unit layouts time recovery and removal from the reset port of the unit and meet both at both corners. However, the synchronizer, its buffer tree and the decoder clock gate sit in `plw_top`, which is not laid out whole. The path from the synchronizer to the enable of the clock gate is therefore not timed. |
 | Unit synthesis figures predate several RTL changes | The whole-design figures of `make synth-top` are on the current RTL. The unit rows of `make synth` come from older RTL, before the abort of the decoder was keyed to the bank of the command, before the valids of the decoder leaf and the sorter got their reset and the ready of the extractor got its valid qualifier, before the unit readies took their reset term from state and before the abort fixes of the skip controller. |
 | Gate-level reset check not rerun on the current RTL | `make gl-reset` passes on the netlist of the RTL before the abort was keyed to the bank of the command and before the unit readies took their reset term from state. Neither change has been synthesized and checked from X. |
-| Top-level test not finished on the netlist | The full netlist was not tried, because a Verilator build of the 94,582-cell decoder netlist alone did not compile in 5 minutes, and Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing. Icarus cannot compile the testbench. The two-path netlist (`GL_LIST_MAX=2`, RTL before the abort fixes of the skip controller) now builds, in 97 minutes at 8.5 GB, but its run of `e2e_list1` had not ended after 65 minutes, and no gate-level top-level check has passed. |
+| Top-level test not finished on the netlist | The full netlist was not tried, because a Verilator build of the 94,582-cell decoder netlist alone did not compile in 5 minutes, and Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing. Icarus cannot compile the testbench. The two-path netlist (`GL_LIST_MAX=2`, RTL before the abort fixes of the skip controller) now builds, in 97 minutes at 8.5 GB, but its run of `e2e_list1` had not ended after 100 minutes, and no gate-level top-level check has passed. |
 | Layouts not finished | `plw_regs`, `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_rate_recover` and `plw_dci_extract` have not been laid out, and their best figures are the unit synthesis figures. A unit layout took 45 minutes to 1.5 hours here with three threads and two layouts at a time, two thirds of it in the detailed router. |
 | Descrambler and DCI extractor not laid out on the current RTL | The descrambler's layout at the 40 % utilization of the other units stopped in global routing with congestion too high, because without hold buffers its 790 port bits sit on a 987 µm² die. The extractor's first layout at 40 % stopped the same way (GRT-0232) in the global route after timing repair. `make pnr` now lays both out at 20 %, and neither has run to its end there. The earlier layouts of older descrambler RTL missed setup by 0.4 ps on a reset path that the current RTL no longer has. |
 | Units without a layout | `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_rate_recover`, the decoder's LLR bank and its path module have no finished layout on the current RTL. Their best figures are the unit synthesis rows in `doc/synthesis.rst`. |
