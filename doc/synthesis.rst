@@ -384,11 +384,17 @@ Units
 ~~~~~
 
 All rows come from the whole ``make synth`` run named above, which synthesizes
-each unit separately with ``make build/synth/<unit>/done`` after the top, on
-the RTL before the reset changes and the abort change. The clock is 2,713 ps
-and slack is in picoseconds. "Worst path" includes the port budgets of the
-SDC, and "internal path" runs from a register or RAM macro to a register or
-RAM macro.
+each unit separately with ``make build/synth/<unit>/done`` after the top. That
+run used the RTL before the valids of the decoder leaf and the sorter got their
+reset and the ready of the extractor got its valid qualifier, before the abort
+of the decoder was keyed to the bank of the command, before the register block
+read ``AXI_ERROR.HALTED`` as cleared right after the clear and refused list
+sizes above ``LIST_MAX``, before the unit readies took their reset term from
+state and the decoder clock enable of ``plw_report_wr`` lost its reset term to
+the clock gate wrapper, and before the abort fixes of the skip controller. The
+clock is 2,713 ps and slack is in picoseconds. "Worst path" includes the port
+budgets of the SDC, and "internal path" runs from a register or RAM macro to a
+register or RAM macro.
 
 .. list-table::
    :header-rows: 1

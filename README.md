@@ -176,7 +176,7 @@ confidence bounds, in `doc/statistics.rst` and the synthesis figures in
 | Mutant equivalence not proved with eqy or mcy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour. `dv/mutants/equiv.py` therefore runs the equivalence passes of Yosys directly (M16). M28, M29, M30 and M33 are proved by `dv/mutants/nextstate.py`, which compares the next-state logic of the two copies with the SAT solver of Yosys or with ABC. |
 | Platform register-file stubs disagree with their LEF | The Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins. The models in `rtl/macros` follow the LEF and Liberty, and they model a same-cycle read and write of one row as returning the old word. If you use a real macro, you must check it for this. |
 | Reset paths not timed in the whole design | Before placement the synchronized reset is one unbuffered net, and the timing step of `make synth` therefore sets the paths of the synchronizer false. The unit layouts time recovery and removal from the reset port of the unit and meet both at both corners. However, the synchronizer, its buffer tree and the decoder clock gate sit in `plw_top`, which is not laid out whole. The path from the synchronizer to the enable of the clock gate is therefore not timed. |
-| Unit synthesis figures predate several RTL changes | The whole-design figures of `make synth-top` are on the current RTL. The unit rows of `make synth` come from older RTL, before the abort of the decoder was keyed to the bank of the command, before the valids of the decoder leaf and the sorter got their reset and the ready of the extractor got its valid qualifier, before the unit readies took their reset term from state and before the abort fixes of the skip controller. |
+| Unit synthesis figures predate several RTL changes | The whole-design figures of `make synth-top` are on the current RTL. The unit rows of `make synth` come from older RTL, before the abort of the decoder was keyed to the bank of the command, before the valids of the decoder leaf and the sorter got their reset and the ready of the extractor got its valid qualifier, before the register block read `AXI_ERROR.HALTED` as cleared right after the clear and refused list sizes above `LIST_MAX`, before the unit readies took their reset term from state and the decoder clock enable of the report writer lost its reset term to the clock gate wrapper, and before the abort fixes of the skip controller. |
 | Top-level test not finished on the netlist | The full netlist was not tried, because a Verilator build of the 94,582-cell decoder netlist alone did not compile in 5 minutes, and Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing. Icarus cannot compile the testbench. The two-path netlist (`GL_LIST_MAX=2`, RTL before the abort fixes of the skip controller) now builds, in 97 minutes at 8.5 GB, but its run of `e2e_list1` had not ended after 100 minutes, and no gate-level top-level check has passed. |
 | Layouts not finished | `plw_regs`, `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_rate_recover` and `plw_dci_extract` have not been laid out, and their best figures are the unit synthesis figures. A unit layout took 45 minutes to 1.5 hours here with three threads and two layouts at a time, two thirds of it in the detailed router. |
 | Descrambler and DCI extractor not laid out on the current RTL | The descrambler's layout at the 40 % utilization of the other units stopped in global routing with congestion too high, because without hold buffers its 790 port bits sit on a 987 µm² die. The extractor's first layout at 40 % stopped the same way (GRT-0232) in the global route after timing repair. `make pnr` now lays both out at 20 %, and neither has run to its end there. The earlier layouts of older descrambler RTL missed setup by 0.4 ps on a reset path that the current RTL no longer has. |
