@@ -543,9 +543,9 @@ report, one unit at a time, with the same ``syn/config.mk`` and
 ``syn/constraint.sdc`` as ``make synth``. The unit is passed to the flow as
 ``DESIGN_NAME``, which is ``plw_top`` when nothing sets it, and ``make synth``
 therefore still reads the whole design from the same file. The whole design is
-652,420 cells, and a 60,000-cell route on ASAP7 takes about 18 GB of the 24 GB
+662,657 cells, and a 60,000-cell route on ASAP7 takes about 18 GB of the 24 GB
 of the build machine and about two hours. The block is therefore laid out unit
-by unit, and the decoder only at a reduced size.
+by unit, and the decoder as its submodules (see Decoder as submodules).
 
 Running it
 ~~~~~~~~~~
@@ -560,7 +560,8 @@ You need ``FLOW_HOME`` pointing at the OpenROAD flow. Then run one of these:
    * - ``make pnr UNIT=plw_rate_recover``
      - lays out one unit, then prints its summary
    * - ``make pnr``
-     - lays out every unit in turn, smallest first, then prints the summary
+     - lays out every unit in turn, in the order of ``PNR_UNITS`` in
+       ``syn/pnr.mk``, then prints the summary
    * - ``make pnr-summary``
      - writes the summary of the layouts that have finished, without running
        the flow
