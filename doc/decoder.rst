@@ -505,7 +505,8 @@ build/synth/plw_list_dec/done`` (and likewise for the other two), which is the
 unit step of ``make synth``. They were timed at the slow corner against the
 2,713 ps clock before placement, and slack is given in picoseconds. The worst
 path includes the 40 % port budgets of the block constraints, and the
-internal path runs from register to register.
+internal path runs from register to register. The figures are the unit rows of
+the latest ``make synth`` run in the *Plaster-WUS synthesis* document.
 
 .. list-table:: Decoder units at the slow corner (``make synth`` unit step)
    :header-rows: 1
@@ -513,34 +514,30 @@ internal path runs from register to register.
    * - Unit
      - Cells
      - Flops
-     - Area (µm²)
      - Worst slack
      - Worst path
      - Internal slack
      - Internal path
    * - ``plw_list_dec``
-     - 417,171
+     - 417,184
      - 45,381
-     - 52,443
-     - 104.9
-     - ``abort_tag_i`` to ``sort_valid_o``
-     - 457.3
+     - 107.0
+     - ``sort_survivor_valid_i`` to ``crc_event_o``
+     - 475.7
      - ``state_q`` to an LLR bank row (f or g step)
    * - ``plw_pm_sort``
      - 10,736
      - 590
-     - 1,318
      - 873.2
      - ``metric_i`` to ``before_q``
      - 1,702.7
      - ``before_q`` to ``metric_o``
    * - ``plw_crc_check``
-     - 20,431
+     - 20,274
      - 2,587
-     - 2,675
      - 951.8
      - ``pi_rd_data_i`` to ``entry_index_q``
-     - 1,045.7
+     - 1,039.8
      - ``read_ptr_q`` to ``syndrome_q``
 
 The f or g step is the longest register-to-register path of the decoder. It
@@ -553,12 +550,12 @@ from the instruction in the same cycle, missed the clock by 86.6 ps on this
 path. No pointer that they read can change between dispatch and use, and an
 assertion checks this in simulation.
 
-The worst path with port budgets is an abort input that stops the trial and
-withdraws the sorter request in the same cycle. It gets only 20 % of the
-cycle because it runs from a unit input to a unit output, and both ends are
-registers of other units at the top level. The table was measured when the
-abort was an 8-bit tag compared with the tag of the running trial. The abort
-is now the bank mark ``aborted_i``, selected by a registered bank bit, and the
+The worst path with port budgets runs from the survivor valids of the sorter
+to the permutation event for the CRC check, whose path count is taken from
+those valids in the same cycle. It gets only 20 % of the cycle because it runs
+from a unit input to a unit output, and both ends are registers of other units
+at the top level. The run predates the bank mark ``aborted_i``, which replaced
+an 8-bit compare of the abort tag with the tag of the running trial, and the
 unit has not been synthesized again since that change.
 
 Storage
@@ -566,19 +563,19 @@ Storage
 
 Each path bank (4,088 bits) and each partial-sum slot (511 bits) stays in
 flops, and both are below the 4,096-bit size at which an array must sit behind
-a RAM wrapper. In the synthesized ``plw_list_dec``, the 32,704 LLR flops take
-11,921 µm² of the 52,443 µm² total, and the generic gates of the banks are
-25 % of the 290,897 of the unit before mapping. The same LLRs would fit in
-about 46 ``fakeregfile_32x46`` macros of 102 µm² each (the lower and upper
-halves of eight paths at 1,024 bits per row), which is about 4,700 µm² by the
-macro outline. This macro version was not synthesized.
+a RAM wrapper. In an earlier synthesis of ``plw_list_dec`` (417,171 cells),
+the 32,704 LLR flops took 11,921 µm² of the 52,443 µm² total, and the generic
+gates of the banks are 25 % of the 290,897 of the unit before mapping. The
+same LLRs would fit in about 46 ``fakeregfile_32x46`` macros of 102 µm² each
+(the lower and upper halves of eight paths at 1,024 bits per row), which is
+about 4,700 µm² by the macro outline. This macro version was not synthesized.
 
 The flops are kept for three reasons. First, the f or g step meets the clock
-with 457 ps to spare. Second, a register file returns its read data one cycle
-late, and each f or g step below the root would take one cycle more. That is
-about 100 cycles on the worst trial, and about 1,170 of the 1,250 cycles at
-L = 8. Third, the macros would add 46 blocks to place next to logic that
-reads all of them in each step. If you move the banks behind
+with 475.7 ps to spare. Second, a register file returns its read data one
+cycle late, and each f or g step below the root would take one cycle more.
+That is about 100 cycles on the worst trial, and about 1,170 of the 1,250
+cycles at L = 8. Third, the macros would add 46 blocks to place next to
+logic that reads all of them in each step. If you move the banks behind
 ``plw_ram_1r1w``, you need only the one-cycle read pipeline, with no change to
 the access pattern, because each stage above 4 is already split into a lower
 and an upper array with one read and one write port each.
