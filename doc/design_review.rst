@@ -96,7 +96,7 @@ the known-issues list of the README.
      - medium
      - split loop of at most three cycles; node, split and cycle counts from
        the schedule before the RTL; parallelism chosen from them
-     - ``make test-list_dec`` (worst trial 760, 825, 947 and 1,073 cycles at L = 1, 2, 4 and 8, budget 1,250, three cycles per split) and ``make test-top-throughput`` (32 worst-case decodes in 34,536 of 46,080 cycles); passes
+     - ``make test-list_dec-codes`` (worst trial over every legal code 760, 825, 944 and 1,068 cycles at L = 1, 2, 4 and 8, budget 1,250, three cycles per split) and ``make test-top-throughput`` (32 worst-case decodes in 34,536 of 46,080 cycles); passes
    * - R12
      - One-port macros collided on every f/g step, and the list of
        macro-sized arrays was wrong
@@ -110,7 +110,7 @@ the known-issues list of the README.
      - medium
      - CI checks the laws cheaply; a target outside CI states trial counts and
        bounds
-     - ``make test-stats`` (8-bit false-detection law, block error rate at two points for each of A = 12 and A = 140, and at two more for A = 140 at aggregation level 16) in CI; ``make stats`` outside CI states trial counts and bounds; passes in CI, the full bounds are not yet shown
+     - ``make test-stats`` (8-bit false-detection law, block error rate at two points for each of A = 12 and A = 140, and at two more for A = 140 at aggregation level 16) in CI; ``make stats`` outside CI states trial counts and bounds; passes in CI, and the full-CRC false-detection bound at L = 8 is not shown
    * - R14
      - A sequential divider in the candidate generator took about 820 cycles
        for a 64-candidate list
