@@ -94,8 +94,9 @@ later entries out of place, and a reordered entry pops at the wrong count. The
 proof uses the property directed reachability engine (``abc pdr``) at queue
 depths of 3 and 4, and it therefore holds for all time. Depth 3 covers the
 pointer wrap of a depth that is not a power of two. The product depth of 8
-also passes when you run its task alone with ``sby``. That run took 9 minutes
-on the shared machine, and the task is therefore not part of ``make formal``.
+also passed when the proof was run alone with ``sby`` at that depth. That run
+took 9 minutes on the shared machine, and depth 8 therefore has no task in
+``make formal``.
 
 Path-metric sorter
 ------------------
@@ -582,5 +583,5 @@ arbitrary frozen mask the composed bound is 6,838 cycles. The worst-trial
 bound of 1,053 cycles plus the CRC hold cycles uses the schedule of the model
 for that mask, which is not proved to be the schedule of the walker. The
 1,250-cycle budget of the worst trial is therefore still only measured
-(``make test-list_dec``). Note also that N = 32 cannot carry a DCI, whose K
-is at least 36, and the smallest real code is therefore N = 64.
+(``make test-list_dec-codes``). Note also that N = 32 cannot carry a DCI,
+whose K is at least 36, and that rate recovery never chooses N below 128.
