@@ -661,8 +661,8 @@ Results
        (McNemar p = 1.0 at both)
      - met
 
-Showing the false-detection bound at L = 8 needs about 10^8 noise-only
-decodes at a rate close to the law.
+The fixed run with seed 2 (see False detections) measured the rate at L = 8
+at the law itself, and more decodes will therefore not show the bound.
 
 CI check
 --------
