@@ -680,7 +680,9 @@ passed on all 200 seeds with four jobs. The generator has since been widened
 to the draws in the table above. Because this changes every seed, that run
 cannot be repeated from the current tree. On the current generator,
 ``make regress SEEDS=150 REGRESS_FIRST=40001 JOBS=2`` passed on all 150 seeds
-in 24 minutes with two jobs, vectors included.
+in 24 minutes with two jobs, vectors included. That run used the RTL before
+the valids of the decoder leaf and the sorter got their reset, and it has not
+been repeated on the later RTL.
 
 With ``make JOBS=2 test-top-random``, on a testbench already built with
 coverage, the 16 seeds took 2 minutes 45 seconds, vectors included, and 5
