@@ -182,14 +182,6 @@ watchdog expiry or assertion.
        with two DCIs share a tag, and the abort of that tag must leave the
        younger command to be decoded and reported in full
      -
-   * - ``abort_flushed``
-     - two commands of 22 decodes and a command flushed in the queue fill a
-       one-slot ring that nobody reads and the two places behind it. A
-       younger command of 22 decodes shares the tag of the flushed one. The
-       abort of the tag, written once ``CNT_TRIALS`` shows all 66 decodes
-       done, must pass over the flushed command and abort the younger one,
-       whose summary finds no room
-     -
    * - ``abort_twice``
      - three command errors fill a one-slot ring that nobody reads and the
        two places behind it, and then two commands of 22 decodes share a
@@ -206,6 +198,14 @@ watchdog expiry or assertion.
        pushed. The abort of the tag, written after the first LLR read of the
        younger command, must abort it, because the older summary is made
        and the younger one finds no room
+     -
+   * - ``abort_flushed``
+     - two commands of 22 decodes and a command flushed in the queue fill a
+       one-slot ring that nobody reads and the two places behind it. A
+       younger command of 22 decodes shares the tag of the flushed one. The
+       abort of the tag, written once ``CNT_TRIALS`` shows all 66 decodes
+       done, must pass over the flushed command and abort the younger one,
+       whose summary finds no room
      -
    * - ``abort_meet``
      - 63 rounds of two wake-up commands of one window, each with the same
@@ -258,11 +258,6 @@ watchdog expiry or assertion.
        one a hit, from the push of the command to the 32nd record accepted by
        AXI, against the 46,080-cycle target
      - R11, R12
-   * - ``wake_history``
-     - a commit that changes only the PS-RNTI value clears the wake-up
-       history, after which the next budget-limited window searches in full
-       and finds a moved placement
-     - R5
    * - ``wake_steady``
      - mean decodes per wake-up occasion over 24 windows with the 2_6 DCI
        always at the same placement, against the target of 1.3
@@ -273,6 +268,11 @@ watchdog expiry or assertion.
        default, with every decode count, record and decision compared with the
        model, so that the wake-up statistics of the model stand for the RTL
      - R6, R13
+   * - ``wake_history``
+     - a commit that changes only the PS-RNTI value clears the wake-up
+       history, after which the next budget-limited window searches in full
+       and finds a moved placement
+     - R5
    * - ``cover_dispositions``
      - at list sizes 1, 2, 4 and 8 in turn: every disposition, a full
        search that finds the 2_6 DCI, a learned placement tried first, a
