@@ -460,12 +460,12 @@ branch coverage of ``rtl/`` and the cover points from the data that
 ``--coverage-line --coverage-user``, and each run writes a separate data file
 into ``build/cover/data``. With ``verilator_coverage``, the target merges the
 newest data of each unit test with a simulation (``test-cand_gen``,
-``test-list_dec``, ``test-rate_recover``, ``test-llr_fetch``,
-``test-crc_check``, ``test-formal-sim``), of each top-level case and of each CI
-seed of the random test. It then writes an annotated copy of the sources into
-``build/cover/annotate`` and reads the merged database. A line or branch point
-counts as hit when any instance of its module hit it. Points in the testbench
-are not counted. ``build/cover/uncovered.txt`` lists all points that were not
+``test-list_dec``, ``test-list_dec-codes``, ``test-rate_recover``,
+``test-llr_fetch``, ``test-crc_check``, ``test-formal-sim``), of each top-level
+case and of each CI seed of the random test. It then writes an annotated copy
+of the sources into ``build/cover/annotate`` and reads the merged database. A
+line or branch point counts as hit when any instance of its module hit it.
+Points in the testbench are not counted. ``build/cover/uncovered.txt`` lists all points that were not
 hit.
 
 The target fails when the line or the branch total of ``rtl/`` is below 90 %,
