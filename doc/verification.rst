@@ -1285,8 +1285,9 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` installs the packages that are missing, creates the Python
-environment and then runs four stages, each of them one make command, on a
-clean clone with an empty ``HOME``. It stops at the first stage that fails,
+environment and then runs four stages, each of them one make command. It
+keeps its caches in the work tree, so that it also runs on a clean clone with
+an empty ``HOME``. It stops at the first stage that fails,
 writes everything to ``build/ci.log`` and ends with the sum of the ``N passed,
 N failed`` lines. Each stage prints its wall-clock and processor time.
 

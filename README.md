@@ -101,11 +101,12 @@ statistical runs use a C copy of the model's decoders, built with the system
 C compiler and checked bit for bit against the model in CI.
 
 The tools that you need come with the machine image: Verilator 5.052, slang,
-Yosys with `read_slang`, SymbiYosys, OpenSTA and the OpenROAD flow on ASAP7,
-and Python 3.11. Python packages are pinned in `dv/requirements.txt` (NumPy,
-SciPy, py3gpp 0.6.0), and `make venv` installs them into `build/venv`.
-`.ci/run` installs gcc, ccache and python3-venv with apt where they are
-missing.
+Yosys with `read_slang`, SymbiYosys, Icarus Verilog, OpenSTA and the OpenROAD
+flow on ASAP7, and Python 3.11. Python packages are pinned in
+`dv/requirements.txt` (NumPy, SciPy, py3gpp 0.6.0), and `make venv` installs
+them into `build/venv`.
+`.ci/run` installs gcc, make, coreutils, ccache and python3-venv with apt
+where they are missing.
 
 | Command | What it does |
 |---|---|
