@@ -217,6 +217,16 @@ watchdog expiry or assertion.
        hit is discarded and the second command decides the window. The first
        round must discard the hit and the last must keep it.
      -
+   * - ``abort_window``
+     - two aborts of a wake-up command whose window was decided by a wake
+       hit, each behind three command errors that fill a one-slot ring that
+       nobody reads. The first command has 2_6 candidates only and is
+       aborted while the command of 13 normal decodes ahead of it waits for
+       its first outcome. The second has two normal decodes and is aborted
+       after its LLR release, with neither outcome returned. ``LLR_RELEASE``
+       and ``CNT_TRIALS``, read before each abort, show the block in that
+       state
+     -
    * - ``flush``
      - flush with a commit marker in the queue while the block is stalled
      -
@@ -343,7 +353,7 @@ watchdog expiry or assertion.
 A case on the known-failing list (``TOP_KNOWN_FAILING`` in
 ``dv/top/test.mk``) runs each time, prints ``known failing case NAME:`` before
 its result and does not fail the target. Each such case is listed with its
-reason under known issues in the README. The list is empty.
+reason under known issues in the README. The list holds ``abort_window``.
 
 R13 (the statistical targets in CI) is covered by ``make test-stats``, and the
 full measurement by ``make stats``, which is described in the document

@@ -2,12 +2,12 @@
 
 TOP_BUILD := $(BUILD)/top
 TOP_CASES := registers commit_order e2e_list1 traffic list_sizes wake_modes abort abort_shared \
-  abort_twice abort_twice_made abort_flushed abort_meet flush flush_pop limits largest_occasion two_paths throughput \
+  abort_twice abort_twice_made abort_flushed abort_meet abort_window flush flush_pop limits largest_occasion two_paths throughput \
   wake_steady wake_steady_noisy wake_history cover_dispositions cover_queue cover_payloads \
   clock_gating clock_scan ctrl_bits
 # A known failing case runs every time, prints its summary with a prefix and does not fail
 # the target; each is listed with its reason under known issues in the README
-TOP_KNOWN_FAILING :=
+TOP_KNOWN_FAILING := abort_window
 TOP_TESTS := $(addprefix test-top-,$(TOP_CASES))
 TOP_TB_FILES := dv/top/plw_tb_if.sv dv/top/plw_tb_pkg.sv dv/top/plw_tb_clock_gate.sv dv/top/plw_tb_top.sv
 TOP_BIN := $(TOP_BUILD)/obj/Vplw_tb_top
