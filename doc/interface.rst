@@ -567,10 +567,18 @@ decision queue before the summary record of the command that made it, and
 ``INT_STATUS.WAKE`` is set when a decision enters the queue.
 
 ``DUPLICATE`` and ``INFEASIBLE`` are given when the candidate list is built.
-``WINDOW``, ``FOUND`` and ``BUDGET`` are given at the point in trial order
-where they are decided, which is after the normal decodes of the command have
-been issued. An abort that comes before that point turns those candidates
-into ``ABORTED``.
+``FOUND`` is given with the outcome of the wake hit, and ``BUDGET`` with the
+outcome of the last try that the budget allows. ``WINDOW`` is given where the
+first try of the command would be issued. That is once the block has issued
+every decode of the earlier commands and every normal decode of the command,
+and every earlier wake-up try has returned its outcome. A try of an aborted
+command counts too, although its outcome is discarded. When the command has
+normal decodes, this place always comes before the outcome of the last of
+them returns, but it can come well after that decode was issued.
+
+An abort that comes before one of these dispositions is given turns the
+candidates into ``ABORTED``. An abort that comes after it leaves the
+disposition, and the summary has status ``ABORTED``.
 
 Power sideband
 --------------

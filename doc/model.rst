@@ -175,23 +175,27 @@ where the model state alone cannot decide the case:
    * - abort
      - ``abort_completed``, the number of decodes of the command whose
        outcome came before the abort (``None`` when the abort missed), and
-       ``abort_issued``, the number issued before it
+       ``abort_window``, true when the abort came after the place of the
+       first wake-up try of the command, where ``WINDOW`` is given
 
 Where the model could decide and the design did otherwise, the case is noted
 in ``block.mismatches``.
 
+From ``abort_completed`` alone, the model can tell only that an abort after
+the outcome of the last normal decode of a command came after the place of
+its first wake-up try. For an abort of a command that meets a decided window
+with no normal decode, or with fewer outcomes than normal decodes, you must
+pass ``abort_window``, or ``drain()`` raises ``ValueError``. An
+``abort_window`` of false after the last normal outcome is noted in
+``block.mismatches``.
+
 Readings of open points
 -----------------------
 
-Where the specification leaves a choice, the model takes these readings:
+Where the specification leaves a choice, the model takes this reading:
 
 * ``STATUS.FIRST_TAG`` is the tag of the first command that leaves the queue
   after the commit took effect (or after reset), flushed commands included.
-* A window that is already decided gives ``WINDOW`` to the wake-up
-  candidates of a command once all normal decodes of the command have been
-  issued. An abort after that point therefore leaves them ``WINDOW``.
-  ``FOUND`` is given with the outcome of the wake hit, and ``BUDGET`` with the
-  outcome of the last try that the budget allows.
 
 Decoder figures
 ---------------

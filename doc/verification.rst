@@ -222,10 +222,11 @@ watchdog expiry or assertion.
        hit, each behind three command errors that fill a one-slot ring that
        nobody reads. The first command has 2_6 candidates only and is
        aborted while the command of 13 normal decodes ahead of it waits for
-       its first outcome. The second has two normal decodes and is aborted
-       after its LLR release, with neither outcome returned. ``LLR_RELEASE``
-       and ``CNT_TRIALS``, read before each abort, show the block in that
-       state
+       its first outcome, so its 2_6 candidates must be ``ABORTED``. The
+       second has two normal decodes and is aborted after its LLR release,
+       with neither outcome returned, so its 2_6 candidates must be
+       ``WINDOW`` and its normal ones ``ABORTED``. ``LLR_RELEASE`` and
+       ``CNT_TRIALS``, read before each abort, show the block in that state
      -
    * - ``flush``
      - flush with a commit marker in the queue while the block is stalled
@@ -353,7 +354,7 @@ watchdog expiry or assertion.
 A case on the known-failing list (``TOP_KNOWN_FAILING`` in
 ``dv/top/test.mk``) runs each time, prints ``known failing case NAME:`` before
 its result and does not fail the target. Each such case is listed with its
-reason under known issues in the README. The list holds ``abort_window``.
+reason under known issues in the README. The list is empty.
 
 R13 (the statistical targets in CI) is covered by ``make test-stats``, and the
 full measurement by ``make stats``, which is described in the document

@@ -21,10 +21,11 @@ class ModelBlock:
             raise AssertionError(f"{what}: case contradicts the model: {self.block.mismatches}")
 
     def write(self, addr, data, strb=0xF, dut_pslverr=None, flush_in_queue=None,
-              abort_completed=None):
+              abort_completed=None, abort_window=None):
         result = self.block.apb_write(addr, data, strb, dut_pslverr=dut_pslverr,
                                       flush_in_queue=flush_in_queue,
-                                      abort_completed=abort_completed)
+                                      abort_completed=abort_completed,
+                                      abort_window=abort_window)
         self._check(f"write {addr:03x}")
         return int(result.pslverr)
 

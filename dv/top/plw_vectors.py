@@ -308,30 +308,41 @@ class Scenario:
     def abort_any(self, tag, missed=True):
         """CTRL.ABORT of tag at a moment that is not pinned down: its summary may show any
         number of decodes done before the abort, or, with missed, none at all when the abort
-        came too late. The other records of the command must not depend on that number. Only
-        the oldest command with the tag gets alternatives, so a younger one that shares it
-        must come out the same whatever the abort point."""
+        came too late. Each number is taken before and after the place of the first wake-up
+        try of the command, where WINDOW is given. The other records of the command must not
+        depend on the abort point. Only the oldest command with the tag gets alternatives, so
+        a younger one that shares it must come out the same whatever the abort point."""
         import copy
         outcomes = []
         block = self.model.block
         for completed in ([None] if missed else []) + list(range(65)):
-            # Share the records and trials made so far, which no later step changes
-            memo = {id(block.records): list(block.records), id(block.trials): list(block.trials)}
-            trial = copy.deepcopy(self.model, memo)
-            trial.write(CTRL, CTRL_ABORT | (tag & 0xFF) << 8, dut_pslverr=0,
-                        abort_completed=completed)
-            trial.drain()
-            records = []
-            for r in trial.block.records[trial.taken[0]:]:
-                if r.tag == tag:
-                    records.append(r.words)
-                    if r.kind == "SUMMARY":
-                        break
-            if len(outcomes) > int(missed) and records == outcomes[-1]:
+            runs = []
+            for window in (None,) if completed is None else (False, True):
+                # Share the records and trials made so far, which no later step changes
+                memo = {id(block.records): list(block.records),
+                        id(block.trials): list(block.trials)}
+                trial = copy.deepcopy(self.model, memo)
+                trial.write(CTRL, CTRL_ABORT | (tag & 0xFF) << 8, dut_pslverr=0,
+                            abort_completed=completed, abort_window=window)
+                trial.drain()
+
+                # Skip a point that the model rules out
+                if len(trial.block.mismatches) > len(block.mismatches):
+                    continue
+                records = []
+                for r in trial.block.records[trial.taken[0]:]:
+                    if r.tag == tag:
+                        records.append(r.words)
+                        if r.kind == "SUMMARY":
+                            break
+                if records not in runs:
+                    runs.append(records)
+            if len(outcomes) > int(missed) and runs == outcomes[-1]:
                 break
-            outcomes.append(records)
+            outcomes.append(runs)
         if missed:
             outcomes = outcomes[1:] + outcomes[:1]
+        outcomes = [records for runs in outcomes for records in runs]
         others = {tuple(map(tuple, records[:-1])) for records in outcomes}
         if len(others) != 1:
             raise AssertionError(f"abort of {tag:#x}: DCI records depend on the abort point")
@@ -340,7 +351,8 @@ class Scenario:
             if records[-1] not in summaries:
                 summaries.append(records[-1])
         self.alternatives[tag] = [(summary, None, None) for summary in summaries[1:]]
-        self.write(CTRL, CTRL_ABORT | (tag & 0xFF) << 8, err=0, abort_completed=0)
+        self.write(CTRL, CTRL_ABORT | (tag & 0xFF) << 8, err=0, abort_completed=0,
+                   abort_window=False)
 
     def flush_at_pop(self, in_queue, cycle, key):
         """CTRL.FLUSH placed cycle cycles after the mark while in_queue commands wait in a
@@ -396,16 +408,19 @@ class Scenario:
         self.at(cycle + 2)
         self.observe(2 * key + 1, QUEUE_STATUS, [in_queue, in_queue - 1], mask=0xF)
 
-    def abort(self, tag, completed):
-        """CTRL.ABORT of tag after completed decodes of it have returned (None: no effect)."""
-        self.write(CTRL, CTRL_ABORT | (tag & 0xFF) << 8, err=0, abort_completed=completed)
+    def abort(self, tag, completed, window=None):
+        """CTRL.ABORT of tag after completed decodes of it have returned (None: no effect).
+        Set window when the abort comes after the place of the first wake-up try of the
+        command, which completed alone cannot always tell."""
+        self.write(CTRL, CTRL_ABORT | (tag & 0xFF) << 8, err=0, abort_completed=completed,
+                   abort_window=window)
 
-    def control(self, bits, tag=0, in_queue=None, completed=None):
+    def control(self, bits, tag=0, in_queue=None, completed=None, window=None):
         """One CTRL write with any of its command bits; PSLVERR comes from the model. The flush
         meets in_queue queued commands and the abort of tag lands after completed of its
-        decodes have returned."""
+        decodes have returned, and after the place of its first wake-up try with window."""
         self.write(CTRL, bits | (tag & 0xFF) << 8, flush_in_queue=in_queue,
-                   abort_completed=completed)
+                   abort_completed=completed, abort_window=window)
 
     def wait_commit(self):
         self.drain()

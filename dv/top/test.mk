@@ -7,7 +7,7 @@ TOP_CASES := registers commit_order e2e_list1 traffic list_sizes wake_modes abor
   clock_gating clock_scan ctrl_bits
 # A known failing case runs every time, prints its summary with a prefix and does not fail
 # the target; each is listed with its reason under known issues in the README
-TOP_KNOWN_FAILING := abort_window
+TOP_KNOWN_FAILING :=
 TOP_TESTS := $(addprefix test-top-,$(TOP_CASES))
 TOP_TB_FILES := dv/top/plw_tb_if.sv dv/top/plw_tb_pkg.sv dv/top/plw_tb_clock_gate.sv dv/top/plw_tb_top.sv
 TOP_BIN := $(TOP_BUILD)/obj/Vplw_tb_top

@@ -36,14 +36,17 @@ the testbench:
   youngest undrained commands as flushed; by default every undrained
   command is flushed, which is exact when the design has popped nothing
   since the last drain;
-* apb_write(..., abort_completed=n, abort_issued=i) aborts the oldest
+* apb_write(..., abort_completed=n, abort_window=w) aborts the oldest
   undrained, unflushed command with the tag after n of its decodes have
-  returned their outcome and i (default n) have been issued; with n None the
-  abort is taken to have missed (the list was not built yet or the summary
-  was already made). A younger command with the tag is left alone, also
-  when the oldest one cannot take the abort. WINDOW dispositions survive
-  when every normal decode had been issued; FOUND and BUDGET survive with
-  the outcome that decided them.
+  returned their outcome; with n None the abort is taken to have missed (the
+  list was not built yet or the summary was already made). A younger command
+  with the tag is left alone, also when the oldest one cannot take the
+  abort. w tells whether the abort came after the place of the command's
+  first wake-up try, where WINDOW is given. It is needed only where n cannot
+  tell, for a command that meets a decided window with no normal decode or
+  with fewer outcomes than normal decodes, and drain() raises ValueError
+  where it is missing. FOUND and BUDGET survive with the outcome that
+  decided them.
 
 apb_read() returns ApbResult(pslverr, data, mask); only bits set in mask are
 predicted. Registers that follow progress (STATUS, the OCC_DONE,
@@ -212,7 +215,7 @@ class _Entry:
     flushed: bool = False
     buffer: np.ndarray | None = None
     abort_completed: int | None = None
-    abort_issued: int | None = None
+    abort_window: bool | None = None
 
 
 @dataclass
@@ -375,7 +378,7 @@ class Block:
                 or address == REG_INT_STATUS or address in SHADOW_MASKS)
 
     def apb_write(self, address, data, strb=0xF, dut_pslverr=None, flush_in_queue=None, abort_completed=None,
-                  abort_issued=None):
+                  abort_window=None):
         """One APB write; returns ApbResult with the expected PSLVERR."""
         address &= 0xFFF
         data &= 0xFFFFFFFF
@@ -419,7 +422,7 @@ class Block:
             if not value & 1:
                 return ApbResult(False)
             return ApbResult(self._push(dut_pslverr))
-        return ApbResult(self._control(value, dut_pslverr, flush_in_queue, abort_completed, abort_issued))
+        return ApbResult(self._control(value, dut_pslverr, flush_in_queue, abort_completed, abort_window))
 
     def apb_read(self, address):
         """One APB read; returns ApbResult(pslverr, data, mask of predicted bits)."""
@@ -506,14 +509,14 @@ class Block:
         self.queue.append(_Entry(marker=False, command=command, buffer=np.array(self.llr_buffer, dtype=np.int8)))
         return False
 
-    def _control(self, value, dut_pslverr, flush_in_queue, abort_completed, abort_issued):
+    def _control(self, value, dut_pslverr, flush_in_queue, abort_completed, abort_window):
         pslverr = False
         if value & CTRL_FLUSH:
             self.flush(flush_in_queue)
         if value & CTRL_COMMIT:
             pslverr = self._commit(dut_pslverr)
         if value & CTRL_ABORT:
-            self.abort((value >> 8) & 0xFF, abort_completed, abort_issued)
+            self.abort((value >> 8) & 0xFF, abort_completed, abort_window)
         if value & CTRL_AXI_ERROR_CLEAR:
             self.axi_clear()
         return pslverr
@@ -543,12 +546,12 @@ class Block:
         for entry in commands:
             entry.flushed = True
 
-    def abort(self, tag, completed, issued=None):
+    def abort(self, tag, completed, window=None):
         """Abort the oldest undrained, unflushed command with tag.
 
         completed decodes of the command returned their outcome before the
-        abort, and issued (at least completed, default completed) had been
-        issued; the latter decides whether WINDOW was already given. The
+        abort, and window tells whether the abort came after the place of
+        the first wake-up try of the command, where WINDOW is given. The
         oldest command takes the abort even where it has no effect on it (a
         command error, or an earlier abort), and a younger one with the same
         tag runs as if no abort had been written.
@@ -559,7 +562,7 @@ class Block:
             if not entry.marker and not entry.flushed and entry.command.tag == tag:
                 if entry.abort_completed is None:
                     entry.abort_completed = completed
-                    entry.abort_issued = max(issued, completed) if issued is not None else completed
+                    entry.abort_window = window
                 return
 
     def _commit(self, dut_pslverr):
@@ -726,7 +729,7 @@ class _Run:
         self.cmd = entry.command
         self.buffer = entry.buffer
         self.limit = entry.abort_completed
-        self.issued_limit = entry.abort_issued if entry.abort_issued is not None else entry.abort_completed
+        self.window_point = entry.abort_window
         self.cfg = cfg
         self.occasion = occasion
         self.dispositions = [None] * occasion.raw_count
@@ -781,8 +784,7 @@ class _Run:
                 block._emit(block._dci_record(self.cmd, self.cfg, cand, outcome, payload, None))
 
         if wake and self.block.window.decided:
-            # WINDOW is given once every normal decode has been issued
-            if self.limit is None or self.issued_limit >= len(normal):
+            if self._window_given(len(normal)):
                 for cand in wake:
                     self.dispositions[cand.raw_idx] = "WINDOW"
         elif wake and not self._stop():
@@ -793,6 +795,24 @@ class _Run:
                 self.aborted = True
         if self.limit is not None:
             self.aborted = True
+
+    def _window_given(self, normal_count):
+        """Whether WINDOW was given before the abort, if there was one"""
+        if self.limit is None:
+            return True
+
+        # The outcome of the last normal decode returns after the place of the first try
+        passed = normal_count > 0 and self.limit >= normal_count
+        if self.window_point is None:
+            if not passed:
+                raise ValueError(f"abort of {self.cmd.tag:#04x} after {self.limit} outcomes of "
+                                 f"{normal_count} normal decodes: say whether WINDOW was given")
+            return True
+        if passed and not self.window_point:
+            self.block.mismatches.append(f"abort of {self.cmd.tag:#04x}: WINDOW not given after "
+                                         f"{self.limit} of {normal_count} normal outcomes")
+            return True
+        return self.window_point
 
     def _wake(self, wake):
         block = self.block

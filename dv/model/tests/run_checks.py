@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Self-checks of the Plaster-WUS reference model."""
 
+import copy
 import sys
 import time
 from pathlib import Path
@@ -671,6 +672,71 @@ def block_wake_up_windows():
     expect(names[0] == "HIT" and tries == 5, f"window 4: {tries} {names}")
     expect([d.window_tag for d in model.decisions] == [1, 2, 3, 4], "one decision per window")
 
+
+
+@check
+def block_abort_window():
+    rng = np.random.default_rng(SEED + 15)
+    cfg = config.Config(list_size=2, cell_id=5, c_rnti=0x1111)
+    cfg.wake = config.WakeCfg(enable=True, budget=0, default_wake=True)
+    cfg.coresets[0] = config.CoresetCfg(enable=True, num_groups=8, duration=1, bundle_size=6)
+    cfg.search_spaces[0] = config.SearchSpaceCfg(enable=True, coreset=0, common=True, wake_up=True, class_mask=1,
+                                                 rnti_mask=0b01, num_candidates=[0, 2, 2, 1, 0])
+    cfg.search_spaces[1] = config.SearchSpaceCfg(enable=True, coreset=0, common=True, class_mask=0b10,
+                                                 rnti_mask=0b10, num_candidates=[0, 0, 1, 1, 0])
+    cfg.size_classes[0] = config.ClassCfg(payload_size=20, rnti_mask=0b01, wake_position=3, dormancy_bits=2)
+    cfg.size_classes[1] = config.ClassCfg(payload_size=30, rnti_mask=0b10)
+    cfg.rntis[0] = config.RntiCfg(True, True, 0x0ABC)
+    cfg.rntis[1] = config.RntiCfg(True, False, 0x0DEF)
+    decided = block.Block()
+    _program(decided, cfg)
+    decided.apb_write(block.REG_CTRL, 1)
+    decided.drain()
+
+    # Decide window 1 with a wake hit
+    cmd = config.Command(tag=1, slot=1, search_space_mask=1, wake_occasion=True, window_tag=1)
+    occ = candidates.generate(cfg, cmd)
+    image = stimulus.noise_buffer(rng)
+    cand = occ.decodes()[0]
+    payload = rng.integers(0, 2, 20)
+    stimulus.place(image, cfg, cmd, cand, stimulus.candidate_soft_bits(cfg, occ, cand, payload, 0x0ABC))
+    decided.llr_buffer = image
+    _push(decided, cmd)
+    decided.drain()
+    expect(len(decided.decisions) == 1, "window 1 decided by the hit")
+
+    def aborted(mask, completed, window):
+        model = copy.deepcopy(decided)
+        model.llr_buffer = stimulus.noise_buffer(rng)
+        cmd = config.Command(tag=2, slot=2, search_space_mask=mask, wake_occasion=True, window_tag=1)
+        _push(model, cmd)
+        model.apb_write(block.REG_CTRL, block.CTRL_ABORT | 2 << 8, abort_completed=completed, abort_window=window)
+        model.drain()
+        summary = model.records[-1]
+        names = _summary_dispositions(summary, candidates.generate(cfg, cmd).raw_count)
+        return (summary.words[0] >> 16) & 3, names, model.mismatches
+
+    # 2_6 candidates only: only the caller can place the abort against the first try
+    try:
+        aborted(0b01, 0, None)
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("an abort that cannot be placed against the first try was taken")
+    status, names, _ = aborted(0b01, 0, False)
+    expect(status == 3 and names == ["ABORTED"] * 5, f"abort before the first try: {names}")
+    status, names, _ = aborted(0b01, 0, True)
+    expect(status == 3 and names == ["WINDOW"] * 5, f"abort after the first try: {names}")
+
+    # Two normal decodes: the last normal outcome places the abort after the first try
+    status, names, _ = aborted(0b11, 2, None)
+    expect(status == 3 and names[:5] == ["WINDOW"] * 5 and "ABORTED" not in names, f"after both outcomes: {names}")
+    status, names, _ = aborted(0b11, 1, True)
+    expect(names[:5] == ["WINDOW"] * 5 and names[5:].count("ABORTED") == 1, f"after one outcome: {names}")
+    status, names, _ = aborted(0b11, 1, False)
+    expect(names.count("ABORTED") == 6, f"before the first try: {names}")
+    _, _, mismatches = aborted(0b11, 2, False)
+    expect(len(mismatches) == 1, "an abort placed before the first try after the last normal outcome")
 
 
 @check

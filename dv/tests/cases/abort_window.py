@@ -10,7 +10,7 @@ PLACEMENT = dict(ss=0, al=4, m=1)
 
 def window_config():
     cfg = config(budget=0)
-    # Set 3 is a normal common set of 13 decodes, more than the pipeline holds in flight
+    # Add a normal common set of 13 decodes, more than the block holds in flight
     cfg.search_spaces[3] = SearchSpaceCfg(enable=True, coreset=0, common=True, class_mask=0b10,
                                           rnti_mask=0b001, num_candidates=[6, 4, 2, 1, 0])
     return cfg
@@ -64,8 +64,8 @@ def build():
     sc.start_committed(cfg, ready_percent=100)
     occasions = Occasions(sc, cfg)
 
-    # The abort reaches the command while the decodes of the command ahead of it are still
-    # being issued, so its WINDOW dispositions have not been given
+    # Abort a command with 2_6 candidates only while the command ahead of it is still being
+    # issued, which is before its WINDOW dispositions are given
     occasions.decide(0x20, 1)
     sc.say("abort of a command with 2_6 candidates only, behind a stalled normal command")
     stall(sc, (0x10, 0x11, 0x12))
@@ -74,11 +74,11 @@ def build():
     sc.wait_llr(1)
     sc.wait(3000)
     progress(sc, 0x12, 3)
-    sc.abort(0x22, completed=0)
+    sc.abort(0x22, completed=0, window=False)
     restore(sc)
 
-    # Both normal decodes of the command are issued and their outcomes held back, and no
-    # 2_6 try is out, so its WINDOW dispositions are given before the abort
+    # Abort a command once both its normal decodes are issued and their outcomes held back.
+    # No 2_6 try is out, so its WINDOW dispositions are given by then.
     occasions.decide(0x30, 2)
     sc.say("abort of a command whose normal decodes are issued and not returned")
     stall(sc, (0x13, 0x14, 0x15))
@@ -86,7 +86,7 @@ def build():
     sc.wait_llr(1)
     sc.wait(3000)
     progress(sc, 0x31, 4)
-    sc.abort(0x31, completed=0)
+    sc.abort(0x31, completed=0, window=True)
     restore(sc)
 
     sc.say("the next window after both aborts")

@@ -168,7 +168,7 @@ confidence bounds, in `doc/statistics.rst` and the synthesis figures in
 
 | Item | Reason |
 |---|---|
-| `abort_window` fails on the current RTL | The skip controller gives `WINDOW` only when a command reaches the place of its first 2_6 try, after the decodes of earlier commands. The model gives it once the normal decodes of the command are issued, which it counts from the outcomes returned. A command with 2_6 candidates only, aborted while the command ahead of it still waits for an outcome, comes out with five `ABORTED` dispositions where the model expects `WINDOW`. A command whose two normal decodes are issued and not returned comes out with `WINDOW` where the model expects `ABORTED`. The case is in `TOP_KNOWN_FAILING`. |
+| `WINDOW` behind a discarded 2_6 try not tested | `abort_window` places an abort before and after the place where `WINDOW` is given, with the block held by a full ring. No case places one while a 2_6 try of an aborted earlier command is still out, which holds that place back until the try has passed the front and the decoder. A window is decided in that state only when an aborted last command of the window sent the default and a later command reuses the window tag. |
 | Full-CRC false-detection bound at L = 8 not shown | A run of 2.4 × 10^8 decodes at A = 12, fixed before it started, measured 4.75e-7, which is the law itself (8 × 2^-24 = 4.77e-7). Its 95% upper bound of 5.55e-7 therefore stays above the law, and more decodes will not bring it below. |
 | N = 32 and 64 never occur through the ports | With K of at least 36 and E = 108 × AL, the mother code is 128 or more. Those paths are checked only in the N-selection sweep of the rate-recovery unit and in the direct N = 64 trial of the decoder. |
 | Decode length proved in parts | The schedule length and the cost of each instruction are proved for all time for all N and L. Rate recovery uses only N = 128 to 512, and the proved compositions at N = 32 and 64 (421 and 842 cycles) therefore apply to no legal code. For each of the 589 legal codes, `make test-list_dec-codes` shows in simulation, instruction by instruction, that the walker issues the schedule of the reference model, whose proved costs then sum to at most 1,053 cycles at L = 8 (A = 140, AL8 or AL16). Two parts are not proved. One is the equality of the walker with the model (simulated once per code and list size), and the other is the cycles in which the CRC check holds the decoder (measured at 15 or fewer at L = 8 and 28 at L = 1, with one payload and one RNTI per code). The 1,068 cycles of the worst trial are therefore a measurement. An arbitrary frozen mask at N = 512 still composes to 6,838 cycles, and the stop bound is proved only to 24 cycles from reset. |
