@@ -603,18 +603,19 @@ module plw_skip_ctrl
   );
 
   // Find the oldest command the abort names
+  logic [NUM_BANKS-1:0] abort_reachable;
   logic [NUM_BANKS-1:0] abort_match;
   logic [NUM_BANKS-1:0] abort_live;
   logic abort_hit;
 
-  // Match a command with an error or an earlier abort too, so that the abort stops there and
+  // Reach a command with an error or an earlier abort too, so that the abort stops there and
   // leaves a younger command of the same tag alone. Only a flushed command is passed over.
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      abort_match[b] = abort_valid_i &&
-          (bank_state_q[b] inside {BANK_READY, BANK_ISSUING, BANK_ISSUED}) &&
+      abort_reachable[b] = (bank_state_q[b] inside {BANK_READY, BANK_ISSUING, BANK_ISSUED}) &&
           (bank_occ[b].status != OCC_FLUSHED) && (bank_occ[b].cmd.tag == abort_tag_i) &&
           !(summary_fire && (retire_bank == 1'(b)));
+      abort_match[b] = abort_valid_i && abort_reachable[b];
       abort_live[b] = (bank_occ[b].status == OCC_OK) && !bank_aborted[b];
     end
     bank_abort = '0;
@@ -723,6 +724,12 @@ module plw_skip_ctrl
   plw_skip_wake_hit_undecided :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wake_hit |-> !window_decided);
 
+  // Give WINDOW only where the first try of the command would be issued
+  plw_skip_window_at_first_try :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fsm_skip && window_decided && (bank_wake_todo[issue_bank] != '0) |->
+        !wake_busy && (bank_normal_todo[issue_bank] == '0));
+
   plw_skip_issued_complete :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (bank_state_q[retire_bank] == BANK_ISSUED) && (bank_inflight[retire_bank] == '0) |->
@@ -751,10 +758,7 @@ module plw_skip_ctrl
   // Abort the oldest command of the tag that is not flushed, even when it cannot take the abort
   plw_skip_abort_oldest :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bank_abort[!retire_bank] |->
-        !((bank_state_q[retire_bank] inside {BANK_READY, BANK_ISSUING, BANK_ISSUED}) &&
-          (bank_occ[retire_bank].status != OCC_FLUSHED) &&
-          (bank_occ[retire_bank].cmd.tag == abort_tag_i) && !summary_fire));
+    bank_abort[!retire_bank] |-> !abort_reachable[retire_bank]);
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : gen_abort_checks
     plw_skip_abort_accepted_once :
