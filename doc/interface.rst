@@ -572,7 +572,8 @@ outcome of the last try that the budget allows. ``WINDOW`` is given where the
 first try of the command would be issued. That is once the block has issued
 every decode of the earlier commands and every normal decode of the command,
 and every earlier wake-up try has returned its outcome. A try of an aborted
-command counts too, although its outcome is discarded. When the command has
+command counts too, although its outcome is discarded. Unlike a try, ``WINDOW``
+does not wait for room in the decision queue. When the command has
 normal decodes, this place always comes before the outcome of the last of
 them returns, but it can come well after that decode was issued.
 
