@@ -217,6 +217,17 @@ watchdog expiry or assertion.
        hit is discarded and the second command decides the window. The first
        round must discard the hit and the last must keep it.
      -
+   * - ``abort_window``
+     - two aborts of a wake-up command whose window was decided by a wake
+       hit, each behind three command errors that fill a one-slot ring that
+       nobody reads. The first command has 2_6 candidates only and is
+       aborted while the command of 13 normal decodes ahead of it waits for
+       its first outcome, so its 2_6 candidates must be ``ABORTED``. The
+       second has two normal decodes and is aborted after its LLR release,
+       with neither outcome returned, so its 2_6 candidates must be
+       ``WINDOW`` and its normal ones ``ABORTED``. ``LLR_RELEASE`` and
+       ``CNT_TRIALS``, read before each abort, show the block in that state
+     -
    * - ``flush``
      - flush with a commit marker in the queue while the block is stalled
      -
