@@ -648,13 +648,15 @@ The random test does not draw these parts of the interface specification:
   run in sequence (``ctrl_bits``, ``abort_shared``, ``abort_twice`` and
   ``abort_flushed`` make them);
 * a flush in the cycle the queue head leaves (``flush_pop``);
-* more than one failed burst at a time, or a failed rewrite after the clear;
+* more than one failed burst at a time, or a failed rewrite after the clear,
+  which ``test-report_wr`` makes at the writer;
 * two enabled RNTI entries with one value, the value 0, a C-RNTI above
   0xFFEF, cell IDs 1,008 to 1,023, budgets 4 to 7 and 9 to 15, and fields of
   disabled CORESETs and sets or of classes that no set monitors that would
   fail a check;
 * a wrap of the epoch, the release count, the ring pointers or the counters,
-  which a seed does not reach;
+  which a seed does not reach (``test-report_wr`` wraps the ring pointers at
+  the writer);
 * parameters other than their defaults, and ``test_enable_i`` high.
 
 ``make test-top-random`` runs the CI list, seeds 1 to 12, 9030, 20041,
@@ -933,6 +935,44 @@ among the 3,615 that the writer ranks (every 45-group geometry at every
 seventh shift index) covers more in the model. The target took 65 to 80 s
 at ``JOBS=2`` on a machine shared with other builds, most of it in the
 Verilator build.
+
+Report writer unit test
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-report_wr`` runs ``plw_report_wr`` alone against an AXI4 slave
+with random ``AWREADY`` and ``WREADY``, write responses after a random delay,
+and ``SLVERR`` or ``DECERR`` on a random share of the bursts (up to 20 %).
+A software model reads the ring at a random rate and pulses
+``AXI_ERROR_CLEAR`` for one cycle at random times, mostly while the writer is
+halted. When the writer is idle, the testbench resets the ring to a new base
+and size in the cycle after, as the register block does for an accepted
+``RING_BASE`` or ``RING_SIZE`` write. Each record carries its number, so every
+burst shows which record it writes. The expected values follow from the
+report ring rules of the *Plaster-WUS interface specification*, not from the
+design.
+
+The testbench checks these rules:
+
+* AW and W hold while valid and not ready, every burst is one aligned 8-beat
+  INCR burst with ``WLAST`` on the eighth beat only, and no more than
+  ``AXI_MAX_OUTSTANDING`` bursts wait for their response.
+* Each burst carries an accepted record, unchanged, to the slot of its
+  pointer, and no record is issued while its slot still holds an unread
+  record.
+* ``RING_WR_PTR`` steps by one and passes a slot only when the slot holds its
+  record, and software reads every record in order.
+* A failed response while the writer is not halted halts it in the next cycle
+  with the pointer of the failed slot, and no record is taken while halted
+  or during a ring reset.
+* The occasion-done strobe comes exactly when the pointer passes a summary.
+* A cycle watchdog fails the run after 5,000 cycles in which no record is
+  taken, no response returns and the write pointer does not move.
+
+One binary holds a bench at 2, 4 and 8 bursts outstanding. Each runs eight
+stretches of 3,000 records with their stall, error, read and ring settings
+drawn from ``SEED``. The bench at 4 then writes 140,000 records into a ring
+of 32 slots, which takes both 16-bit pointers past their wrap. The runs are
+not merged by ``make coverage``.
 
 CRC check unit test
 -------------------
