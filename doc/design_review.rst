@@ -81,9 +81,8 @@ the known-issues list of the README.
      - A ring full for longer than a slot let the demodulator overwrite the
        LLR buffer, so queued candidates decoded the next occasion's LLRs
      - high
-     - per-occasion ``LLR_RELEASE`` with interrupt and a stated contract; the
-       sideband never stalls the pipeline
-     - ``make test-top-traffic`` (ring full over several occasions, the demodulator writes only after release) and ``make test-top-wake_modes`` (power controller holding ``ready`` low); passes
+     - per-occasion ``LLR_RELEASE`` with interrupt and a stated contract
+     - ``make test-top-traffic`` (ring full over several occasions, the demodulator writes only after release) and ``make test-top-wake_stall`` (``LLR_RELEASE`` read while the power controller holds ``ready`` low); passes
    * - R10
      - A normal candidate merged with a 2_6 set was wake-handled, losing a 1_0
        DCI or taking a C-RNTI hit as the wake hit
@@ -144,8 +143,8 @@ the known-issues list of the README.
        decision, and the payload changed while valid was high
      - high
      - decisions wait in a four-entry queue and are held until accepted; a
-       full queue holds back wake-up tries
-     - ``make test-top-wake_modes`` (decision queue full while the power controller holds ``ready`` low); passes
+       full queue holds back wake-up tries, defaults and later commands
+     - ``make test-top-wake_modes`` (decision queue full while the power controller holds ``ready`` low) and ``make test-top-wake_stall`` (what waits and what goes on while the queue is full); passes
    * - R19
      - A flush with a commit marker in the queue left the behaviour open and
        could block every later commit

@@ -608,7 +608,12 @@ A decision is presented with ``valid`` high and held unchanged until the cycle
 in which ``ready`` is high. Decisions are presented in the order they were
 made, from a queue of four. No decision is dropped. When the queue has no
 free entry, the block issues no further wake-up try and sends no default
-until one is accepted, while normal candidates go on decoding.
+until you accept a decision. The command that waits for the entry still has
+its normal decodes issued and their DCI records written, because these come
+ahead of its tries and its defaults. Its summary record and all decodes of
+later commands, normal ones included, wait for the entry. A power
+controller that holds ``ready`` low therefore stalls every later command once
+a try or a default needs room, and the occasion queue fills behind them.
 
 Records
 -------

@@ -284,6 +284,21 @@ watchdog expiry or assertion.
        history, after which the next budget-limited window searches in full
        and finds a moved placement
      - R5
+   * - ``wake_stall``
+     - three stalls of a power controller that holds ``ready`` low once four
+       decisions fill the decision queue. First, the last command of a
+       window has no 2_6 candidate and waits with its default, with two
+       normal commands and a wake-up command queued behind it. Then a
+       command with a normal DCI and a 2_6 DCI waits with the default for
+       the undecided window it closes, and last, the same kind of command
+       waits with its first try. 8,000 cycles after the last record the
+       waiting command may make, ``RING_WR_PTR``, ``CNT_TRIALS``,
+       ``CNT_DECISIONS`` and ``LLR_RELEASE`` must show its normal decodes
+       and their DCI records made, its release made only in the first
+       stall, and its summary, its tries and all decodes of later commands
+       not started. Once ``ready`` is random again, every record, decision
+       and release must follow as the model gives them
+     - R18
    * - ``cover_dispositions``
      - at list sizes 1, 2, 4 and 8 in turn: every disposition, a full
        search that finds the 2_6 DCI, a learned placement tried first, a
@@ -1448,7 +1463,9 @@ These are not checked at the top level:
   named ready and valid nets of the netlist;
 
 * that a running decode ends within 16 cycles of an abort, and that a decision
-  reaches the decision queue before the summary of its command;
+  reaches the decision queue before the summary of its command, except in
+  ``wake_stall``, where the summary of a command must not be written while
+  its default waits for room in a full queue;
 * the order in which the bits of one ``CTRL`` write act, other than through
   their combined outcome, because no pair of them has an outcome at the
   ports that depends on their order. ``ctrl_bits`` checks that each bit

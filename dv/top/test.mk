@@ -3,7 +3,7 @@
 TOP_BUILD := $(BUILD)/top
 TOP_CASES := registers commit_order e2e_list1 traffic list_sizes wake_modes abort abort_shared \
   abort_twice abort_twice_made abort_flushed abort_meet abort_window flush flush_pop limits largest_occasion two_paths throughput \
-  wake_steady wake_steady_noisy wake_history cover_dispositions cover_queue cover_payloads \
+  wake_steady wake_steady_noisy wake_history wake_stall cover_dispositions cover_queue cover_payloads \
   clock_gating clock_scan ctrl_bits
 # A known failing case runs every time, prints its summary with a prefix and does not fail
 # the target; each is listed with its reason under known issues in the README
