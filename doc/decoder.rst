@@ -243,6 +243,7 @@ codeword is sent noise-free instead, so that each trial runs to its end. For
 each trial, the target checks:
 
 * the outcome against the model
+* the final list against the model, as under Verification
 * the instruction stream of the walker against the schedule of the model,
   instruction by instruction
 * the length from context hand-over to outcome against the model bound plus
@@ -643,9 +644,12 @@ together on trials that the reference model encodes, passes through AWGN,
 quantizes and rate-recovers. The expected outcome comes from the decoder of
 the model. The testbench plays the rate recovery side of the two contexts and
 stalls the outcome at random. For each trial, it compares the result, RNTI
-index, metric and decoded bits. It also compares the number of selections of
-each trial that runs to the end, and the instructions of the walker and the
-decode length as described under Legal codes. The trials cover:
+index, metric and decoded bits. For each trial that runs to the end, it also
+compares the number of selections, and the final list with the metric and the
+K decoded bits of every path in list order. A tie that the sorter or the node
+ranking breaks the other way therefore shows even where the winner stays the
+same. The instructions of the walker and the decode length are checked as
+described under Legal codes. The trials cover:
 
 * each list size
 * N = 64 (built directly, because no DCI size reaches it through rate
@@ -655,6 +659,14 @@ decode length as described under Legal codes. The trials cover:
 * an RNTI set that misses the sent RNTI
 * two paths that pass the CRC for different RNTIs
 * random trials with coarse and saturating LLR scales
+* LLRs of very few magnitudes (all zero, a codeword at one LLR step, and a
+  full-scale codeword with an eighth of its positions erased), where nearly
+  every rank and metric compare is a tie
+* a hit at L = 2, 4 and 8 whose final list holds a path with its metric
+  clipped at 4,095
+* four codewords at each list size on frozen masks of their own, outside the
+  legal codes, built from random blocks of sizes 1 to 32 in each special node
+  pattern
 * an abort in the middle of a trial, followed by a trial of the same command,
   which ends at once
 * a trial of the other bank with the same tag, which decodes in full also
@@ -662,6 +674,11 @@ decode length as described under Legal codes. The trials cover:
 * a trial of the first bank after its mark is cleared
 * a reset in the middle of a trial
 * the worst trial at each list size
+
+The final-list check was shown to fail on two copies of the design, one with
+a sorter and one with a node ranking that breaks ties toward the higher
+index. On each copy, 61 trials at the four-entry queue reported a final list
+that differs from the model, where the outcome check alone caught one trial.
 
 N = 32 cannot carry the smallest K of 36 and is not tested. The same trials
 run a second time with a two-entry CRC queue to make the decoder wait on a

@@ -47,19 +47,23 @@ class Writer:
 
     def trial(self, label, A, E, L, rntis, llr_e=None, llr_n=None, tag=None,
               abort_delay=0, expect_abort=False, mother=None, bank=0, abort_bank=None,
-              retire=True, outcome=None):
+              retire=True, outcome=None, frozen=None):
         K, N, mode = polar.code_params(A, E)
         if mother is not None:
             N, mode = mother, "direct"
-        frozen = polar.frozen_mask(K, N, E)
+        if frozen is None:
+            frozen = polar.frozen_mask(K, N, E)
+        else:
+            mode = "own mask"
         if llr_n is None:
             llr_n = polar.rate_recover(llr_e, K, N, E)
         llr_n = np.asarray(llr_n, dtype=int)
         if tag is None:
             self.tag = (self.tag + 1) % 256
             tag = self.tag
-        # Selections are compared only for trials that run to the end
+        # Selections and the final list are compared only for trials that run to the end
         selections = -1
+        final = []
         if expect_abort:
             result, rnti_idx, metric, bits = "ABORTED", 0, 0, np.zeros(K, dtype=int)
         else:
@@ -68,6 +72,7 @@ class Writer:
             result = outcome.result
             if result != "EARLY_STOP" and abort_delay == 0:
                 selections = outcome.selections
+                final = list(zip(outcome.final_metrics, outcome.final_bits))
             if result == "HIT":
                 rnti_idx, metric, bits = outcome.rnti_idx, outcome.metric, outcome.bits
             else:
@@ -93,6 +98,9 @@ class Writer:
         stream = instruction_stream(frozen)
         words = " ".join(" ".join(str(x) for x in instruction) for instruction in stream)
         self.handle.write(f"S {instruction_cycles(frozen, L)} {len(stream)} {words}\n")
+        metrics = " ".join(str(int(metric)) for metric, _ in final)
+        words = " ".join(pack(path_bits, 1, K_MAX) for _, path_bits in final)
+        self.handle.write(f"Q {len(final)} {metrics} {words}\n")
         self.handle.write(f"B {pack(bits, 1, K_MAX)}\n")
         self.count += 1
         if self.verbose:
@@ -224,6 +232,80 @@ def two_path_trial(writer, rng, label, A, E, L):
     raise RuntimeError(f"no two-path trial found for {label}")
 
 
+def tie_trials(writer, rng, L):
+    """LLRs of very few magnitudes, so that nearly every rank and metric compare is a tie."""
+    rntis = [(0, 0x4A21), (6, 0x4A20)]
+    for A, E in ((40, 216), (140, 1728)):
+        K, N, _ = polar.code_params(A, E)
+        writer.trial(f"l{L}_ties_zero_a{A}", A, E, L, rntis, llr_n=np.zeros(N, dtype=int))
+        code = polar.encode(polar.crc_attach(rng.integers(0, 2, A), rntis[0][1]), K, N, E)
+        signs = 1 - 2 * np.asarray(code, dtype=int)
+        writer.trial(f"l{L}_ties_unit_a{A}", A, E, L, rntis, llr_e=signs)
+        # Erase an eighth of a full-scale codeword
+        llr_e = 127 * signs
+        llr_e[rng.choice(E, E // 8, replace=False)] = 0
+        writer.trial(f"l{L}_ties_erased_a{A}", A, E, L, rntis, llr_e=llr_e)
+
+
+def saturated_trial(writer, rng, label, L):
+    """Full-scale LLRs with 36 of them wrong, kept when the winner shares the list with a
+    path whose metric is clipped at 4,095."""
+    A, E = 56, 432
+    K, N, _ = polar.code_params(A, E)
+    frozen = polar.frozen_mask(K, N, E)
+    rntis = [(2, 0x4A21)]
+    for _ in range(400):
+        payload = rng.integers(0, 2, A)
+        code = polar.encode(polar.crc_attach(payload, rntis[0][1]), K, N, E)
+        llr_e = 127 * (1 - 2 * np.asarray(code, dtype=int))
+        wrong = rng.choice(E, 36, replace=False)
+        llr_e[wrong] = -llr_e[wrong]
+        llr_n = polar.rate_recover(llr_e, K, N, E)
+        outcome = decoder.decode(llr_n, frozen, K, A, L, rntis)
+        if outcome.result == "HIT" and (outcome.final_metrics == decoder.PM_MAX).any():
+            return writer.trial(label, A, E, L, rntis, llr_n=llr_n, outcome=outcome)
+    raise RuntimeError(f"no saturated trial found for {label}")
+
+
+def node_mask(rng, N, K):
+    """Frozen mask of K information bits, built from blocks of every special node pattern
+    at sizes 1 to 32 and random blocks."""
+    mask = np.ones(N, dtype=bool)
+    while int((~mask).sum()) < K:
+        size = 1 << int(rng.integers(0, 6))
+        start = size * int(rng.integers(0, N // size))
+        block = np.ones(size, dtype=bool)
+        pattern = int(rng.integers(0, 4))
+        if pattern == 0:
+            block[:] = False
+        elif pattern == 1:
+            block[-1] = False
+        elif pattern == 2:
+            block[1:] = False
+        else:
+            block = rng.integers(0, 2, size).astype(bool)
+        mask[start:start + size] = block
+    info = np.flatnonzero(~mask)
+    mask[rng.choice(info, info.size - K, replace=False)] = True
+    return mask
+
+
+def mask_trial(writer, rng, label, L):
+    """Codeword on a frozen mask of its own, outside the legal codes, so that the walker
+    meets each node type at every size and position that the node rules allow."""
+    N = int(rng.choice([64, 128, 256, 512]))
+    A = int(rng.integers(12, min(140, N - 24) + 1))
+    K = A + 24
+    frozen = node_mask(rng, N, K)
+    rntis = [(0, 0x4A21), (5, 0x0F0F)]
+    c_bits = polar.crc_attach(rng.integers(0, 2, A), rntis[int(rng.integers(0, 2))][1])
+    u = np.zeros(N, dtype=int)
+    u[np.flatnonzero(~frozen)] = c_bits[polar.interleaver(K)]
+    sigma = float(rng.choice([0.2, 0.5, 0.8]))
+    llr_n = channel(rng, polar.polar_transform(u), sigma)
+    return writer.trial(label, A, N, L, rntis, llr_n=llr_n, mother=N, frozen=frozen)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -261,6 +343,11 @@ def main():
                     [(0, 0x0000), (1, 0x00FF)], 1, rntis_seen=[(0, 0x0000)])
         if L > 1:
             two_path_trial(writer, rng, f"l{L}_two_paths", 12, 108, L)
+        tie_trials(writer, rng, L)
+        if L > 1:
+            saturated_trial(writer, rng, f"l{L}_saturated", L)
+        for index in range(4):
+            mask_trial(writer, rng, f"l{L}_own_mask_{index}", L)
         coded_trial(writer, rng, f"l{L}_worst", 140, 1728, L, 0.6, single, 0)
         K, N, _ = polar.code_params(140, 1728)
         counts = decoder.schedule(polar.frozen_mask(K, N, 1728), L).counts

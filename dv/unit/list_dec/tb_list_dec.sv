@@ -176,6 +176,9 @@ module tb_list_dec #(
     logic [K_MAX*8-1:0] pi;
     logic [N_MAX*8-1:0] llr;
     info_bits_t         bits;
+    int                 final_count;
+    int                 final_metric[LIST_MAX];
+    info_bits_t         final_bits  [LIST_MAX];
   } trial_t;
 
   trial_t trials        [$];
@@ -203,6 +206,7 @@ module tb_list_dec #(
     trial_t trial;
     int     field;
     bit     has_sched;
+    bit     has_final;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("FAIL cannot open %s", path);
@@ -249,6 +253,26 @@ module tb_list_dec #(
           failed++;
         end
         has_sched = 1'b0;
+        has_final = 1'b0;
+        trial.final_count = 0;
+      end else if (kind == "Q") begin
+        code = $fscanf(fd, "%d", trial.final_count);
+        if (code != 1 || trial.final_count < 0 || trial.final_count > LIST_MAX) begin
+          $display("FAIL unparsed final list of %s", trial.label);
+          failed++;
+          trial.final_count = 0;
+        end
+        for (int p = 0; p < trial.final_count; p++) begin
+          code += $fscanf(fd, "%d", trial.final_metric[p]);
+        end
+        for (int p = 0; p < trial.final_count; p++) begin
+          code += $fscanf(fd, "%h", trial.final_bits[p]);
+        end
+        if (code != 1 + 2 * trial.final_count) begin
+          $display("FAIL unparsed final list of %s", trial.label);
+          failed++;
+        end
+        has_final = 1'b1;
       end else if (kind == "S") begin
         code = $fscanf(fd, "%d %d", trial.cost, trial.sched_count);
         trial.sched_first = sched_fields.size();
@@ -271,6 +295,10 @@ module tb_list_dec #(
         code = $fscanf(fd, "%h", trial.bits);
         if (!has_sched) begin
           $display("FAIL %s has no schedule", trial.label);
+          failed++;
+        end
+        if (!has_final) begin
+          $display("FAIL %s has no final list", trial.label);
           failed++;
         end
         trials.push_back(trial);
@@ -469,6 +497,24 @@ module tb_list_dec #(
           "%s took %0d cycles, budget %0d", trial.label, elapsed, WORST_BUDGET));
   endfunction
 
+  // Compare the final list, in list order, with the model's, so that a tie broken the other
+  // way shows even where the winner stays the same
+  function automatic void check_final_list(trial_t trial);
+    bit good;
+    good = (int'(u_list_dec.active) == trial.final_count);
+    for (int p = 0; p < trial.final_count; p++) begin
+      if (int'(u_list_dec.pm[p]) != trial.final_metric[p]
+          || u_list_dec.bits[p] != trial.final_bits[p]) begin
+        if (good) begin
+          $display("  final list differs from path %0d: metric %0d, model %0d", p,
+                   u_list_dec.pm[p], trial.final_metric[p]);
+        end
+        good = 1'b0;
+      end
+    end
+    check(good, $sformatf("%s final list of %0d paths", trial.label, trial.final_count));
+  endfunction
+
   // Fill the two contexts alternately, as the rate recovery does
   int feed_index;
   int feed_slot;
@@ -588,6 +634,9 @@ module tb_list_dec #(
               "%s made %0d selections, model %0d", trial.label, selections, trial.selections));
       end
       check_walk(trial, whole);
+      if (whole && trial.final_count > 0) begin
+        check_final_list(trial);
+      end
       if (whole) begin
         check(
             elapsed <= trial.cost + holds, $sformatf(
