@@ -34,7 +34,10 @@ handles combinational ready signals and avoids races with the design.
    * - APB driver
      - APB4 master that tracks ``INT_ENABLE``, ``RING_BASE``, ``RING_SIZE``
        and accepted pushes, with back-to-back transfers, random ``PPROT`` and
-       random ``PWDATA`` on reads
+       random ``PWDATA`` on reads. Every transfer must complete without wait
+       states, except a ``CTRL`` write with ``COMMIT`` set that is not
+       refused, which may take up to 16. Each test prints the most wait
+       states that such a commit took
    * - Demodulator
      - LLR buffer of 1,024 beats of 128 bits with a read latency of two cycles
        and random data in each cycle without a read. The image of an occasion

@@ -389,6 +389,7 @@ package plw_tb_pkg;
     logic [31:0] rdata;
     bit slverr;
     bit done;
+    int unsigned waits;
     longint unsigned at_cycle;
     longint unsigned done_cycle;
   endclass
@@ -408,6 +409,7 @@ package plw_tb_pkg;
     bit irq_check;
     bit irq_expected;
     bit irq_seen;
+    int unsigned commit_waits_max;
 
     function new(virtual plw_tb_if vif);
       this.vif = vif;
@@ -432,6 +434,24 @@ package plw_tb_pkg;
         if (strb[b]) result[8*b+:8] = data[8*b+:8];
       end
       return result;
+    endfunction
+
+    // Only a commit that is checked may wait, for at most 16 cycles
+    function void check_waits(apb_item item);
+      bit commit;
+      commit = item.write && item.addr == REG_CTRL && item.strb[0] && item.wdata[0];
+      if (commit && !item.slverr) begin
+        if (item.waits > commit_waits_max) commit_waits_max = item.waits;
+        assure(item.waits <= 16, $sformatf("commit took %0d APB wait states", item.waits));
+      end else begin
+        assure(item.waits == 0, $sformatf(
+               "APB %s %03h%s took %0d wait states",
+               item.write ? "write" : "read",
+               item.addr,
+               commit ? " (refused commit)" : "",
+               item.waits
+               ));
+      end
     endfunction
 
     // Track what software knows about the block
@@ -499,6 +519,7 @@ package plw_tb_pkg;
           irq_check = 1'b0;
         end
 
+        if (access && !vif.apb_rsp.pready) current.waits++;
         if (access && vif.apb_rsp.pready) begin
           current.rdata = vif.apb_rsp.prdata;
           current.slverr = vif.apb_rsp.pslverr;
@@ -506,6 +527,7 @@ package plw_tb_pkg;
           current.done = 1'b1;
           access = 0;
           snoop(current);
+          check_waits(current);
           if (trace) begin
             $display("[%0d] APB %s %03h %08h%s", cycle, current.write ? "write" : "read ",
                      current.addr, current.write ? current.wdata : current.rdata,

@@ -75,6 +75,7 @@ module plw_tb_top
              board.records_seen, board.decisions_seen, board.releases_seen);
     $display("port activity: %0d LLR reads, %0d AXI bursts, %0d pushes accepted", demod.reads,
              axi.bursts, apb.pushes);
+    $display("APB wait states of a checked commit: at most %0d", apb.commit_waits_max);
 `ifdef PLW_GATE_LEVEL
     $display("%0d reset cycles checked quiet at the ports", reset_cycles_checked);
 `else
