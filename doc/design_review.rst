@@ -55,7 +55,7 @@ the known-issues list of the README.
      - low
      - history entries carry the epoch; hits older than the last clear are
        ignored
-     - ``make test-top-wake_modes`` (a commit changing the 2_6 set while a 2_6 trial is in flight) and ``make test-top-wake_history`` (a commit changing only the PS-RNTI value); passes
+     - ``make test-top-wake_modes`` (a commit changing the 2_6 set while a 2_6 trial is in flight) ``make test-top-wake_history`` (a commit changing only the PS-RNTI value), ``make test-top-wake_commit`` (which commits clear the history) and ``make test-top-epoch_wrap`` (clears and hits on both sides of the epoch wrap); passes
    * - R6
      - The wake budget stopped the history from learning: with the 2_6 DCI at
        AL8 m = 1 and a budget of 2, every window missed
@@ -76,7 +76,7 @@ the known-issues list of the README.
      - high
      - the failed record is written again to the same slot after the clear;
        the write pointer advances in slot order past OKAY slots only
-     - ``make test-top-traffic`` (an error response in the middle of four outstanding bursts, replayed after the clear); passes
+     - ``make test-top-traffic`` (an error response in the middle of four outstanding bursts, replayed after the clear) and ``make test-top-axi_errors`` (two failed bursts of four, a failed rewrite, a failed burst that fills the ring); passes
    * - R9
      - A ring full for longer than a slot let the demodulator overwrite the
        LLR buffer, so queued candidates decoded the next occasion's LLRs

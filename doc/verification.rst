@@ -336,6 +336,92 @@ watchdog expiry or assertion.
        a wake-up command in the middle of its window and one during its 2_6
        tries
      -
+   * - ``wake_commit``
+     - 17 commits, each followed by a budget-limited window whose 2_6 DCI is
+       found only when the commit cleared the wake-up history. The commits
+       that clear it change ``DEFAULT_WAKE``, the ``PS_RNTI`` flag or the
+       value of a disabled flagged RNTI entry, or a disabled or enabled set
+       whose ``WAKE_UP`` bit is set before or after. The commits that keep it
+       repeat the configuration or change the list size, the C-RNTI, another
+       RNTI value, the dormancy bits and wake position of the 2_6 class, a
+       normal set, a disabled CORESET or a disabled normal set. The case
+       checks each decision of the model against this list
+     - R5
+   * - ``wake_order``
+     - try order from the history: four entries filled and the oldest
+       evicted by a fifth hit, a hit in the middle moved to the front
+       without losing the oldest entry, the candidates of both size classes
+       tried for one entry, a hit on a candidate merged from two wake-up sets
+       entered under the lower set and not matched by the candidates of the
+       higher set alone, a budget of two counted in candidates, per command
+       in a window of two commands, and 20 windows with placements drawn
+       from five keys
+     - R6
+   * - ``wake_window``
+     - a window closed by a new tag, with ``DEFAULT_WAKE`` changed by a
+       commit in between, in both directions, so that the default comes from
+       the configuration of the command with the new tag. Two command errors
+       that close a window by a new tag and end their own with
+       ``WINDOW_LAST``. A normal command with another window tag and a
+       command with ``WAKE_OCCASION`` under a disabled wake-up mode, which
+       leave an open window alone. Flushed wake-up commands with a new tag,
+       with ``WINDOW_LAST`` and with a command error, after which the open
+       window is decided by its 2_6 DCI with no default sent
+     -
+   * - ``epoch_wrap``
+     - 512 commits, 508 of them followed by a command error, so that the
+       epoch wraps twice and the release count and ``CNT_OCCASIONS`` pass
+       255. The history is cleared by a commit that takes effect as epoch
+       255, and hits of epoch 0 must enter it. A commit that clears the
+       history takes effect as epoch 0 while a 2_6 try of epoch 255 is
+       decoding, and that hit must not enter it. Records, ``STATUS`` and the
+       counters are compared across both wraps
+     - R5
+   * - ``command_checks``
+     - 15 commands that each fail two or more command checks, with the
+       code of the first in the order of the specification in the summary,
+       and a command in the last slot of the frame whose footprint ends at
+       the end of the buffer
+     -
+   * - ``ring_wrap``
+     - 65,500 command errors through a ring of 64 slots, then the reader
+       stopped and ``SLVERR`` on the burst of the slot with pointer value
+       0xFFFF. After ``AXI_ERROR_CLEAR`` the replay and the following records
+       wrap ``RING_WR_PTR`` to 0 and fill the ring, so that the writer waits
+       with its pointer wrapped and the read pointer not. The reader then
+       reads across the wrap. The case simulates about 1.2 million cycles,
+       and ``make test-top-ring_wrap`` took 3 minutes on the shared machine
+     -
+   * - ``axi_errors``
+     - command errors through a ring of 8 slots with four responses held
+       back: ``SLVERR`` and ``DECERR`` on the second and fourth of four
+       outstanding bursts, after which ``RING_WR_PTR`` stops at the first
+       failed slot and both failed records, and only those, are written
+       again after ``AXI_ERROR_CLEAR``. A rewrite that fails again and halts
+       the writer on the same slot. A failed burst on the last free slot of
+       a full ring, with the clear before and after the reader frees a slot.
+       ``AXI_ERROR.INDEX`` may show either failed slot of the first pair,
+       because the specification names only one
+     - R8
+   * - ``config_checks``
+     - 15 failing commits on a configuration whose CORESET, set, class and
+       RNTI entry indices differ, so that ``CFG_ERROR.INDEX`` shows which
+       kind of entry a check reports: the index of codes 3, 6 and 8 to 14
+       away from 0, two entries failing one check, two checks failing
+       at once in the order of the table, and a flagged PS-RNTI entry that is
+       disabled. Then three commits that pass with bad fields in a class that
+       only a disabled set monitors, dormancy bits on a class of no wake-up
+       set and fields that end on the payload, and a decode on each of the
+       three CORESETs
+     -
+   * - ``wake_queue_full``
+     - two rounds in which the power controller holds ``ready`` low until
+       four decisions fill the queue. Behind them wait the default of a
+       command error that closes a window with ``WINDOW_LAST``, a normal
+       command and a wake-up command with a normal decode, and the default of
+       a window closed by a new tag. Every decision, record and counter comes
+       from the model
+     -
    * - ``list_max``
      - on the build with ``LIST_MAX`` = 2: commits of list sizes 4 and 8
        refused with code 1 in ``CFG_ERROR`` and its interrupt, the second
@@ -657,7 +743,8 @@ The random test does not draw these parts of the interface specification:
   disabled CORESETs and sets or of classes that no set monitors that would
   fail a check;
 * a wrap of the epoch, the release count, the ring pointers or the counters,
-  which a seed does not reach;
+  which a seed does not reach (the directed cases ``epoch_wrap`` and
+  ``ring_wrap`` wrap the epoch, the release count and the ring pointers);
 * parameters other than their defaults, and ``test_enable_i`` high.
 
 ``make test-top-random`` runs the CI list, seeds 1 to 12, 9030, 20041,

@@ -4,7 +4,8 @@ TOP_BUILD := $(BUILD)/top
 TOP_CASES := registers commit_order e2e_list1 traffic list_sizes wake_modes abort abort_shared \
   abort_twice abort_twice_made abort_flushed abort_meet flush flush_pop limits largest_occasion two_paths throughput \
   wake_steady wake_steady_noisy wake_history cover_dispositions cover_queue cover_payloads \
-  clock_gating clock_scan ctrl_bits
+  clock_gating clock_scan ctrl_bits wake_commit wake_order wake_window epoch_wrap command_checks \
+  ring_wrap axi_errors config_checks wake_queue_full
 # A known failing case runs every time, prints its summary with a prefix and does not fail
 # the target; each is listed with its reason under known issues in the README
 TOP_KNOWN_FAILING :=
