@@ -381,7 +381,8 @@ watchdog expiry or assertion.
      - 15 commands that each fail two or more command checks, with the
        code of the first in the order of the specification in the summary,
        and a command in the last slot of the frame whose footprint ends at
-       the end of the buffer
+       the end of the buffer. Then three writes of ``CMD_PUSH`` that push
+       nothing, because ``PUSH`` is 0 or its byte strobe is low
      -
    * - ``ring_wrap``
      - 65,500 command errors through a ring of 64 slots, then the reader

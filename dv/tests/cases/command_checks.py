@@ -1,7 +1,7 @@
 # Order of the command checks when a command fails several of them
 
-from plw_vectors import (CNT_OCCASIONS, CNT_TRIALS, Command, Config, CoresetCfg, RntiCfg,
-                         Scenario, SearchSpaceCfg, candidates, summary_words)
+from plw_vectors import (CMD_PUSH, CNT_OCCASIONS, CNT_TRIALS, Command, Config, CoresetCfg,
+                         RntiCfg, Scenario, SearchSpaceCfg, candidates, summary_words)
 
 C_RNTI = 0x0C0C
 SI_RNTI = 0xFFFF
@@ -90,6 +90,11 @@ def build():
         if code == 0:
             image = sc.image(cfg, cmd, sc.pick(cfg, cmd, [(C_RNTI, dict(ss=1, al=2))]))
         sc.push(cmd, image)
+
+    sc.say("push writes without PUSH in their strobed byte push nothing")
+    sc.write(CMD_PUSH, 1, strb=0xE, err=0)
+    sc.write(CMD_PUSH, 0xFFFFFFFE, err=0)
+    sc.write(CMD_PUSH, 0x100, strb=0x3, err=0)
     sc.sync()
 
     # Cross-check the error summaries against the record layout
