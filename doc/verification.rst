@@ -22,9 +22,15 @@ with ``--binary --timing --assert`` into ``build/top/obj``, and the build is
 reused for all cases. For the cases that need a build with fewer list paths
 (``TOP_SMALL_CASES`` in ``dv/top/test.mk``), a second build into
 ``build/top_list2/obj`` sets the testbench parameter ``LIST_MAX`` to 2, which
-the testbench passes to ``plw_top``. All models drive the block on the falling
-clock edge and sample its outputs just before the next rising edge. This
-handles combinational ready signals and avoids races with the design.
+the testbench passes to ``plw_top``. A third build into
+``build/top_params/obj`` sets ``LLR_READ_LATENCY`` to 3,
+``AXI_MAX_OUTSTANDING`` to 2 and ``AXI_ID`` to 5, which the testbench passes
+to ``plw_top`` and which its LLR buffer and AXI slave follow. The cases of
+``TOP_PARAM_CASES`` run on it from vectors of their own in
+``build/top_params``, as ``make test-top-params-<case>``. All models drive the
+block on the falling clock edge and sample its outputs just before the next
+rising edge. This handles combinational ready signals and avoids races with
+the design.
 
 .. list-table::
    :header-rows: 1
@@ -36,11 +42,13 @@ handles combinational ready signals and avoids races with the design.
        and accepted pushes, with back-to-back transfers, random ``PPROT`` and
        random ``PWDATA`` on reads. Every transfer must complete without wait
        states, except a ``CTRL`` write with ``COMMIT`` set that is not
-       refused, which may take up to 16. Each test prints the most wait
-       states that such a commit took
+       refused, which may take up to 16. A transfer whose setup phase fell in
+       reset must take exactly one wait state more, counted from the first
+       cycle after the internal reset. Each test prints the most wait states
+       that a commit took
    * - Demodulator
      - LLR buffer of 1,024 beats of 128 bits with a read latency of two cycles
-       and random data in each cycle without a read. The image of an occasion
+       (three on the parameter build) and random data in each cycle without a read. The image of an occasion
        is written only after all earlier images that overlap it have been
        released, and a released region is overwritten with random data. A read
        of a beat that holds no occasion waiting for its release fails
@@ -423,6 +431,16 @@ watchdog expiry or assertion.
        a window closed by a new tag. Every decision, record and counter comes
        from the model
      -
+   * - ``reset_access``
+     - resets during which the next APB access starts, so that its setup
+       phase falls in the first whole cycle with ``rst_ni`` low, in the
+       middle of the reset, in the first cycle of the internal reset after
+       ``rst_ni`` rises and in its last cycle: a read of ``ID``, a write of
+       ``INT_ENABLE``, a push, an unmapped write, a commit that fails its
+       check and a ring write, each with its data, ``PSLVERR``, side effect
+       and one wait state. Then a reset during a decode with a push started
+       in it
+     -
    * - ``list_max``
      - on the build with ``LIST_MAX`` = 2: commits of list sizes 4 and 8
        refused with code 1 in ``CFG_ERROR`` and its interrupt, the second
@@ -430,8 +448,15 @@ watchdog expiry or assertion.
        high and low SNR before and after the refused commit
      -
 
+The cases ``e2e_list1``, ``traffic``, ``cover_dispositions`` and
+``reset_access`` also run on the parameter build, with an LLR read latency of
+3 cycles, at most two bursts outstanding and AXI ID 5. The testbench then
+checks that every burst carries ID 5 and that no more than two are
+outstanding, and it answers with ID 5.
+
 A case on the known-failing list (``TOP_KNOWN_FAILING`` in
-``dv/top/test.mk``) runs each time, prints ``known failing case NAME:`` before
+``dv/top/test.mk``, with ``params-`` before the name of a case of the
+parameter build) runs each time, prints ``known failing case NAME:`` before
 its result and does not fail the target. Each such case is listed with its
 reason under known issues in the README. The list is empty.
 
@@ -746,7 +771,8 @@ The random test does not draw these parts of the interface specification:
 * a wrap of the epoch, the release count, the ring pointers or the counters,
   which a seed does not reach (the directed cases ``epoch_wrap`` and
   ``ring_wrap`` wrap the epoch, the release count and the ring pointers);
-* parameters other than their defaults, and ``test_enable_i`` high.
+* parameters other than their defaults, which the parameter build sets for
+  four directed cases, and ``test_enable_i`` high.
 
 ``make test-top-random`` runs the CI list, seeds 1 to 12, 9030, 20041,
 20047 and 30001, JOBS at a time unless make already runs jobs in parallel.
@@ -833,6 +859,11 @@ record words, tags and LLR beat data are hexadecimal, and all other numbers
    * - ``reset N``
      - assert ``rst_ni`` in the middle of a cycle for N cycles. The next
        operation starts in the first cycle after the internal reset ends
+   * - ``resetsetup N E``
+     - assert ``rst_ni`` in the middle of a cycle for N cycles, and start the
+       next APB access after E rising edges in reset (E up to N + 1, the
+       last cycle of the internal reset), so that its setup phase falls in
+       the reset. The step ends once ``rst_ni`` is low, and the poller is off
    * - ``firstaccess``
      - the first cycle after the last reset held an APB setup phase
    * - ``ring E``, ``ringpause N``, ``poller E``

@@ -6,6 +6,7 @@ interface plw_tb_if
     input logic clk
 );
   logic rst_ni;
+  logic in_reset;
   plw_apb_req_t apb_req;
   plw_apb_rsp_t apb_rsp;
   plw_llr_req_t llr_req;

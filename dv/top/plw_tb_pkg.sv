@@ -389,6 +389,7 @@ package plw_tb_pkg;
     logic [31:0] rdata;
     bit slverr;
     bit done;
+    bit setup_in_reset;
     int unsigned waits;
     longint unsigned at_cycle;
     longint unsigned done_cycle;
@@ -436,20 +437,33 @@ package plw_tb_pkg;
       return result;
     endfunction
 
-    // Only a commit that is checked may wait, for at most 16 cycles
+    // Only a commit that is checked may wait, for at most 16 cycles. An access whose setup
+    // phase fell in reset takes one more, counted from the end of the reset.
     function void check_waits(apb_item item);
       bit commit;
+      int unsigned extra;
       commit = item.write && item.addr == REG_CTRL && item.strb[0] && item.wdata[0];
+      extra  = item.setup_in_reset ? 1 : 0;
+      if (item.setup_in_reset) begin
+        check(item.waits >= extra, $sformatf(
+              "APB %s %03h with its setup phase in reset took %0d wait states after the reset",
+              item.write ? "write" : "read",
+              item.addr,
+              item.waits
+              ));
+      end
       if (commit && !item.slverr) begin
-        if (item.waits > commit_waits_max) commit_waits_max = item.waits;
-        assure(item.waits <= 16, $sformatf("commit took %0d APB wait states", item.waits));
+        if (item.waits > commit_waits_max + extra) commit_waits_max = item.waits - extra;
+        assure(item.waits <= 16 + extra, $sformatf("commit took %0d APB wait states",
+                                                   item.waits));
       end else begin
-        assure(item.waits == 0, $sformatf(
-               "APB %s %03h%s took %0d wait states",
+        assure(item.waits == extra, $sformatf(
+               "APB %s %03h%s took %0d wait states, %0d expected",
                item.write ? "write" : "read",
                item.addr,
                commit ? " (refused commit)" : "",
-               item.waits
+               item.waits,
+               extra
                ));
       end
     endfunction
@@ -505,6 +519,7 @@ package plw_tb_pkg;
           vif.apb_req.pwdata = current.write ? current.wdata : $urandom();
           vif.apb_req.pstrb = current.write ? current.strb : 4'h0;
           vif.apb_req.pprot = 3'($urandom());
+          current.setup_in_reset = vif.in_reset;
           setup = 1;
         end else begin
           vif.apb_req.psel = 1'b0;
@@ -519,7 +534,7 @@ package plw_tb_pkg;
           irq_check = 1'b0;
         end
 
-        if (access && !vif.apb_rsp.pready) current.waits++;
+        if (access && !vif.apb_rsp.pready && !vif.in_reset) current.waits++;
         if (access && vif.apb_rsp.pready) begin
           current.rdata = vif.apb_rsp.prdata;
           current.slverr = vif.apb_rsp.pslverr;
@@ -738,6 +753,7 @@ package plw_tb_pkg;
   class axi_slave;
     virtual plw_tb_if vif;
     int unsigned max_outstanding;
+    logic [AXI_ID_BITS-1:0] id;
     logic [63:0] mem[longint unsigned];
     int unsigned aw_stall;
     int unsigned w_stall;
@@ -759,9 +775,11 @@ package plw_tb_pkg;
     longint unsigned b_time[$];
     bit b_active;
 
-    function new(virtual plw_tb_if vif, int unsigned max_outstanding);
+    function new(virtual plw_tb_if vif, int unsigned max_outstanding,
+                 logic [AXI_ID_BITS-1:0] id);
       this.vif = vif;
       this.max_outstanding = max_outstanding;
+      this.id = id;
       aw_stall = 0;
       w_stall = 0;
       b_stall = 0;
@@ -833,7 +851,7 @@ package plw_tb_pkg;
           b_active = 1;
         end
         vif.axi_rsp.b_valid = b_active;
-        vif.axi_rsp.b.id = '0;
+        vif.axi_rsp.b.id = id;
         vif.axi_rsp.b.resp = b_active ? 2'(b_resp[0]) : 2'($urandom());
         #(SETTLE);
 

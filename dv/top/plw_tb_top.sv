@@ -4,12 +4,13 @@ module plw_tb_top
   import plw_pkg::*;
   import plw_tb_pkg::*;
 #(
-  parameter int unsigned LIST_MAX = plw_pkg::LIST_SIZE_MAX
+  parameter int unsigned LIST_MAX = plw_pkg::LIST_SIZE_MAX,
+  parameter int unsigned LLR_READ_LATENCY = 2,
+  parameter int unsigned AXI_MAX_OUTSTANDING = 4,
+  parameter logic [plw_pkg::AXI_ID_BITS-1:0] AXI_ID = '0
 );
 
   localparam int unsigned HALF_PERIOD = 1356;
-  localparam int unsigned LLR_READ_LATENCY = 2;
-  localparam int unsigned AXI_MAX_OUTSTANDING = 4;
   localparam int unsigned OCC_QUEUE_DEPTH = 8;
   localparam int unsigned FILL_SETTLE = 3000;
 
@@ -43,6 +44,7 @@ module plw_tb_top
   #(
       .LLR_READ_LATENCY(LLR_READ_LATENCY),
       .AXI_MAX_OUTSTANDING(AXI_MAX_OUTSTANDING),
+      .AXI_ID(AXI_ID),
       .LIST_MAX(LIST_MAX)
   )
 `endif
@@ -124,6 +126,33 @@ module plw_tb_top
     @(posedge clk);
     @(posedge clk);
     apb.bus.put(1);
+  endtask
+
+  // Reset during which the next APB access starts: hand the bus back after edges rising
+  // edges in reset, so that its setup phase falls in the reset, and return once the reset
+  // is asserted. With edges equal to cycles the setup phase lies in the first cycle of the
+  // internal reset after rst_n rises, and with one more in its last cycle.
+  event reset_asserted;
+
+  task automatic apply_reset_setup(int unsigned cycles, int unsigned edges);
+    while (sw.busy) @(posedge clk);
+    apb.bus.get(1);
+    @(negedge clk);
+    #(HALF_PERIOD / 2);
+    rst_n = 1'b0;
+    ->reset_asserted;
+    fork
+      begin
+        repeat (edges) @(posedge clk);
+        apb.bus.put(1);
+      end
+    join_none
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    apb.reset_state();
+    demod.reset_state();
+    sw.reset_state();
   endtask
 
   // Push one command until the queue holds level entries, or refuses a push (level 9), and
@@ -283,6 +312,17 @@ module plw_tb_top
           void'($sscanf(line, "reset %d", arg[0]));
           sw.polling = 0;
           apply_reset(arg[0]);
+          board.next_segment();
+        end
+        "resetsetup": begin
+          void'($sscanf(line, "resetsetup %d %d", arg[0], arg[1]));
+          check(arg[1] <= arg[0] + 1, $sformatf(
+                "line %0d: the access must start before the reset ends", line_number));
+          sw.polling = 0;
+          fork
+            apply_reset_setup(arg[0], arg[1]);
+          join_none
+          @(reset_asserted);
           board.next_segment();
         end
         "firstaccess": begin
@@ -452,7 +492,7 @@ module plw_tb_top
     apb   = new(bus_if);
     if (!$value$plusargs("apb_trace=%d", apb.trace)) apb.trace = 0;
     demod = new(bus_if, LLR_READ_LATENCY);
-    axi = new(bus_if, AXI_MAX_OUTSTANDING);
+    axi = new(bus_if, AXI_MAX_OUTSTANDING, AXI_ID);
     power = new(bus_if, board);
     sw = new(apb, axi, demod, board);
     if (!board.load(dir) || !demod.load_images(dir)) begin
@@ -497,6 +537,7 @@ module plw_tb_top
   end
 
   assign in_reset = !rst_n || release_edges != 2'd2;
+  assign bus_if.in_reset = in_reset;
 
   // Skip the first edge after power-up: a synchronized reset that starts low from random
   // initial state has no falling edge, so in simulation only that edge clears its flops.
@@ -763,11 +804,11 @@ module plw_tb_top
                    bus_if.axi_req.aw_valid |-> bus_if.axi_req.aw.len == 8'd7 &&
                    bus_if.axi_req.aw.size == 3'd3 && bus_if.axi_req.aw.burst == 2'd1 &&
                    bus_if.axi_req.aw.cache == '0 && bus_if.axi_req.aw.prot == '0 &&
-                   bus_if.axi_req.aw.id == '0 && bus_if.axi_req.aw.addr[5:0] == '0 &&
+                   bus_if.axi_req.aw.id == AXI_ID && bus_if.axi_req.aw.addr[5:0] == '0 &&
                    !$isunknown(
       bus_if.axi_req.aw
   ))
-  else check(0, "AW attributes differ from one aligned 8-beat INCR burst");
+  else check(0, "AW attributes differ from one aligned 8-beat INCR burst with the build's ID");
 
   plw_w_strobes :
   assert property (@(posedge clk) disable iff (in_reset)

@@ -284,6 +284,21 @@ class Scenario:
         self.segments.append(Segment())
         self.op(f"reset {cycles}")
 
+    def reset_setup(self, cycles, edges, prefix=False):
+        """Reset pulse of cycles cycles with the next APB access started after edges rising
+        edges in reset, so that its setup phase falls in the reset (edges up to cycles + 1,
+        the last cycle of the internal reset). The poller is off afterwards, and prefix is as
+        for reset()."""
+        if not 0 <= edges <= cycles + 1:
+            raise ValueError(f"an access after {edges} edges does not start in the reset")
+        if self.model:
+            self.model.drain()
+            self.collect()
+            self.model.reset()
+        self.segments[-1].prefix = prefix
+        self.segments.append(Segment())
+        self.op(f"resetsetup {cycles} {edges}")
+
     def first_access(self):
         """The first cycle after the last reset must have held an APB setup phase."""
         self.op("firstaccess")

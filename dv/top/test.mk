@@ -5,9 +5,10 @@ TOP_CASES := registers commit_order e2e_list1 traffic list_sizes wake_modes abor
   abort_twice abort_twice_made abort_flushed abort_meet flush flush_pop limits largest_occasion two_paths throughput \
   wake_steady wake_steady_noisy wake_history cover_dispositions cover_queue cover_payloads \
   clock_gating clock_scan ctrl_bits wake_commit wake_order wake_window epoch_wrap command_checks \
-  ring_wrap axi_errors config_checks wake_queue_full
+  ring_wrap axi_errors config_checks wake_queue_full reset_access
 # A known failing case runs every time, prints its summary with a prefix and does not fail
-# the target; each is listed with its reason under known issues in the README
+# the target; each is listed with its reason under known issues in the README. A case of the
+# parameter build is listed as params-NAME.
 TOP_KNOWN_FAILING :=
 TOP_TESTS := $(addprefix test-top-,$(TOP_CASES))
 TOP_TB_FILES := dv/top/plw_tb_if.sv dv/top/plw_tb_pkg.sv dv/top/plw_tb_clock_gate.sv dv/top/plw_tb_top.sv
@@ -34,6 +35,18 @@ TOP_TIME := /usr/bin/time -f "%e s, %M kB peak"
 
 top-small-bin: $(TOP_SMALL_BIN)
 
+# A third build with other values of the parameters that the integrator sets, on which some
+# cases run again from vectors of their own
+TOP_PARAM_FLAGS := -GLLR_READ_LATENCY=3 -GAXI_MAX_OUTSTANDING=2 -GAXI_ID=5
+TOP_PARAM_CASES := e2e_list1 traffic cover_dispositions reset_access
+TOP_PARAM_TESTS := $(addprefix test-top-params-,$(TOP_PARAM_CASES))
+TOP_PARAM_BUILD := $(BUILD)/top_params
+TOP_PARAM_BIN := $(TOP_PARAM_BUILD)/obj/Vplw_tb_top
+
+.PHONY: $(TOP_PARAM_TESTS) top-param-bin
+
+top-param-bin: $(TOP_PARAM_BIN)
+
 # Build the testbench into folder $(1) with extra flags $(2)
 define TOP_BUILD_TB
 	@mkdir -p $(1)
@@ -53,37 +66,51 @@ $(TOP_SMALL_BIN): $(RTL_FILES) $(MACRO_MODEL_FILES) $(TOP_TB_FILES) dv/top/test.
 	@echo "== build top-level testbench with LIST_MAX $(TOP_SMALL_LIST_MAX)"
 	$(call TOP_BUILD_TB,$(TOP_SMALL_BUILD),-GLIST_MAX=$(TOP_SMALL_LIST_MAX))
 
+$(TOP_PARAM_BIN): $(RTL_FILES) $(MACRO_MODEL_FILES) $(TOP_TB_FILES) dv/top/test.mk
+	@echo "== build top-level testbench with $(TOP_PARAM_FLAGS)"
+	$(call TOP_BUILD_TB,$(TOP_PARAM_BUILD),$(TOP_PARAM_FLAGS))
+
 $(TOP_BUILD)/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES) $(VENV)/.done
 	@echo "== vectors for $*"
 	rm -rf $(TOP_BUILD)/$*
 	@$(PYTHON) dv/top/write_vectors.py --case $* --out $(TOP_BUILD)/$* || \
 	  { rm -rf $(TOP_BUILD)/$*; echo "0 passed, 1 failed"; exit 1; }
 
+# The same vectors in a folder of their own, so that the logs of the two builds stay apart
+$(TOP_PARAM_BUILD)/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES) $(VENV)/.done
+	@echo "== vectors for $* on the parameter build"
+	rm -rf $(TOP_PARAM_BUILD)/$*
+	@$(PYTHON) dv/top/write_vectors.py --case $* --out $(TOP_PARAM_BUILD)/$* || \
+	  { rm -rf $(TOP_PARAM_BUILD)/$*; echo "0 passed, 1 failed"; exit 1; }
+
 # Keep the simulator's closing banner in the log only, so the summary line comes last. A run
 # that ends without its summary line (an assertion stop or a crash) counts as one failure, and
 # a run that passed no check fails. A known failing case prints its summary with a prefix
 # instead, so that it is not counted.
-TOP_KNOWN = $(filter $*,$(TOP_KNOWN_FAILING))
+TOP_KNOWN = $(filter $(3)$*,$(TOP_KNOWN_FAILING))
 TOP_HIDE_SUMMARY := -e '/^[0-9]* passed, [0-9]* failed$$/d'
 define TOP_RUN_CASE
-	@echo "== top-level test $*"
-	@$(1) +vectors=$(TOP_BUILD)/$* $(VSIM_RUN_FLAGS) $(TOP_RUN_FLAGS) 2>&1 | tee $(TOP_BUILD)/$*/sim.log | \
+	@echo "== top-level test $(3)$*"
+	@$(1) +vectors=$(2)/$* $(VSIM_RUN_FLAGS) $(TOP_RUN_FLAGS) 2>&1 | tee $(2)/$*/sim.log | \
 	  sed -e '/^- /d' $(if $(TOP_KNOWN),$(TOP_HIDE_SUMMARY)); \
 	  status=$${PIPESTATUS[0]}; \
-	  summary=$$(grep -E $(TOP_SUMMARY) $(TOP_BUILD)/$*/sim.log | tail -1); \
-	  [ -n "$$summary" ] || { echo "test-top-$* stopped without a summary (exit $$status)"; \
+	  summary=$$(grep -E $(TOP_SUMMARY) $(2)/$*/sim.log | tail -1); \
+	  [ -n "$$summary" ] || { echo "test-top-$(3)$* stopped without a summary (exit $$status)"; \
 	    summary="0 passed, 1 failed"; }; \
 	  if echo "$$summary" | grep -Eq $(TEST_PASSED) && [ $$status -eq 0 ]; then \
 	    result=pass; else result=fail; fi; \
-	  if [ -n "$(TOP_KNOWN)" ]; then echo "known failing case $*: $$summary"; exit 0; fi; \
-	  grep -Eq $(TOP_SUMMARY) $(TOP_BUILD)/$*/sim.log || echo "$$summary"; \
+	  if [ -n "$(TOP_KNOWN)" ]; then echo "known failing case $(3)$*: $$summary"; exit 0; fi; \
+	  grep -Eq $(TOP_SUMMARY) $(2)/$*/sim.log || echo "$$summary"; \
 	  [ "$$result" = pass ]
 endef
 
 $(TOP_TESTS): test-top-%: $(TOP_BIN) $(TOP_BUILD)/%/program.txt
-	$(call TOP_RUN_CASE,$(TOP_BIN))
+	$(call TOP_RUN_CASE,$(TOP_BIN),$(TOP_BUILD))
 
 $(TOP_SMALL_TESTS): test-top-%: $(TOP_SMALL_BIN) $(TOP_BUILD)/%/program.txt
-	$(call TOP_RUN_CASE,$(TOP_SMALL_BIN))
+	$(call TOP_RUN_CASE,$(TOP_SMALL_BIN),$(TOP_BUILD))
 
-TOP_TESTS += $(TOP_SMALL_TESTS)
+$(TOP_PARAM_TESTS): test-top-params-%: $(TOP_PARAM_BIN) $(TOP_PARAM_BUILD)/%/program.txt
+	$(call TOP_RUN_CASE,$(TOP_PARAM_BIN),$(TOP_PARAM_BUILD),params-)
+
+TOP_TESTS += $(TOP_SMALL_TESTS) $(TOP_PARAM_TESTS)
