@@ -448,11 +448,15 @@ watchdog expiry or assertion.
        high and low SNR before and after the refused commit
      -
 
-The cases ``e2e_list1``, ``traffic``, ``cover_dispositions`` and
-``reset_access`` also run on the parameter build, with an LLR read latency of
-3 cycles, at most two bursts outstanding and AXI ID 5. The testbench then
-checks that every burst carries ID 5 and that no more than two are
-outstanding, and it answers with ID 5.
+The cases ``e2e_list1``, ``traffic``, ``cover_dispositions``,
+``reset_access`` and ``wake_modes`` also run on the parameter build, with an
+LLR read latency of 3 cycles, at most two bursts outstanding and AXI ID 5.
+The testbench then checks that every burst carries ID 5 and that no more than
+two are outstanding, and it answers with ID 5. The case ``axi_errors`` is left
+out, because it places its error responses by burst number for four bursts
+outstanding. With two, its second error falls on the rewrite of the first
+failed burst, and the writer rightly halts a second time, which the case does
+not expect.
 
 A case on the known-failing list (``TOP_KNOWN_FAILING`` in
 ``dv/top/test.mk``, with ``params-`` before the name of a case of the
@@ -772,7 +776,7 @@ The random test does not draw these parts of the interface specification:
   which a seed does not reach (the directed cases ``epoch_wrap`` and
   ``ring_wrap`` wrap the epoch, the release count and the ring pointers);
 * parameters other than their defaults, which the parameter build sets for
-  four directed cases, and ``test_enable_i`` high.
+  five directed cases, and ``test_enable_i`` high.
 
 ``make test-top-random`` runs the CI list, seeds 1 to 12, 9030, 20041,
 20047 and 30001, JOBS at a time unless make already runs jobs in parallel.

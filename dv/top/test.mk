@@ -38,7 +38,7 @@ top-small-bin: $(TOP_SMALL_BIN)
 # A third build with other values of the parameters that the integrator sets, on which some
 # cases run again from vectors of their own
 TOP_PARAM_FLAGS := -GLLR_READ_LATENCY=3 -GAXI_MAX_OUTSTANDING=2 -GAXI_ID=5
-TOP_PARAM_CASES := e2e_list1 traffic cover_dispositions reset_access
+TOP_PARAM_CASES := e2e_list1 traffic cover_dispositions reset_access wake_modes
 TOP_PARAM_TESTS := $(addprefix test-top-params-,$(TOP_PARAM_CASES))
 TOP_PARAM_BUILD := $(BUILD)/top_params
 TOP_PARAM_BIN := $(TOP_PARAM_BUILD)/obj/Vplw_tb_top
