@@ -1574,7 +1574,18 @@ These are not checked at the top level:
   either outcome in the rounds between its first and its last, and it tells
   them apart by ``RING_WR_PTR`` 800 cycles after the abort. That read relies
   on the four tries of the second command taking longer than 800 cycles;
-* ``RING_RD_PTR`` written more than the ring size behind ``RING_WR_PTR``.
+* ``RING_RD_PTR`` written more than the ring size behind ``RING_WR_PTR``;
+* ``OCC_QUEUE_DEPTH`` and ``MAX_CANDIDATES`` other than their defaults,
+  because the queue fills of the testbench and the limits of the model assume
+  8 entries and 64 decodes;
+* an ``INT_STATUS`` bit cleared in the cycle in which its event recurs, and
+  two interrupt events in one cycle other than by chance, because the ports
+  do not show the cycle of an event;
+* a record that reaches the writer during the access phase of a
+  ``RING_BASE`` or ``RING_SIZE`` write;
+* a ``CTRL`` write with ``ABORT`` whose ``ABORT_TAG`` byte has its strobe
+  low. ``registers`` checks the unstrobed byte of ``COMMIT`` only;
+* the wrap of the ring pointers with a ring of more than 64 slots.
 
 The queue-fill steps take the block as stalled once the queue level has held
 for 3,000 cycles with the ring reader stopped. A block that pops a command
