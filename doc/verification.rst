@@ -22,9 +22,15 @@ with ``--binary --timing --assert`` into ``build/top/obj``, and the build is
 reused for all cases. For the cases that need a build with fewer list paths
 (``TOP_SMALL_CASES`` in ``dv/top/test.mk``), a second build into
 ``build/top_list2/obj`` sets the testbench parameter ``LIST_MAX`` to 2, which
-the testbench passes to ``plw_top``. All models drive the block on the falling
-clock edge and sample its outputs just before the next rising edge. This
-handles combinational ready signals and avoids races with the design.
+the testbench passes to ``plw_top``. A third build into
+``build/top_params/obj`` sets ``LLR_READ_LATENCY`` to 3,
+``AXI_MAX_OUTSTANDING`` to 2 and ``AXI_ID`` to 5, which the testbench passes
+to ``plw_top`` and which its LLR buffer and AXI slave follow. The cases of
+``TOP_PARAM_CASES`` run on it from vectors of their own in
+``build/top_params``, as ``make test-top-params-<case>``. All models drive the
+block on the falling clock edge and sample its outputs just before the next
+rising edge. This handles combinational ready signals and avoids races with
+the design.
 
 .. list-table::
    :header-rows: 1
@@ -34,10 +40,15 @@ handles combinational ready signals and avoids races with the design.
    * - APB driver
      - APB4 master that tracks ``INT_ENABLE``, ``RING_BASE``, ``RING_SIZE``
        and accepted pushes, with back-to-back transfers, random ``PPROT`` and
-       random ``PWDATA`` on reads
+       random ``PWDATA`` on reads. Every transfer must complete without wait
+       states, except a ``CTRL`` write with ``COMMIT`` set that is not
+       refused, which may take up to 16. A transfer whose setup phase fell in
+       reset must take exactly one wait state more, counted from the first
+       cycle after the internal reset. Each test prints the most wait states
+       that a commit took
    * - Demodulator
      - LLR buffer of 1,024 beats of 128 bits with a read latency of two cycles
-       and random data in each cycle without a read. The image of an occasion
+       (three on the parameter build) and random data in each cycle without a read. The image of an occasion
        is written only after all earlier images that overlap it have been
        released, and a released region is overwritten with random data. A read
        of a beat that holds no occasion waiting for its release fails
@@ -359,6 +370,103 @@ watchdog expiry or assertion.
        a wake-up command in the middle of its window and one during its 2_6
        tries
      -
+   * - ``wake_commit``
+     - 17 commits, each followed by a budget-limited window whose 2_6 DCI is
+       found only when the commit cleared the wake-up history. The commits
+       that clear it change ``DEFAULT_WAKE``, the ``PS_RNTI`` flag or the
+       value of a disabled flagged RNTI entry, or a disabled or enabled set
+       whose ``WAKE_UP`` bit is set before or after. The commits that keep it
+       repeat the configuration or change the list size, the C-RNTI, another
+       RNTI value, the dormancy bits and wake position of the 2_6 class, a
+       normal set, a disabled CORESET or a disabled normal set. The case
+       checks each decision of the model against this list
+     - R5
+   * - ``wake_order``
+     - try order from the history: four entries filled and the oldest
+       evicted by a fifth hit, a hit in the middle moved to the front
+       without losing the oldest entry, the candidates of both size classes
+       tried for one entry, a hit on a candidate merged from two wake-up sets
+       entered under the lower set and not matched by the candidates of the
+       higher set alone, a budget of two counted in candidates, per command
+       in a window of two commands, and 20 windows with placements drawn
+       from five keys
+     - R6
+   * - ``wake_window``
+     - a window closed by a new tag, with ``DEFAULT_WAKE`` changed by a
+       commit in between, in both directions, so that the default comes from
+       the configuration of the command with the new tag. Two command errors
+       that close a window by a new tag and end their own with
+       ``WINDOW_LAST``. A normal command with another window tag and a
+       command with ``WAKE_OCCASION`` under a disabled wake-up mode, which
+       leave an open window alone. Flushed wake-up commands with a new tag,
+       with ``WINDOW_LAST`` and with a command error, after which the open
+       window is decided by its 2_6 DCI with no default sent
+     -
+   * - ``epoch_wrap``
+     - 512 commits, 508 of them followed by a command error, so that the
+       epoch wraps twice and the release count and ``CNT_OCCASIONS`` pass
+       255. The history is cleared by a commit that takes effect as epoch
+       255, and hits of epoch 0 must enter it. A commit that clears the
+       history takes effect as epoch 0 while a 2_6 try of epoch 255 is
+       decoding, and that hit must not enter it. Records, ``STATUS`` and the
+       counters are compared across both wraps
+     - R5
+   * - ``command_checks``
+     - 15 commands that each fail two or more command checks, with the
+       code of the first in the order of the specification in the summary,
+       and a command in the last slot of the frame whose footprint ends at
+       the end of the buffer. Then three writes of ``CMD_PUSH`` that push
+       nothing, because ``PUSH`` is 0 or its byte strobe is low
+     -
+   * - ``ring_wrap``
+     - 65,500 command errors through a ring of 64 slots, then the reader
+       stopped and ``SLVERR`` on the burst of the slot with pointer value
+       0xFFFF. After ``AXI_ERROR_CLEAR`` the replay and the following records
+       wrap ``RING_WR_PTR`` to 0 and fill the ring, so that the writer waits
+       with its pointer wrapped and the read pointer not. The reader then
+       reads across the wrap. The case simulates about 1.2 million cycles,
+       and ``make test-top-ring_wrap`` took 3 minutes on the shared machine
+     -
+   * - ``axi_errors``
+     - command errors through a ring of 8 slots with four responses held
+       back: ``SLVERR`` and ``DECERR`` on the second and fourth of four
+       outstanding bursts, after which ``RING_WR_PTR`` stops at the first
+       failed slot and both failed records, and only those, are written
+       again after ``AXI_ERROR_CLEAR``. A rewrite that fails again and halts
+       the writer on the same slot. A failed burst on the last free slot of
+       a full ring, with the clear before and after the reader frees a slot.
+       ``AXI_ERROR.INDEX`` may show either failed slot of the first pair,
+       because the specification names only one
+     - R8
+   * - ``config_checks``
+     - 15 failing commits on a configuration whose CORESET, set, class and
+       RNTI entry indices differ, so that ``CFG_ERROR.INDEX`` shows which
+       kind of entry a check reports: the index of codes 3, 6 and 8 to 14
+       away from 0, two entries failing one check, two checks failing
+       at once in the order of the table, and a flagged PS-RNTI entry that is
+       disabled. Then three commits that pass with bad fields in a class that
+       only a disabled set monitors, dormancy bits on a class of no wake-up
+       set and fields that end on the payload, and a decode on each of the
+       three CORESETs
+     -
+   * - ``wake_queue_full``
+     - two rounds in which the power controller holds ``ready`` low until
+       four decisions fill the queue. Behind them wait the default of a
+       command error that closes a window with ``WINDOW_LAST``, a normal
+       command and a wake-up command with a normal decode, and the default of
+       a window closed by a new tag. Every decision, record and counter comes
+       from the model
+     -
+   * - ``reset_access``
+     - resets during which the next APB access starts, so that its setup
+       phase falls in the first whole cycle with ``rst_ni`` low, in the
+       middle of the reset, in the first cycle of the internal reset after
+       ``rst_ni`` rises and in its last cycle: a read of ``ID``, a write of
+       ``INT_ENABLE``, a push, an unmapped write, a commit that fails its
+       check and a ring write, each with its data, ``PSLVERR``, side effect
+       and one wait state. Then a reset during a decode with a push started
+       in it
+     -
    * - ``list_max``
      - on the build with ``LIST_MAX`` = 2: commits of list sizes 4 and 8
        refused with code 1 in ``CFG_ERROR`` and its interrupt, the second
@@ -366,8 +474,19 @@ watchdog expiry or assertion.
        high and low SNR before and after the refused commit
      -
 
+The cases ``e2e_list1``, ``traffic``, ``cover_dispositions``,
+``reset_access`` and ``wake_modes`` also run on the parameter build, with an
+LLR read latency of 3 cycles, at most two bursts outstanding and AXI ID 5.
+The testbench then checks that every burst carries ID 5 and that no more than
+two are outstanding, and it answers with ID 5. The case ``axi_errors`` is left
+out, because it places its error responses by burst number for four bursts
+outstanding. With two, its second error falls on the rewrite of the first
+failed burst, and the writer rightly halts a second time, which the case does
+not expect.
+
 A case on the known-failing list (``TOP_KNOWN_FAILING`` in
-``dv/top/test.mk``) runs each time, prints ``known failing case NAME:`` before
+``dv/top/test.mk``, with ``params-`` before the name of a case of the
+parameter build) runs each time, prints ``known failing case NAME:`` before
 its result and does not fail the target. Each such case is listed with its
 reason under known issues in the README. The list is empty.
 
@@ -681,9 +800,11 @@ The random test does not draw these parts of the interface specification:
   disabled CORESETs and sets or of classes that no set monitors that would
   fail a check;
 * a wrap of the epoch, the release count, the ring pointers or the counters,
-  which a seed does not reach (``test-report_wr`` wraps the ring pointers at
-  the writer);
-* parameters other than their defaults, and ``test_enable_i`` high.
+  which a seed does not reach (the directed cases ``epoch_wrap`` and
+  ``ring_wrap`` wrap the epoch, the release count and the ring pointers, and
+  ``test-report_wr`` wraps the ring pointers at the writer);
+* parameters other than their defaults, which the parameter build sets for
+  five directed cases, and ``test_enable_i`` high.
 
 ``make test-top-random`` runs the CI list, seeds 1 to 12, 9030, 20041,
 20047 and 30001, JOBS at a time unless make already runs jobs in parallel.
@@ -772,6 +893,11 @@ record words, tags and LLR beat data are hexadecimal, and all other numbers
    * - ``reset N``
      - assert ``rst_ni`` in the middle of a cycle for N cycles. The next
        operation starts in the first cycle after the internal reset ends
+   * - ``resetsetup N E``
+     - assert ``rst_ni`` in the middle of a cycle for N cycles, and start the
+       next APB access after E rising edges in reset (E up to N + 1, the
+       last cycle of the internal reset), so that its setup phase falls in
+       the reset. The step ends once ``rst_ni`` is low, and the poller is off
    * - ``firstaccess``
      - the first cycle after the last reset held an APB setup phase
    * - ``ring E``, ``ringpause N``, ``poller E``
@@ -1519,7 +1645,18 @@ These are not checked at the top level:
   either outcome in the rounds between its first and its last, and it tells
   them apart by ``RING_WR_PTR`` 800 cycles after the abort. That read relies
   on the four tries of the second command taking longer than 800 cycles;
-* ``RING_RD_PTR`` written more than the ring size behind ``RING_WR_PTR``.
+* ``RING_RD_PTR`` written more than the ring size behind ``RING_WR_PTR``;
+* ``OCC_QUEUE_DEPTH`` and ``MAX_CANDIDATES`` other than their defaults,
+  because the queue fills of the testbench and the limits of the model assume
+  8 entries and 64 decodes;
+* an ``INT_STATUS`` bit cleared in the cycle in which its event recurs, and
+  two interrupt events in one cycle other than by chance, because the ports
+  do not show the cycle of an event;
+* a record that reaches the writer during the access phase of a
+  ``RING_BASE`` or ``RING_SIZE`` write;
+* a ``CTRL`` write with ``ABORT`` whose ``ABORT_TAG`` byte has its strobe
+  low. ``registers`` checks the unstrobed byte of ``COMMIT`` only;
+* the wrap of the ring pointers with a ring of more than 64 slots.
 
 The queue-fill steps take the block as stalled once the queue level has held
 for 3,000 cycles with the ring reader stopped. A block that pops a command
