@@ -849,6 +849,22 @@ with the latency of that corner.
      - 50.0
      - 2.0
      - 0:20
+   * - ``plw_list_dec_bank``
+     - 32,831
+     - 3,988
+     - 53 %
+     - 427
+     - −8.9
+     - 98.3
+     - −108.4
+     - 212.5
+     - 21.9
+     - 0.0
+     - 0
+     - 0
+     - 50.0
+     - 8.2
+     - 2:01
    * - ``plw_list_dec_fg``
      - 5,977
      - 590
@@ -863,20 +879,54 @@ with the latency of that corner.
      - 0
      - 0
      - 0.0
-     - 1.5
-     - 0:16
+     - 1.3
+     - 0:26
+   * - ``plw_dci_extract``
+     - 21,607
+     - 2,186
+     - 30 %
+     - 483
+     - 0.1
+     - 83.2
+     - 0.0
+     - 262.5
+     - 16.3
+     - 0.0
+     - 0
+     - 0
+     - 74.0
+     - 6.7
+     - 1:49
 
-No unit here has a macro. All units but ``plw_list_dec_fg`` meet all checks
-at both corners. All nets are routed, the router reports no DRC violation,
-and no setup or hold slack is negative, with recovery and removal of
-``rst_ni`` included. The port clock latency spans 34 to 131 ps at the fast
-corner and 65 to 229 ps at the slow corner across these units.
+No unit here has a macro. All units but ``plw_list_dec_bank`` and
+``plw_list_dec_fg`` meet all checks at both corners. All nets are routed, the
+router reports no DRC violation, and no setup or hold slack is negative, with
+recovery and removal of ``rst_ni`` included. The port clock latency spans 34
+to 131 ps at the fast corner and 65 to 229 ps at the slow corner across these
+units.
 
 ``plw_list_dec_fg`` misses setup at the slow corner by 126.8 ps, from
 ``alpha_a_i[33]`` to ``alpha_o[34]`` through 13 cells in 620 ps. It has no
 flop, and its paths get only the 20 % of the cycle that the port budgets
-leave (see Decoder as submodules). A second layout under the same
-constraints would time the same logic, and it was therefore not run.
+leave (see Decoder as submodules). Its second layout gave the same slack to
+the tenth of a picosecond, so the miss stands after two attempts. In the
+decoder the same logic lies on a register-to-register path with 475.7 ps of
+slack in ``make synth``.
+
+``plw_list_dec_bank`` misses setup at the slow corner by 8.9 ps (108.4 ps
+total) on its read multiplexer, from ``read_stage_i[3]`` to
+``read_data_a_o[55]``. This is also a path from an input port to an output
+port, which gets the 20 % of the cycle that the two 40 % port budgets leave,
+and the hold buffers that the same input needs for its flops lie on it. This
+is its first attempt. The layout was stopped in detailed routing when an
+earlier session ended (37 minutes into the route) and was run again from the
+global route, so its run time covers only that second run. The flow's steps
+add up to 10,746 s (2:59).
+
+``plw_dci_extract`` meets every check at 20 % utilization, with 0.1 ps of
+setup slack at the slow corner. Its layout was also stopped in detailed
+routing by the end of a session, after 4 minutes of routing, and was run again
+from the global route. The flow's steps add up to 7,972 s (2:12).
 
 Timed with the wider range of the repair step, the layout of
 ``plw_list_dec_psum`` showed −4.4 ps of setup slack at the slow corner and
@@ -913,7 +963,7 @@ The first layout of ``plw_dci_extract``, at 40 % utilization, stopped after
 congestion too high (GRT-0232). The 11,744 synthesized cells had grown to
 19,478 placed instances, tap cells and 1,267 hold buffers included. ``make
 pnr`` now lays it out at
-20 % (``PNR_PARAMS_plw_dci_extract``), and that layout has not run yet.
+20 % (``PNR_PARAMS_plw_dci_extract``), which meets every check (see above).
 
 The path module ``plw_list_dec_paths`` synthesized to 96,927 cells at eight
 paths, and its layout was stopped in global placement because a unit of that
@@ -927,10 +977,21 @@ superseded by these. They missed fast-corner hold by 0.3 ps
 missed slow-corner setup by 0.4 ps on the path from ``rst_ni`` to
 ``trial_ready_o``, which the current RTL no longer has.
 
-``plw_cand_gen``, ``plw_skip_ctrl``, ``plw_llr_fetch``,
-``plw_rate_recover``, ``plw_dci_extract``, ``plw_descramble``,
-``plw_list_dec_bank`` and ``plw_list_dec_paths`` have no finished layout on
-the current RTL. Their best figures are the unit synthesis rows above.
+The first layout of ``plw_rate_recover`` failed in clock tree synthesis
+after 4,004 s. Hold repair found 9,242 endpoints with hold violations, the
+worst at −190.4 ps on the output ports ``ctx_info_o``, which are driven
+straight from flops. It inserted 1,426 hold buffers (26 % more area), stopped
+at −143.1 ps, and detailed placement then failed to place 319 instances
+(DPL-0036). The unit's clock tree, with its three register-file macros, spans
+238 to 323 ps at the fast corner and 337 to 466 ps at the slow corner. Repair
+captures outputs at the slow corner's longest latency and launches them at the
+fast corner's shortest (see Flow settings), so a flop with an early clock
+needs about 190 ps of hold delay on every output bit. No second attempt has
+run.
+
+``plw_cand_gen``, ``plw_skip_ctrl``, ``plw_llr_fetch``, ``plw_descramble`` and
+``plw_list_dec_paths`` have no finished layout on the current RTL. Their best
+figures are the unit synthesis rows above.
 
 Where the run time goes
 ~~~~~~~~~~~~~~~~~~~~~~~
