@@ -7,6 +7,11 @@ GL_NETLIST ?= $(SYNTH_TOP_RESULTS)/1_2_yosys.v
 GL_CASE ?= e2e_list1
 GL_VECTORS := $(GL_BUILD)/vectors/$(GL_CASE)
 GL_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+GL_SEQ_LIB_MODELS = $(filter %_SEQ_RVT_TT_220101.v,$(GL_CELL_MODELS))
+# The Verilator run takes the library's combinational models and the cycle models of the
+# sequential cells, whose notifier triggers made the run too slow (dv/gl/plw_gl_seq_cells.v)
+GL_SEQ_CYCLE_MODELS := dv/gl/plw_gl_seq_cells.v
+GL_TOP_CELL_MODELS = $(filter-out $(GL_SEQ_LIB_MODELS),$(GL_CELL_MODELS)) $(GL_SEQ_CYCLE_MODELS)
 GL_PKG_FILES := rtl/plw_pkg.sv
 GL_JOBS ?= 2
 
@@ -28,9 +33,9 @@ GL_BIN := $(GL_BUILD)/obj/Vplw_tb_top
 GL_RUN := $(GL_BUILD)/$(GL_CASE)
 GL_RESET_FILES := dv/gl/plw_gl_reset_tb.sv
 
-.PHONY: gl gl-reset gl-top gl-netlist
+.PHONY: gl gl-cells gl-reset gl-top gl-netlist
 
-gl: gl-reset gl-top
+gl: gl-cells gl-reset gl-top
 	@echo "== gate-level tests done"
 
 # Stop with a clear message rather than start a synthesis of most of an hour
@@ -66,15 +71,33 @@ gl-reset: $(GL_BUILD)/reset.vvp
 	  grep -Eq $(TEST_PASSED) $(GL_BUILD)/reset.log && [ $$status -eq 0 ] || \
 	    { echo "gl-reset failed, checked nothing or stopped without a summary (exit $$status)"; exit 1; }
 
+# The cycle models of the sequential cells against the library's models, in Icarus, with the
+# cycle models renamed so that both sit in one build
+$(GL_BUILD)/cells.vvp: dv/gl/plw_gl_cells_tb.sv $(GL_SEQ_CYCLE_MODELS)
+	@test -n "$(GL_SEQ_LIB_MODELS)" || { echo "gl: no ASAP7 sequential cell models under FLOW_HOME"; \
+	  echo "0 passed, 1 failed"; exit 1; }
+	@mkdir -p $(GL_BUILD)
+	sed -e 's/\(module [A-Za-z0-9]*_ASAP7_75t_R\)/\1_cycle/' $(GL_SEQ_CYCLE_MODELS) \
+	  > $(GL_BUILD)/plw_gl_seq_cells_renamed.v
+	iverilog -g2012 -s plw_gl_cells_tb -o $@ dv/gl/plw_gl_cells_tb.sv \
+	  $(GL_BUILD)/plw_gl_seq_cells_renamed.v $(GL_SEQ_LIB_MODELS) 2>&1 | grep -v "sorry: ifnone"; \
+	  test -f $@
+
+gl-cells: $(GL_BUILD)/cells.vvp
+	@echo "== cycle models of the sequential cells against the library"
+	@vvp -n $(GL_BUILD)/cells.vvp > $(GL_BUILD)/cells.log 2>&1; status=$$?; cat $(GL_BUILD)/cells.log; \
+	  grep -Eq $(TEST_PASSED) $(GL_BUILD)/cells.log && [ $$status -eq 0 ] || \
+	    { echo "gl-cells failed or checked nothing (exit $$status)"; exit 1; }
+
 # The top-level testbench on the netlist, with its probes of the RTL hierarchy switched off
-$(GL_BIN): $(GL_TB_FILES) $(MACRO_MODEL_FILES) dv/gl/test.mk $(GL_NETLIST) | gl-netlist
+$(GL_BIN): $(GL_TB_FILES) $(MACRO_MODEL_FILES) $(GL_SEQ_CYCLE_MODELS) dv/gl/test.mk $(GL_NETLIST) | gl-netlist
 	@echo "== build top-level testbench on the netlist, LIST_MAX $(GL_LIST_MAX)"
 	@mkdir -p $(GL_BUILD)
 	@$(GL_TIME) -o $(GL_BUILD)/top_build_time.txt $(VERILATOR) $(GL_VSIM_FLAGS) --timescale 1ps/1ps \
 	  -MAKEFLAGS "$(GL_CXX_FLAGS)" --top-module plw_tb_top -GLIST_MAX=$(GL_LIST_MAX) \
 	  -Mdir $(GL_BUILD)/obj -o Vplw_tb_top \
 	  $(GL_PKG_FILES) \
-	  $(MACRO_MODEL_FILES) $(GL_CELL_MODELS) $(GL_NETLIST) $(GL_TB_FILES) \
+	  $(MACRO_MODEL_FILES) $(GL_TOP_CELL_MODELS) $(GL_NETLIST) $(GL_TB_FILES) \
 	  > $(GL_BUILD)/top_build.log 2>&1 || \
 	  { tail -40 $(GL_BUILD)/top_build.log; echo "0 passed, 1 failed"; exit 1; }
 	@echo "build: $$(cat $(GL_BUILD)/top_build_time.txt)"
@@ -86,7 +109,7 @@ $(GL_VECTORS)/program.txt: dv/tests/cases/$(GL_CASE).py $(TOP_MODEL_FILES) $(VEN
 	@$(PYTHON) dv/top/write_vectors.py --case $(GL_CASE) --list-max $(GL_LIST_MAX) \
 	  --out $(GL_VECTORS) || { rm -rf $(GL_VECTORS); echo "0 passed, 1 failed"; exit 1; }
 
-gl-top: $(GL_BIN) $(GL_VECTORS)/program.txt
+gl-top: gl-cells $(GL_BIN) $(GL_VECTORS)/program.txt
 	@echo "== top-level test $(GL_CASE) on the netlist, LIST_MAX $(GL_LIST_MAX)"
 	@mkdir -p $(GL_RUN)
 	@$(GL_TIME) -o $(GL_RUN)/run_time.txt $(GL_BIN) +vectors=$(GL_VECTORS) \
