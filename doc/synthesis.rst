@@ -344,11 +344,9 @@ violated until placement.
 Whole design at two list paths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The netlist of the gate-level test comes from ``make synth-top GL_LIST_MAX=2
-NUM_CORES=1``. It was run on the RTL after the unit readies took their reset
-term from state and before the abort fixes of the skip controller (which
-change only the skip controller), on the shared build machine beside two
-layouts and a full-size synthesis.
+The netlist of the gate-level test comes from ``make synth-top
+GL_LIST_MAX=2``. It was run on the current RTL, on the shared build machine
+beside three layouts, a gate-level build and the tests.
 
 .. list-table::
    :header-rows: 1
@@ -356,29 +354,29 @@ layouts and a full-size synthesis.
    * - Figure
      - Value
    * - cells
-     - 319,255
+     - 320,552
    * - flops
-     - 45,708
+     - 45,715
    * - macros
      - 2 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
    * - clock gates
      - 1 ``ICGx1_ASAP7_75t_R``
    * - area
-     - 44,429 µm², macros included
+     - 44,572 µm², macros included
    * - flow synthesis
-     - 24 minutes (1,453 s), 1.0 GB peak in Yosys
+     - 50 minutes (3,021 s), 1.0 GB peak in Yosys
    * - worst setup slack
      - 408.2 ps, ``apb_req_i[53]`` to ``apb_rsp_o[33]``, input to output
    * - worst register-to-register slack
-     - 836.5 ps, ``u_list_dec/state_q[0]`` to an LLR bank row of path 1
+     - 800.0 ps, ``u_list_dec/state_q[2]`` to an LLR bank row of path 1
    * - worst hold slack
      - −27.3 ps, ``apb_req_i[53]`` to ``u_regs/decoded_q``, as in the full
        design
 
-Two paths instead of eight remove about half of the design. The reset-gated
-trial valid of the LLR fetch, whose unbuffered reset slew gave −1,342.9 ps in
-an earlier run of this netlist, is gone, and the worst path is again the APB
-response of ``plw_regs``.
+Two paths instead of eight remove about half of the design, and the worst
+path is again the APB response of ``plw_regs``. An earlier two-path netlist,
+of the RTL before the abort fixes of the skip controller, had 319,255 cells
+and 836.5 ps of register-to-register slack.
 
 Units
 ~~~~~

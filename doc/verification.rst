@@ -1227,7 +1227,7 @@ reduced list size. With ``GL_LIST_MAX=2``, ``make synth-top`` synthesizes
    make synth-top GL_LIST_MAX=2 NUM_CORES=2
    make gl GL_LIST_MAX=2
 
-``make gl`` runs two targets, and both must pass:
+``make gl`` runs three targets, and all must pass:
 
 .. list-table::
    :header-rows: 1
@@ -1235,6 +1235,10 @@ reduced list size. With ``GL_LIST_MAX=2``, ``make synth-top`` synthesizes
    * - Target
      - Simulator
      - What it checks
+   * - ``gl-cells``
+     - Icarus Verilog
+     - the cycle models of the sequential cells that ``gl-top`` uses, against
+       the library's models, by ``dv/gl/plw_gl_cells_tb.sv``
    * - ``gl-reset``
      - Icarus Verilog
      - the reset from X with nothing initialised, by
@@ -1287,12 +1291,31 @@ set to ``GL_LIST_MAX``, and the vectors are written by the model for that
 ``LIST_MAX`` into ``build/gl_list2/vectors`` (``build/gl/vectors`` at the full
 size). A program whose ``listmax`` line differs from the build therefore
 fails. Nothing in the netlist states its ``LIST_MAX``, and the netlist and the
-testbench agree only because both come from the same make variable. Verilator
-accepts the primitives of the cell models and ignores their ``specify``
-blocks. The netlist therefore runs with zero delay, two-state and from random
-initial state, as the RTL does. Unknown values are the concern of the reset
-check in Icarus. The C++ of the model is compiled with ``-O1`` and ``GL_JOBS``
-jobs (default 2).
+testbench agree only because both come from the same make variable.
+
+Verilator takes the library's models of the combinational cells and ignores
+their ``specify`` blocks. The three sequential cells of the netlist
+(``DFFASRHQNx1``, ``DFFHQx4`` and ``ICGx1``) come from
+``dv/gl/plw_gl_seq_cells.v`` instead. The library builds each flop from a UDP
+table with a timing-check notifier input, and Verilator turns each notifier
+into an event trigger of its own. With about 45,700 of them evaluated in every
+step, a run of ``e2e_list1`` on the two-path netlist had not ended after 100
+minutes. The cycle models give each cell's function without a notifier.
+``gl-cells`` drives them and the library's models in Icarus with the same
+random inputs for 20,000 clock cycles, changing data, enables, set and reset
+only while the clock is steady, and compares the three outputs after every
+change and clock edge wherever the library's output is known (about 300,000
+comparisons). The set and the reset of ``DFFASRHQNx1`` are never low together
+there, because the library cell then keeps a state that the cycle model does
+not. The netlist ties the set high, and the cycle model stops a run in which
+both are low. The check was shown to fail on three planted faults in copies of
+the cycle models (a latch open while the clock is high, the set giving QN = 1
+and an inverted ``DFFHQx4``). These are deliberate test bugs.
+
+The netlist therefore runs with zero delay, two-state and from random initial
+state, as the RTL does. Unknown values are the concern of the reset check in
+Icarus, which keeps the library's models. The C++ of the model is compiled
+with ``-O1`` and ``GL_JOBS`` jobs (default 2).
 
 Either target passes only when the simulation exits with status 0 and prints
 its summary line with at least one check passed and none failed. A failed
@@ -1310,8 +1333,7 @@ second after it (and before the abort was keyed to the bank of the command).
 The third is the two-path netlist of ``make synth-top GL_LIST_MAX=2``, checked
 with ``make gl-reset GL_LIST_MAX=2`` on the RTL with the ``LIST_MAX`` check of
 the commit. The fourth is the full-size netlist of the current RTL, and the
-fifth a two-path netlist of the RTL after the unit readies took their reset
-term from state and before the abort fixes of the skip controller.
+fifth the two-path netlist of the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1321,13 +1343,13 @@ term from state and before the abort fixes of the skip controller.
      - Second netlist
      - Two list paths
      - Current RTL
-     - Two list paths, later RTL
+     - Two list paths, current RTL
    * - cells and macros
      - 656,475
      - 661,427
      - 318,387
      - 662,657
-     - 319,255
+     - 320,552
    * - internal ready and valid nets listed
      - 562
      - 418
@@ -1339,13 +1361,13 @@ term from state and before the abort fixes of the skip controller.
      - 1 min 48 s, 6.9 GB peak
      - 42 s, 3.5 GB peak
      - 2 min 0 s, 6.9 GB peak
-     - 3 min 44 s, 3.5 GB peak
+     - 1 min 28 s, 3.5 GB peak
    * - run of about 200 cycles from X
      - 2 min 11 s to 2 min 57 s, 2.4 GiB peak
      - 2 min 3 s, 2.5 GB peak
      - 1 min 29 s, 1.3 GB peak
      - 2 min 27 s, 2.5 GB peak
-     - 4 min 40 s, 1.3 GB peak
+     - 1 min 53 s, 1.3 GB peak
    * - control outputs (eight ports and the decoder clock enable)
      - 0 in reset and known after it in every cycle
      - 0 in reset and known after it in every cycle
@@ -1380,54 +1402,41 @@ list was not looked into. The nets are counted twice where a port and the flop
 that drives it carry the same name. ``make gl-reset`` also passes on the
 fourth and fifth netlists.
 
-``make gl-top`` has not been run to the end, at the full size or at two list
-paths, and no gate-level top-level check has passed. Because Verilator builds each cell into the model, the build grows with
-the cell count. A hand run of Verilator with the flags of ``gl-top`` on the
-decoder netlist that ``make pnr`` synthesizes at two list paths (94,582 cells)
-took 6 minutes and 2.2 GiB to verilate and wrote 161 MB of C++. The C++ had not
-compiled after 5 minutes at two jobs, when the run was stopped. The full-size
-netlist was therefore not tried. A hand run on the 12,815-cell report writer
-netlist of ``make pnr`` compiled in 1 min 26 s with ``-O1`` (6 min 12 s with
-the default ``-Os``) and ran 100,000 cycles in 14 s. The top-level case
-``e2e_list1`` lasts 70,316 cycles in ``make test-top-e2e_list1``.
-
-``make gl-top GL_LIST_MAX=2`` was started on the two-path netlist (318,387
-cells) on the shared machine, with two layouts and other builds running, and
-given 90 minutes:
+``make gl-top GL_LIST_MAX=2`` passes ``e2e_list1`` on the two-path netlist of
+the current RTL, bit for bit against the model's vectors: 26 records and 10
+releases, 192 checks passed and 0 failed. The case ends at cycle 70,316, the
+cycle at which it ends in the RTL run. The figures are from the shared machine,
+with three layouts and the tests running beside it.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Result
-   * - verilation with the testbench
-     - finished in 58 minutes at a peak of 8.5 GB and wrote 623 C++ files
-       (571 MB), which Verilator grouped into four compilation units of about
-       140 MB at two jobs
-   * - C++ compile of the four units
-     - the kernel stopped Verilator for lack of memory 63 minutes after the
-       start, during the first two compiles. Continued by hand in the same
-       folder with ``-O0``, one compile of a 140 MB unit reached 6.8 GB and
-       kept growing after 9 minutes, and it was stopped before the machine
-       ran out of memory again
-   * - compile of single files, by hand
-     - about 14 s per MB of C++ at ``-O0`` and 19 s per MB at ``-O1`` on one
-       core with 0.5 GB, at which rate the 571 MB would take about 70 minutes
-       at ``-O0`` and 90 minutes at ``-O1`` with two jobs, after the 58 minutes
-       of verilation
+   * - verilation with the testbench and the cycle models
+     - 75 minutes (4,520 s), 6.0 GB allocated, 149 MB of C++ in 150 files
+   * - C++ compile at three jobs
+     - 9 minutes (518 s)
+   * - whole build
+     - 86 minutes (5,139 s), 6.2 GB peak
    * - run of ``e2e_list1``
-     - not reached
+     - 60 s, 18 MB peak, about 1,160 cycles per second
 
-``gl-top`` now passes ``--output-groups 0`` to Verilator, which keeps the
-generated files apart and lets each file compile separately. This was checked
-on the RTL testbench, whose files Verilator otherwise groups as well.
+Most of the verilation is one step in which Verilator ran a tight loop for
+about 45 minutes at a constant 3.1 GB. Switching off its data-flow optimizer
+(``-fno-dfg``) did not change that step, and it was not looked into further.
 
-A second ``make gl-top GL_LIST_MAX=2`` with it, on the later two-path netlist
-of 319,255 cells and with two layouts, a synthesis and the tests beside it,
-built the model in 97 minutes (5,830 s, verilation and C++ compile at two
-jobs) at a peak of 8.5 GB. Its run of ``e2e_list1`` gave no output while it
-ran, because the simulator's output goes through a pipe, and it had not ended
-after 100 minutes, when it was stopped.
+Before the cycle models, two builds of earlier two-path netlists with the
+library's models were tried. The first ran out of memory while compiling
+Verilator's four grouped compilation units of about 140 MB each, which is why
+``gl-top`` passes ``--output-groups 0`` and compiles each generated file
+alone. The second built in 97 minutes at 8.5 GB into 583 MB of C++, and its
+run of ``e2e_list1`` had not ended after 100 minutes. A profile of that run
+showed its time spent testing the notifier triggers.
+
+The full-size netlist was not tried. Because Verilator builds each cell into
+the model, the build grows with the cell count, and the full netlist has about
+twice the cells of the two-path netlist.
 
 The hierarchical mode of Verilator was tried as well, with a configuration
 that marks the units of the netlist and the path modules of its decoder as

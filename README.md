@@ -118,7 +118,7 @@ where they are missing.
 | `make stats` | BLER, false-detection and wake-up statistics with the compiled model decoders (outside CI) |
 | `make synth` | whole-design synthesis through the stock flow and unit synthesis, timed at the slow corner (outside CI) |
 | `make pnr [UNIT=name]` | layout of each unit with the stock OpenROAD flow, timed at both corners, and its summary (outside CI) |
-| `make gl` | gate-level simulation of the `make synth-top` netlist with the ASAP7 cell models: reset from X in Icarus (`gl-reset`) and one top-level case in Verilator (`gl-top`) (outside CI) |
+| `make gl` | gate-level simulation of the `make synth-top` netlist with the ASAP7 cell models: the cycle models of the sequential cells against the library's models (`gl-cells`), reset from X in Icarus (`gl-reset`) and one top-level case in Verilator (`gl-top`) (outside CI) |
 | `.ci/run` | installs what is missing and runs lint, test, elab, coverage, formal and the mutants |
 
 You run the tests with `make lint test elab`. `.ci/run` runs that command
@@ -151,14 +151,14 @@ wall-clock and processor time. The CI figures are in the results table below and
 | The sorter keeps the L best paths, proved at small L | proved with SymbiYosys | proved by k-induction for L up to 4, in sorters of two, four and eight paths; L = 8 checked in simulation | `make formal` |
 | Each decode finishes within a bound | proved with SymbiYosys | proved for all time for N = 32 to 512 and L = 1 to 8: a schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost; composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved; at N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget; for the 589 legal codes the walker is shown in simulation to issue the model's schedule, whose proved costs sum to at most 1,053 cycles at L = 8, and the worst trial measures 1,068 with CRC holds; stop bound (outcome within 16 cycles of an abort or early stop) bounded at 24 cycles | `make formal`, `make test-list_dec-codes` |
 | 30 one-line RTL faults, half in control logic | every one killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent, 2 waived (M01, M26), none surviving | `make mutants` |
-| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | limited to two cores, with layouts on the other six, on a clean clone with an empty HOME: 16.2 minutes for lint, test and elab and 47.6 minutes in all (73,046 checks passed, 0 failed; 94 minutes of processor time), above the aim; the earlier all-core run on an idle machine took 4.4 and 17.7 minutes on older RTL | `.ci/run` |
+| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | limited to two cores, with layouts and a gate-level build on the other six, on a clean clone with an empty HOME: 24.7 minutes for lint, test and elab and 63.3 minutes in all (7,660,268 checks passed, 0 failed; 113 minutes of processor time), above the aim; the all-core CI run of the previous landing took 21 minutes | `.ci/run` |
 | Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 662,657 cells, 80,551 flops, 12 register-file macros, 86,808 µm²; worst setup slack 408.2 ps (APB input to output), register to register 528.5 ps (decoder f or g step); current RTL, 51 minutes | `make synth-top` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 475.7 ps (decoder f or g step), narrowest port path 107.0 ps (decoder, input to output) | `make synth` |
 | Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder as its submodules (`doc/synthesis.rst`, Layout); `plw_report_wr` (20,429 cells, 61 hold buffers, WC setup 23.4 ps, BC hold 13.1 ps), `plw_crc_check` (25,060 cells, 245 hold buffers, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 197 hold buffers, 726.4 and 12.0 ps), `plw_regs` (42,411 cells, 145 hold buffers, 70.6 and 12.6 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets; `plw_dci_extract` stopped in global routing at 40 % utilization; seven units and submodules have no finished layout | `make pnr` |
 | Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the netlist of the current RTL (662,657 cells and macros): the eight control ports, the decoder clock enable and 417 internal ready and valid nets, 86,079 checks; build 2.0 minutes and 6.9 GB, run 2.5 minutes | `make gl-reset` |
-| Whole design at two list paths (`LIST_MAX` = 2), slow corner before placement | 2,713 ps | 319,255 cells, 45,708 flops, 12 macros, 44,429 µm², 24 minutes; worst setup slack 408.2 ps (APB input to output), register to register 836.5 ps (decoder state to an LLR bank row); RTL before the abort fixes of the skip controller | `make synth-top GL_LIST_MAX=2` |
-| Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-path netlist above: 273 internal nets, 56,991 checks; build 3.7 minutes and 3.5 GB, run 4.7 minutes and 1.3 GB, on a loaded machine | `make gl-reset GL_LIST_MAX=2` |
-| Top-level test on the netlist | one top-level case bit for bit | not finished: the two-path netlist above built into a Verilator model in 97 minutes at 8.5 GB peak (verilation and C++ at two jobs), and its run of `e2e_list1`, 70,316 cycles in the RTL, had not ended after 100 minutes | `make gl-top GL_LIST_MAX=2` |
+| Whole design at two list paths (`LIST_MAX` = 2), slow corner before placement | 2,713 ps | 320,552 cells, 45,715 flops, 12 macros, 44,572 µm², 50 minutes on a loaded machine; worst setup slack 408.2 ps (APB input to output), register to register 800.0 ps (decoder state to an LLR bank row); current RTL | `make synth-top GL_LIST_MAX=2` |
+| Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-path netlist above: 273 internal nets, 56,991 checks; build 1.5 minutes and 3.5 GB, run 1.9 minutes and 1.3 GB | `make gl-reset GL_LIST_MAX=2` |
+| Top-level test on the netlist | one top-level case bit for bit | `e2e_list1` passes on the two-path netlist of the current RTL: 26 records and 10 releases, 192 checks, ending at cycle 70,316 as in the RTL; build 86 minutes at 6.2 GB peak, run 60 s; sequential cells from cycle models that `make gl-cells` checks against the library's models | `make gl-top GL_LIST_MAX=2` |
 
 The decoder figures are bit-exact against the reference model at every list
 size. You will find the statistical figures, with their methods and
@@ -180,7 +180,7 @@ confidence bounds, in `doc/statistics.rst` and the synthesis figures in
 | Platform register-file stubs disagree with their LEF | The Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins. The models in `rtl/macros` follow the LEF and Liberty, and they model a same-cycle read and write of one row as returning the old word. If you use a real macro, you must check it for this. |
 | Reset paths not timed in the whole design | Before placement the synchronized reset is one unbuffered net, and the timing step of `make synth` therefore sets the paths of the synchronizer false. The unit layouts time recovery and removal from the reset port of the unit and meet both at both corners. However, the synchronizer, its buffer tree and the decoder clock gate sit in `plw_top`, which is not laid out whole. The path from the synchronizer to the enable of the clock gate is therefore not timed. |
 | Unit synthesis figures predate several RTL changes | The whole-design figures of `make synth-top` are on the current RTL. The unit rows of `make synth` come from older RTL, before the abort of the decoder was keyed to the bank of the command, before the valids of the decoder leaf and the sorter got their reset and the ready of the extractor got its valid qualifier, before the register block read `AXI_ERROR.HALTED` as cleared right after the clear and refused list sizes above `LIST_MAX`, before the unit readies took their reset term from state and the decoder clock enable of the report writer lost its reset term to the clock gate wrapper, and before the abort fixes of the skip controller. |
-| Top-level test not finished on the netlist | The full netlist was not tried, because a Verilator build of the 94,582-cell decoder netlist alone did not compile in 5 minutes, and Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing. Icarus cannot compile the testbench. The two-path netlist (`GL_LIST_MAX=2`, RTL before the abort fixes of the skip controller) now builds, in 97 minutes at 8.5 GB, but its run of `e2e_list1` had not ended after 100 minutes, and no gate-level top-level check has passed. |
+| Top-level test on the netlist only at two list paths | `make gl-top` has passed on the two-path netlist (`GL_LIST_MAX=2`), not on the full-size netlist, which has about twice the cells and was not tried. Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing, and Icarus cannot compile the testbench. The run takes the library's models of the combinational cells and cycle models of the three sequential cells, because Verilator turns the timing-check notifier of every library flop into an event trigger and the run with them had not ended after 100 minutes. `make gl-cells` compares the cycle models with the library's models, and unknown values are checked only by `make gl-reset`. The netlist was run with the testbench of the revision before the new interface cases, whose APB driver did not yet fail a transfer with wait states. |
 | Layouts not finished | `plw_regs`, `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_rate_recover` and `plw_dci_extract` have not been laid out, and their best figures are the unit synthesis figures. A unit layout took 45 minutes to 1.5 hours here with three threads and two layouts at a time, two thirds of it in the detailed router. |
 | Descrambler and DCI extractor not laid out on the current RTL | The descrambler's layout at the 40 % utilization of the other units stopped in global routing with congestion too high, because without hold buffers its 790 port bits sit on a 987 µm² die. The extractor's first layout at 40 % stopped the same way (GRT-0232) in the global route after timing repair. `make pnr` now lays both out at 20 %, and neither has run to its end there. The earlier layouts of older descrambler RTL missed setup by 0.4 ps on a reset path that the current RTL no longer has. |
 | Units without a layout | `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_rate_recover`, the decoder's LLR bank and its path module have no finished layout on the current RTL. Their best figures are the unit synthesis rows in `doc/synthesis.rst`. |
