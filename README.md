@@ -154,7 +154,7 @@ wall-clock and processor time. The CI figures are in the results table below and
 | CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | limited to two cores, with layouts and a gate-level build on the other six, on a clean clone with an empty HOME: 24.7 minutes for lint, test and elab and 63.3 minutes in all (7,660,268 checks passed, 0 failed; 113 minutes of processor time), above the aim; the all-core CI run of the previous landing took 21 minutes | `.ci/run` |
 | Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 662,657 cells, 80,551 flops, 12 register-file macros, 86,808 µm²; worst setup slack 408.2 ps (APB input to output), register to register 528.5 ps (decoder f or g step); current RTL, 51 minutes | `make synth-top` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 475.7 ps (decoder f or g step), narrowest port path 107.0 ps (decoder, input to output) | `make synth` |
-| Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder as its submodules (`doc/synthesis.rst`, Layout); `plw_report_wr` (20,429 cells, 61 hold buffers, WC setup 23.4 ps, BC hold 13.1 ps), `plw_crc_check` (25,060 cells, 245 hold buffers, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 197 hold buffers, 726.4 and 12.0 ps), `plw_regs` (42,411 cells, 145 hold buffers, 70.6 and 12.6 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets; `plw_dci_extract` stopped in global routing at 40 % utilization; seven units and submodules have no finished layout | `make pnr` |
+| Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder as its submodules (`doc/synthesis.rst`, Layout); `plw_report_wr` (20,429 cells, 61 hold buffers, WC setup 23.4 ps, BC hold 13.1 ps), `plw_crc_check` (25,060 cells, 245 hold buffers, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 197 hold buffers, 726.4 and 12.0 ps), `plw_regs` (42,411 cells, 145 hold buffers, 70.6 and 12.6 ps), `plw_dci_extract` (21,607 cells, 483 hold buffers, 0.1 and 16.3 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets in two attempts; `plw_list_dec_bank` (32,831 cells, 427 hold buffers) misses WC setup by 8.9 ps on an input-to-output path in its first attempt; the first layout of `plw_rate_recover` failed in hold repair at clock tree synthesis; five units and submodules have no finished layout | `make pnr` |
 | Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the netlist of the current RTL (662,657 cells and macros): the eight control ports, the decoder clock enable and 417 internal ready and valid nets, 86,079 checks; build 2.0 minutes and 6.9 GB, run 2.5 minutes | `make gl-reset` |
 | Whole design at two list paths (`LIST_MAX` = 2), slow corner before placement | 2,713 ps | 320,552 cells, 45,715 flops, 12 macros, 44,572 µm², 50 minutes on a loaded machine; worst setup slack 408.2 ps (APB input to output), register to register 800.0 ps (decoder state to an LLR bank row); current RTL | `make synth-top GL_LIST_MAX=2` |
 | Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-path netlist above: 273 internal nets, 56,991 checks; build 1.5 minutes and 3.5 GB, run 1.9 minutes and 1.3 GB | `make gl-reset GL_LIST_MAX=2` |
@@ -181,11 +181,10 @@ confidence bounds, in `doc/statistics.rst` and the synthesis figures in
 | Reset paths not timed in the whole design | Before placement the synchronized reset is one unbuffered net, and the timing step of `make synth` therefore sets the paths of the synchronizer false. The unit layouts time recovery and removal from the reset port of the unit and meet both at both corners. However, the synchronizer, its buffer tree and the decoder clock gate sit in `plw_top`, which is not laid out whole. The path from the synchronizer to the enable of the clock gate is therefore not timed. |
 | Unit synthesis figures predate several RTL changes | The whole-design figures of `make synth-top` are on the current RTL. The unit rows of `make synth` come from older RTL, before the abort of the decoder was keyed to the bank of the command, before the valids of the decoder leaf and the sorter got their reset and the ready of the extractor got its valid qualifier, before the register block read `AXI_ERROR.HALTED` as cleared right after the clear and refused list sizes above `LIST_MAX`, before the unit readies took their reset term from state and the decoder clock enable of the report writer lost its reset term to the clock gate wrapper, and before the abort fixes of the skip controller. |
 | Top-level test on the netlist only at two list paths | `make gl-top` has passed on the two-path netlist (`GL_LIST_MAX=2`), not on the full-size netlist, which has about twice the cells and was not tried. Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing, and Icarus cannot compile the testbench. The run takes the library's models of the combinational cells and cycle models of the three sequential cells, because Verilator turns the timing-check notifier of every library flop into an event trigger and the run with them had not ended after 100 minutes. `make gl-cells` compares the cycle models with the library's models, and unknown values are checked only by `make gl-reset`. The netlist was run with the testbench of the revision before the new interface cases, whose APB driver did not yet fail a transfer with wait states. |
-| Layouts not finished | `plw_regs`, `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_rate_recover` and `plw_dci_extract` have not been laid out, and their best figures are the unit synthesis figures. A unit layout took 45 minutes to 1.5 hours here with three threads and two layouts at a time, two thirds of it in the detailed router. |
-| Descrambler and DCI extractor not laid out on the current RTL | The descrambler's layout at the 40 % utilization of the other units stopped in global routing with congestion too high, because without hold buffers its 790 port bits sit on a 987 µm² die. The extractor's first layout at 40 % stopped the same way (GRT-0232) in the global route after timing repair. `make pnr` now lays both out at 20 %, and neither has run to its end there. The earlier layouts of older descrambler RTL missed setup by 0.4 ps on a reset path that the current RTL no longer has. |
-| Units without a layout | `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_rate_recover`, the decoder's LLR bank and its path module have no finished layout on the current RTL. Their best figures are the unit synthesis rows in `doc/synthesis.rst`. |
-| Decoder laid out only in part | The whole decoder at two list paths (94,582 cells) would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine, so it is laid out as its submodules. The walker, the leaf and the partial sums meet every check. The f and g unit has no flop and misses WC setup by 126.8 ps because its paths get only the 20 % of the cycle that the port budgets leave; in the decoder it lies on a register-to-register path with 475.7 ps of slack in `make synth`. The LLR bank and the path module (96,927 cells at eight paths, now laid out at two) have no finished layout, and the glue of `plw_list_dec` is timed only by `make synth`. |
-| Decoder clock tree not measured | The decoder clock gate and the reset synchronizer sit in `plw_top`, which is not laid out whole. The skew between the gated and the free-running sinks and the path from the synchronizer to the enable of the gate are therefore not measured. |
+| Units without a finished layout | `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_descramble` and the decoder's path module (`plw_list_dec_paths`, laid out at two paths) have no finished layout on the current RTL, and their best figures are the unit synthesis rows in `doc/synthesis.rst`. A unit layout took 16 minutes to 3 hours here with two or three threads and up to three layouts at a time, about two thirds of it in the detailed router. The descrambler at the 40 % utilization of the other units stopped in global routing with congestion too high, because without hold buffers its 790 port bits sit on a 987 µm² die, so `make pnr` lays it out at 20 %. |
+| Rate recovery layout failed once | The first layout of `plw_rate_recover` failed in clock tree synthesis after 4,004 s. Hold repair found 9,242 failing endpoints, the worst at −190.4 ps on the outputs `ctx_info_o`, which come straight from flops, inserted 1,426 hold buffers, stopped at −143.1 ps, and detailed placement then failed (DPL-0036). The unit's clock tree, with its three register-file macros, spans 85 ps at the fast corner and 128 ps at the slow corner, and repair captures outputs at the slow corner's longest latency and launches them at the fast corner's shortest. No second attempt has run, and the best figure is the unit synthesis row. |
+| Decoder laid out only in part | The whole decoder at two list paths (94,582 cells) would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine, so it is laid out as its submodules. The walker, the leaf and the partial sums meet every check. The f and g unit has no flop and misses WC setup by 126.8 ps in two attempts, because its paths get only the 20 % of the cycle that the port budgets leave; in the decoder it lies on a register-to-register path with 475.7 ps of slack in `make synth`. The LLR bank misses WC setup by 8.9 ps in its first attempt, on the same kind of path from an input port to an output port (`read_stage_i[3]` to `read_data_a_o[55]`, its read multiplexer). The path module has no finished layout, and the glue of `plw_list_dec` is timed only by `make synth`. |
+| Decoder clock tree not measured | The decoder clock gate sits in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks is not measured. |
 | Some register header fields checked against the specification only | The model holds no field layout for `AXI_ERROR`, for the two fields of `CLK_CTRL` or for the widths of the `CFG_ERROR` fields. `make test-model` therefore takes those from the register table of the interface specification, and it checks against them only the writable bits of `CLK_CTRL` and the positions of the `CFG_ERROR` fields that the model holds. |
-| CI above the ten-minute and half-hour aims on two cores | Limited to two cores, `.ci/run` took 36 minutes (lint, test and elab 12.8, formal 5.5, mutants 17.3). The mutants stage is the longest, with proofs of 5 to 8 minutes for M16 and M28. |
+| CI above the ten-minute and half-hour aims on two cores | Limited to two cores, with layouts and a gate-level build on the other six, `.ci/run` took 63.3 minutes (lint, test and elab 24.7, formal 8.3, mutants 29.7), within the two hours allowed on such a machine. The mutants stage is the longest, with proofs of 5 to 8 minutes for M16 and M28. |
 | Two mutant proofs rest on stated limits | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction). Without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants). |
