@@ -276,12 +276,7 @@ class Scenario:
 
     def reset(self, cycles=4, prefix=False):
         """Reset pulse; the outputs expected so far may be cut short when prefix is set."""
-        if self.model:
-            self.model.drain()
-            self.collect()
-            self.model.reset()
-        self.segments[-1].prefix = prefix
-        self.segments.append(Segment())
+        self._new_segment(prefix)
         self.op(f"reset {cycles}")
 
     def reset_setup(self, cycles, edges, prefix=False):
@@ -291,13 +286,17 @@ class Scenario:
         for reset()."""
         if not 0 <= edges <= cycles + 1:
             raise ValueError(f"an access after {edges} edges does not start in the reset")
+        self._new_segment(prefix)
+        self.op(f"resetsetup {cycles} {edges}")
+
+    def _new_segment(self, prefix):
+        # Close the expected outputs before a reset and reset the model with the block
         if self.model:
             self.model.drain()
             self.collect()
             self.model.reset()
         self.segments[-1].prefix = prefix
         self.segments.append(Segment())
-        self.op(f"resetsetup {cycles} {edges}")
 
     def first_access(self):
         """The first cycle after the last reset must have held an APB setup phase."""
