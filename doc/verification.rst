@@ -1422,6 +1422,13 @@ with three layouts and the tests running beside it.
    * - run of ``e2e_list1``
      - 60 s, 18 MB peak, about 1,160 cycles per second
 
+The same model also passes ``wake_modes`` (356 checks, 75 s) and
+``registers`` (1,461 checks, 6 s) with ``GL_CASE``. A case must configure no
+list size above ``GL_LIST_MAX``. ``traffic`` and ``abort`` configure list sizes
+4 and 8, so at two paths their commits are refused, their waits for the first
+LLR read never end and they stop at their watchdogs. They stop the same way on
+the two-path RTL build.
+
 Most of the verilation is one step in which Verilator ran a tight loop for
 about 45 minutes at a constant 3.1 GB. Switching off its data-flow optimizer
 (``-fno-dfg``) did not change that step, and it was not looked into further.

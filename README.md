@@ -158,7 +158,7 @@ wall-clock and processor time. The CI figures are in the results table below and
 | Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the netlist of the current RTL (662,657 cells and macros): the eight control ports, the decoder clock enable and 417 internal ready and valid nets, 86,079 checks; build 2.0 minutes and 6.9 GB, run 2.5 minutes | `make gl-reset` |
 | Whole design at two list paths (`LIST_MAX` = 2), slow corner before placement | 2,713 ps | 320,552 cells, 45,715 flops, 12 macros, 44,572 µm², 50 minutes on a loaded machine; worst setup slack 408.2 ps (APB input to output), register to register 800.0 ps (decoder state to an LLR bank row); current RTL | `make synth-top GL_LIST_MAX=2` |
 | Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-path netlist above: 273 internal nets, 56,991 checks; build 1.5 minutes and 3.5 GB, run 1.9 minutes and 1.3 GB | `make gl-reset GL_LIST_MAX=2` |
-| Top-level test on the netlist | one top-level case bit for bit | `e2e_list1` passes on the two-path netlist of the current RTL: 26 records and 10 releases, 192 checks, ending at cycle 70,316 as in the RTL; build 86 minutes at 6.2 GB peak, run 60 s; sequential cells from cycle models that `make gl-cells` checks against the library's models | `make gl-top GL_LIST_MAX=2` |
+| Top-level test on the netlist | one top-level case bit for bit | `e2e_list1` passes on the two-path netlist of the current RTL: 26 records and 10 releases, 192 checks, ending at cycle 70,316 as in the RTL; build 86 minutes at 6.2 GB peak, run 60 s; `wake_modes` (356 checks, 75 s) and `registers` (1,461 checks, 6 s) pass on it too; sequential cells from cycle models that `make gl-cells` checks against the library's models | `make gl-top GL_LIST_MAX=2` |
 
 The decoder figures are bit-exact against the reference model at every list
 size. You will find the statistical figures, with their methods and
