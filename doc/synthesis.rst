@@ -954,7 +954,10 @@ earlier layouts the unit is about 2,200 cells with 790 port bits, on a die
 of 987 µm². ``make pnr`` therefore lays it out at 20 % utilization
 (``PNR_PARAMS_plw_descramble``). A layout at 20 % was stopped in detailed
 routing, after three iterations that left 2,208, 701 and 772 violations, and
-it does not count as an attempt. No layout at 20 % has run to its end.
+it does not count as an attempt. A second layout at 20 % was stopped by the
+kernel's out-of-memory killer after 1 h 42 min of detailed routing, with two
+other layouts and a gate-level build beside it, and it does not count as an
+attempt either. No layout at 20 % has run to its end.
 
 The first layout of ``plw_dci_extract``, at 40 % utilization, stopped after
 4,058 s in the incremental global route that follows timing repair, with
