@@ -26,8 +26,8 @@ the testbench passes to ``plw_top``. A third build into
 ``build/top_params/obj`` sets ``LLR_READ_LATENCY`` to 3,
 ``AXI_MAX_OUTSTANDING`` to 2 and ``AXI_ID`` to 5, which the testbench passes
 to ``plw_top`` and which its LLR buffer and AXI slave follow. The cases of
-``TOP_PARAM_CASES`` run on it from vectors of their own in
-``build/top_params``, as ``make test-top-params-<case>``. All models drive the
+``TOP_PARAM_CASES`` run on it from the vectors of the first build, with their
+logs in ``build/top_params``, as ``make test-top-params-<case>``. All models drive the
 block on the falling clock edge and sample its outputs just before the next
 rising edge. This handles combinational ready signals and avoids races with
 the design.

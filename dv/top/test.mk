@@ -76,22 +76,17 @@ $(TOP_BUILD)/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES) $(VENV)/.done
 	@$(PYTHON) dv/top/write_vectors.py --case $* --out $(TOP_BUILD)/$* || \
 	  { rm -rf $(TOP_BUILD)/$*; echo "0 passed, 1 failed"; exit 1; }
 
-# The same vectors in a folder of their own, so that the logs of the two builds stay apart
-$(TOP_PARAM_BUILD)/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES) $(VENV)/.done
-	@echo "== vectors for $* on the parameter build"
-	rm -rf $(TOP_PARAM_BUILD)/$*
-	@$(PYTHON) dv/top/write_vectors.py --case $* --out $(TOP_PARAM_BUILD)/$* || \
-	  { rm -rf $(TOP_PARAM_BUILD)/$*; echo "0 passed, 1 failed"; exit 1; }
-
 # Keep the simulator's closing banner in the log only, so the summary line comes last. A run
 # that ends without its summary line (an assertion stop or a crash) counts as one failure, and
 # a run that passed no check fails. A known failing case prints its summary with a prefix
 # instead, so that it is not counted.
 TOP_KNOWN = $(filter $(3)$*,$(TOP_KNOWN_FAILING))
 TOP_HIDE_SUMMARY := -e '/^[0-9]* passed, [0-9]* failed$$/d'
+# Run binary $(1) on the vectors of the case, with its log in folder $(2) and prefix $(3) on its name
 define TOP_RUN_CASE
 	@echo "== top-level test $(3)$*"
-	@$(1) +vectors=$(2)/$* $(VSIM_RUN_FLAGS) $(TOP_RUN_FLAGS) 2>&1 | tee $(2)/$*/sim.log | \
+	@mkdir -p $(2)/$*
+	@$(1) +vectors=$(TOP_BUILD)/$* $(VSIM_RUN_FLAGS) $(TOP_RUN_FLAGS) 2>&1 | tee $(2)/$*/sim.log | \
 	  sed -e '/^- /d' $(if $(TOP_KNOWN),$(TOP_HIDE_SUMMARY)); \
 	  status=$${PIPESTATUS[0]}; \
 	  summary=$$(grep -E $(TOP_SUMMARY) $(2)/$*/sim.log | tail -1); \
@@ -110,7 +105,7 @@ $(TOP_TESTS): test-top-%: $(TOP_BIN) $(TOP_BUILD)/%/program.txt
 $(TOP_SMALL_TESTS): test-top-%: $(TOP_SMALL_BIN) $(TOP_BUILD)/%/program.txt
 	$(call TOP_RUN_CASE,$(TOP_SMALL_BIN),$(TOP_BUILD))
 
-$(TOP_PARAM_TESTS): test-top-params-%: $(TOP_PARAM_BIN) $(TOP_PARAM_BUILD)/%/program.txt
+$(TOP_PARAM_TESTS): test-top-params-%: $(TOP_PARAM_BIN) $(TOP_BUILD)/%/program.txt
 	$(call TOP_RUN_CASE,$(TOP_PARAM_BIN),$(TOP_PARAM_BUILD),params-)
 
 TOP_TESTS += $(TOP_SMALL_TESTS) $(TOP_PARAM_TESTS)
