@@ -1,5 +1,47 @@
 # Port clock latency for unit layouts
 
+# Return the shortest and longest insertion delay of core_clock at one corner, each with
+# the clock pin that sees it
+proc plw_core_latency_pins {corner} {
+  # End the redirection before raising an error, or every later message is lost
+  sta::redirect_string_begin
+  set failed [catch {report_clock_latency -clocks core_clock -scenes $corner -digits 3} message]
+  set text [sta::redirect_string_end]
+  if {$failed} {
+    error "port latency: no clock latency report at corner $corner: $message"
+  }
+
+  # Tell the min column from the max column by where the value ends
+  set shortest {}
+  set longest {}
+  foreach line [split $text "\n"] {
+    set at [string first "network latency" $line]
+    if {$at < 0} {
+      continue
+    }
+    set pin [string trim [string range $line [expr {$at + 15}] end]]
+    set prefix [string range $line 0 [expr {$at - 1}]]
+    foreach value [regexp -all -inline {\S+} $prefix] {
+      set column_end [expr {[string first $value $prefix] + [string length $value]}]
+      if {![string is double -strict $value]} {
+        error "port latency: unexpected line at corner $corner: $line"
+      }
+      if {[llength [regexp -all -inline {\S+} $prefix]] == 2 || $column_end <= 8} {
+        lappend shortest [list $value $pin]
+      }
+      if {[llength [regexp -all -inline {\S+} $prefix]] == 2 || $column_end > 8} {
+        lappend longest [list $value $pin]
+      }
+    }
+  }
+  if {[llength $shortest] == 0 || [llength $longest] == 0} {
+    error "no core_clock sink latency at corner $corner in:\n$text"
+  }
+  set shortest [lindex [lsort -real -index 0 $shortest] 0]
+  set longest [lindex [lsort -real -index 0 $longest] end]
+  return [list {*}$shortest {*}$longest]
+}
+
 # Return the shortest and longest insertion delay of core_clock at one corner
 proc plw_core_latency_span {corner} {
   # End the redirection before raising an error, or every later message is lost
@@ -23,33 +65,8 @@ proc plw_core_latency_span {corner} {
   return [list [tcl::mathfunc::min {*}$shortest] [tcl::mathfunc::max {*}$longest]]
 }
 
-# Give port_clock the span of the unit's own tree once the tree exists, for timing repair.
-# OpenSTA takes the max values for a setup launch and a hold capture and the min values for
-# a setup capture and a hold launch, so with the slow span as max and the fast span as min
-# every corner sees the range from the fast corner's shortest to the slow corner's longest
-# insertion delay. That is pessimistic for every check, which suits repair.
-proc plw_set_port_latency {} {
-  if {[llength [get_clocks -quiet port_clock]] != 1 || [llength [get_clocks -quiet core_clock]] != 1} {
-    error "port latency: port_clock and core_clock must both exist"
-  }
-  if {![get_property [get_clocks core_clock] is_propagated]} {
-    puts "Port clock latency: core_clock is ideal, so port_clock keeps zero latency"
-    return
-  }
-  foreach {corner analysis} {WC max BC min} {
-    if {[lsearch -exact $::env(CORNERS) $corner] < 0} {
-      error "port latency: corner $corner is not in CORNERS ($::env(CORNERS))"
-    }
-    lassign [plw_core_latency_span $corner] early late
-    set_clock_latency -source -$analysis -early $early [get_clocks port_clock]
-    set_clock_latency -source -$analysis -late $late [get_clocks port_clock]
-    puts [format "Port clock latency for %s analysis from corner %s: early %.1f ps, late %.1f ps" \
-      $analysis $corner $early $late]
-  }
-}
-
-# Give port_clock the span of one corner only, min and max alike, for the routed timing of
-# that corner, because the neighbouring unit's flops sit at the same corner
+# Give port_clock the span of one corner only, min and max alike, because the neighbouring
+# unit's flops sit at the same corner
 proc plw_set_corner_port_latency {corner} {
   if {![get_property [get_clocks core_clock] is_propagated]} {
     puts "Port clock latency: core_clock is ideal, so port_clock keeps zero latency"
@@ -61,4 +78,49 @@ proc plw_set_corner_port_latency {corner} {
     set_clock_latency -source -$analysis -late $late [get_clocks port_clock]
   }
   puts [format "Port clock latency at corner %s: early %.1f ps, late %.1f ps" $corner $early $late]
+}
+
+# Return the port delay commands that refer to port_clock, as write_sdc gives them
+proc plw_port_clock_delays {} {
+  set file [file join $::env(RESULTS_DIR) plw_port_delays.sdc]
+  write_sdc -no_timestamp -digits 4 $file
+  set channel [open $file r]
+  set lines {}
+  foreach line [split [read $channel] "\n"] {
+    if {[regexp {^set_(input|output)_delay .*-clock \[get_clocks \{port_clock\}\]} $line]} {
+      lappend lines $line
+    }
+  }
+  close $channel
+  file delete $file
+  if {[llength $lines] == 0} {
+    error "port latency: no port delay refers to port_clock"
+  }
+  return $lines
+}
+
+# Time every port against core_clock at a clock pin of the unit, for hold repair. Inputs are
+# launched at the pin with the shortest insertion delay and outputs captured at the pin with
+# the longest, as for the hold checks of the port clock, but a pin's delay follows its corner.
+proc plw_reference_port_delays {lines input_pin output_pin} {
+  unset_input_delay -clock port_clock [all_inputs -no_clocks]
+  unset_output_delay -clock port_clock [all_outputs]
+  foreach line $lines {
+    set pin [expr {[string match set_input_delay* $line] ? $input_pin : $output_pin}]
+    set line [string map {"{port_clock}" "{core_clock}"} $line]
+    set at [string last " \[get_ports " $line]
+    if {$at < 0} {
+      error "port latency: no port list in: $line"
+    }
+    eval "[string range $line 0 $at]-reference_pin \[get_pins {$pin}\][string range $line $at end]"
+  }
+}
+
+# Put the port delays of plw_port_clock_delays back in place of the reference pins
+proc plw_restore_port_delays {lines} {
+  unset_input_delay -clock core_clock [all_inputs -no_clocks]
+  unset_output_delay -clock core_clock [all_outputs]
+  foreach line $lines {
+    eval $line
+  }
 }

@@ -2,23 +2,58 @@
 
 source [file join [file dirname [info script]] pnr_latency.tcl]
 
-# Let timing repair add as many buffers as there are instances, and run it again from
-# the larger design when it stops at that limit. The flow's default of 20 % is too low
-# for a unit whose inputs mostly go straight to flops (plw_descramble has more input
-# bits than flops), because each such input can need a hold buffer. Set the port clock
-# latency from the current tree before every repair.
+# Repair with the flow's own step, allowing as many buffers as there are instances, and run
+# it again from the larger design when it stops at that limit. The flow's default of 20 % is
+# too low for a unit whose inputs mostly go straight to flops (plw_descramble has more input
+# bits than flops), because each such input can need a hold buffer.
+proc plw_repair {args} {
+  for {set attempt 1} {1} {incr attempt} {
+    if {![catch {orfs_repair_timing_helper -max_buffer_percent 100 {*}$args} message]} {
+      return
+    }
+    if {$attempt == 3 || ![string match "*RSZ-0060*" $message]} {
+      error $message
+    }
+    puts "Buffer limit reached, repairing again from [llength [get_cells *]] instances"
+  }
+}
+
+# Once the clock tree exists, repair setup with the port clock at the slow corner's span, then
+# hold with the ports timed at clock pins of the tree. An SDC latency is the same at every
+# corner, and a span of both corners at once would time a hold check between the fast
+# corner's shortest and the slow corner's longest insertion delay, which no die sees.
 if {[info procs orfs_repair_timing_helper] eq ""} {
   rename repair_timing_helper orfs_repair_timing_helper
   proc repair_timing_helper {args} {
-    plw_set_port_latency
-    for {set attempt 1} {1} {incr attempt} {
-      if {![catch {orfs_repair_timing_helper -max_buffer_percent 100 {*}$args} message]} {
-        return
-      }
-      if {$attempt == 3 || ![string match "*RSZ-0060*" $message]} {
-        error $message
-      }
-      puts "Buffer limit reached, repairing again from [llength [get_cells *]] instances"
+    set setup_only [expr {[lsearch -exact $args -setup] >= 0}]
+    if {[lsearch -exact $args -hold] >= 0} {
+      error "timing repair: a hold-only repair is not expected"
+    }
+    if {![get_property [get_clocks core_clock] is_propagated]} {
+      plw_repair {*}$args
+      return
+    }
+
+    # Repair setup at the slow corner's span
+    plw_set_corner_port_latency WC
+    set setup_args [lsearch -all -inline -not -exact $args -setup]
+    plw_repair -setup {*}$setup_args
+    if {$setup_only} {
+      return
+    }
+
+    # Repair hold at pins of the fast corner's shortest and longest insertion delay
+    lassign [plw_core_latency_pins BC] early input_pin late output_pin
+    lassign [plw_core_latency_pins WC] slow_early slow_input_pin slow_late slow_output_pin
+    puts [format "Hold repair: inputs launched at %s (BC %.1f ps), outputs captured at %s (BC %.1f ps)" \
+      $input_pin $early $output_pin $late]
+    puts "Hold repair: at WC the shortest delay is at $slow_input_pin, the longest at $slow_output_pin"
+    set lines [plw_port_clock_delays]
+    plw_reference_port_delays $lines $input_pin $output_pin
+    set failed [catch {plw_repair -hold {*}$setup_args} message]
+    plw_restore_port_delays $lines
+    if {$failed} {
+      error $message
     }
   }
 }
