@@ -144,7 +144,7 @@ the known-issues list of the README.
      - high
      - decisions wait in a four-entry queue and are held until accepted; a
        full queue holds back wake-up tries, defaults and later commands
-     - ``make test-top-wake_modes`` (decision queue full while the power controller holds ``ready`` low) and ``make test-top-wake_stall`` (what waits and what goes on while the queue is full); passes
+     - ``make test-top-wake_modes`` (decision queue full while the power controller holds ``ready`` low), ``make test-top-wake_stall`` (what waits and what goes on while the queue is full) and ``make test-top-wake_stall_overflow`` (the occasion queue filled behind such a stall until a push is refused); passes
    * - R19
      - A flush with a commit marker in the queue left the behaviour open and
        could block every later commit

@@ -467,6 +467,24 @@ watchdog expiry or assertion.
        and one wait state. Then a reset during a decode with a push started
        in it
      -
+   * - ``wake_stall_overflow``
+     - two stalls of a power controller that holds ``ready`` low once four
+       decisions fill the decision queue. In the first, a command waits with
+       its first try, and in the second, after a reset, a command waits with
+       the default of the window it closes. Command errors take the places
+       that the block has behind the waiting command, and seven occasions
+       then fill the occasion queue: two with a normal DCI, a budget-limited
+       window decided by a hit in its second command, a window decided in its
+       first command and a window closed by the default. A wake-up command
+       with a 2_6 DCI and a normal DCI in its region is pushed into the full
+       queue and must get ``PSLVERR``, ``QUEUE_OVERFLOW`` and the interrupt,
+       with the block still held where it was. Once ``ready`` is random
+       again, every record, decision and release must follow as the model
+       gives them, with nothing of the refused command, and ``CNT_TRIALS``,
+       ``CNT_HITS`` and ``CNT_DECISIONS`` must match the model. A further
+       command of the window of the refused command must then find it
+       undecided and close it with the default
+     - R18
    * - ``list_max``
      - on the build with ``LIST_MAX`` = 2: commits of list sizes 4 and 8
        refused with code 1 in ``CFG_ERROR`` and its interrupt, the second
@@ -1675,5 +1693,11 @@ These are not checked at the top level:
 * the wrap of the ring pointers with a ring of more than 64 slots.
 
 The queue-fill steps take the block as stalled once the queue level has held
-for 3,000 cycles with the ring reader stopped. A block that pops a command
-later than that fails the checks of the queue level that follow.
+for 3,000 cycles with the ring reader stopped or the decision queue full. A
+block that pops a command later than that fails the checks of the queue level
+that follow. The model takes every push of a fill, and the testbench drops
+the expected summaries and releases of the pushes that the block did not
+take. After a fill, ``CNT_OCCASIONS``, ``RING_WR_PTR`` and the count of
+``LLR_RELEASE`` are therefore compared only through the records and releases
+that the scoreboard sees, and ``wake_stall_overflow`` starts its second stall
+from reset for this reason.

@@ -45,13 +45,14 @@ class Windows:
         self.tag = 0x80
         self.slot = 0
 
-    def occasion(self, window, last, sends=(), mask=0b001, wake=True, base=None):
-        """One command; sends are (RNTI, where) pairs placed on free candidates."""
+    def occasion(self, window, last, sends=(), mask=0b001, wake=True, base=None, err=None):
+        """One command; sends are (RNTI, where) pairs placed on free candidates, and err is
+        the PSLVERR expected for the push."""
         cmd = Command(tag=self.tag, slot=self.slot, coreset=0, search_space_mask=mask,
                       llr_base=base if base is not None else 64 * (self.tag % 8),
                       wake_occasion=wake, window_tag=window, window_last=last)
         image = self.sc.image(self.cfg, cmd, self.sc.pick(self.cfg, cmd, list(sends)))
-        self.sc.push(cmd, image)
+        self.sc.push(cmd, image, err=err)
         self.tag = (self.tag + 1) & 0xFF
         self.slot = (self.slot + 1) % 20
         return cmd

@@ -65,6 +65,28 @@ def later_commands(w, next_window):
     w.occasion(next_window, True, [(PS_RNTI, PLACEMENT)])
 
 
+def hold_closing_default(sc, w, cfg, window):
+    """Window opened by a command with no 2_6 candidate and left undecided, then closed by a
+    command with a normal DCI and a 2_6 DCI on disjoint CCEs, which waits with the default.
+    Returns what the block must have done meanwhile."""
+    sc.say(f"window {window} opened by a command with no 2_6 candidate and left undecided")
+    w.occasion(window, False, [(C_RNTI, NORMAL_DCI)], mask=0b010)
+    before = state(sc)
+    sc.say(f"window {window + 1} closes window {window} and waits with the default")
+    closing = w.occasion(window + 1, True, [(PS_RNTI, PLACEMENT), (C_RNTI, MERGED)],
+                         mask=0b101)
+    return normal_part(sc, closing, cfg, before)
+
+
+def hold_first_try(sc, w, cfg, window):
+    """Command of a new window that waits with its first try; returns what the block must
+    have done meanwhile."""
+    before = state(sc)
+    sc.say(f"window {window} waits with its first try")
+    trying = w.occasion(window, True, [(PS_RNTI, PLACEMENT), (C_RNTI, MERGED)], mask=0b101)
+    return normal_part(sc, trying, cfg, before)
+
+
 def release(sc):
     sc.say("the power controller takes the decisions again")
     sc.power(0, 50)
@@ -93,15 +115,9 @@ def build():
     check_held(sc, held)
     release(sc)
 
-    # Hold the default of a window closed by a new tag. The closing command has a normal DCI
-    # and a 2_6 DCI on disjoint CCEs.
+    # Hold the default of a window closed by a new tag
     fill_queue(sc, w, 11)
-    sc.say("window 15 opened by a command with no 2_6 candidate and left undecided")
-    w.occasion(15, False, [(C_RNTI, NORMAL_DCI)], mask=0b010)
-    before = state(sc)
-    sc.say("window 16 closes window 15 and waits with the default")
-    closing = w.occasion(16, True, [(PS_RNTI, PLACEMENT), (C_RNTI, MERGED)], mask=0b101)
-    held = normal_part(sc, closing, cfg, before)
+    held = hold_closing_default(sc, w, cfg, 15)
     w.occasion(0, False, [(C_RNTI, NORMAL_DCI)], mask=0b010, wake=False)
     sc.say("its normal decode and DCI record are made, its tries and later decodes wait")
     check_held(sc, held)
@@ -109,10 +125,7 @@ def build():
 
     # Hold the first try of a new window
     fill_queue(sc, w, 21)
-    before = state(sc)
-    sc.say("window 25 waits with its first try")
-    trying = w.occasion(25, True, [(PS_RNTI, PLACEMENT), (C_RNTI, MERGED)], mask=0b101)
-    held = normal_part(sc, trying, cfg, before)
+    held = hold_first_try(sc, w, cfg, 25)
     w.occasion(0, False, [(C_RNTI, NORMAL_DCI)], mask=0b010, wake=False)
     sc.say("its normal decode and DCI record are made, its tries and later decodes wait")
     check_held(sc, held)

@@ -176,7 +176,6 @@ confidence bounds, in `doc/statistics.rst` and the synthesis figures in
 | Sorter proved only up to L = 4 | The L = 8 sorter was undecided after 28 minutes and is checked in simulation. The occasion queue is proved at depths 3 and 4, and depth 8 (9 minutes) is outside `make formal`. |
 | Mutant equivalence not proved with eqy or mcy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour. `dv/mutants/equiv.py` therefore runs the equivalence passes of Yosys directly (M16). M28, M29, M30 and M33 are proved by `dv/mutants/nextstate.py`, which compares the next-state logic of the two copies with the SAT solver of Yosys or with ABC. |
 | Puncturing, shortening and the pre-frozen set have no independent reference | The model implements them from TS 38.212 sections 5.3.1 and 5.4.1, because py3gpp 0.6.0 implements only the repetition case, and the model's encoder is compared with py3gpp only there. The RTL matches the model, so a misreading of section 5.4.1.1 that both share would pass every test. |
-| Occasion queue overflow during a decision stall not tested | `wake_stall` holds the power controller's `ready` low across three kinds of stall and checks what goes on and what waits, but no case pushes commands during such a stall until the occasion queue refuses one (`PSLVERR` and `QUEUE_OVERFLOW`). |
 | Platform register-file stubs disagree with their LEF | The Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins. The models in `rtl/macros` follow the LEF and Liberty, and they model a same-cycle read and write of one row as returning the old word. If you use a real macro, you must check it for this. |
 | Reset paths not timed in the whole design | Before placement the synchronized reset is one unbuffered net, and the timing step of `make synth` therefore sets the paths of the synchronizer false. The unit layouts time recovery and removal from the reset port of the unit and meet both at both corners. However, the synchronizer, its buffer tree and the decoder clock gate sit in `plw_top`, which is not laid out whole. The path from the synchronizer to the enable of the clock gate is therefore not timed. |
 | Unit synthesis figures predate several RTL changes | The whole-design figures of `make synth-top` are on the current RTL. The unit rows of `make synth` come from older RTL, before the abort of the decoder was keyed to the bank of the command, before the valids of the decoder leaf and the sorter got their reset and the ready of the extractor got its valid qualifier, before the register block read `AXI_ERROR.HALTED` as cleared right after the clear and refused list sizes above `LIST_MAX`, before the unit readies took their reset term from state and the decoder clock enable of the report writer lost its reset term to the clock gate wrapper, and before the abort fixes of the skip controller. |
