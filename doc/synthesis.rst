@@ -620,15 +620,26 @@ is then launched at the earliest or latest edge that any flop of the unit
 sees, and an output is captured at the earliest or latest such edge,
 whichever is pessimistic for the check.
 
-An SDC latency cannot differ by corner. Before each timing repair the slow
-corner's span is set as the maximum latency and the fast corner's span as the
-minimum. OpenSTA takes the maximum for a setup launch and a hold capture and
-the minimum for a setup capture and a hold launch, so repair sees the range
-from the fast corner's shortest to the slow corner's longest delay at both
-corners, which is pessimistic for every check. The routed timing of
-``syn/pnr_sta.tcl`` then sets the span of one corner at a time and times that
-corner with it, because the flops of the neighbouring unit sit at the same
-corner. Before this latency was modelled, the 20 ps minimum input delay was
+An SDC latency cannot differ by corner, and one range for both corners would
+time a hold check between the fast corner's shortest and the slow corner's
+longest insertion delay, which no die sees. ``syn/pnr_repair.tcl`` therefore
+repairs in two steps once the tree exists. Setup is repaired with the slow
+corner's span on ``port_clock``. For the hold step the port delays are moved
+from ``port_clock`` to ``core_clock`` at a clock pin of the unit's tree
+(``-reference_pin``). Inputs are launched at the pin with the fast corner's
+shortest insertion delay, and outputs are captured at the pin with its
+longest. The delay of a pin follows its corner, so each corner's hold checks
+see the tree of that corner. The log of each repair names both pins and the
+pins that have the extremes at the slow corner. After the step the port delays
+go back to ``port_clock``.
+
+Note that a reference pin gives the rising clock at that pin, while the late
+value of the span also takes the falling one and can be a few picoseconds
+larger. The 20 ps hold margin below covers that difference. During the hold
+step the setup checks of port paths use the same pins and are optimistic,
+because an input is then launched at the earliest edge. The routed timing of
+``syn/pnr_sta.tcl`` sets the span of one corner at a time and times that
+corner with it. Before this latency was modelled, the 20 ps minimum input delay was
 counted from the clock root while the flops behind it were clocked after the
 whole insertion delay, and hold repair buffered almost every input (10,022
 hold buffers in ``plw_report_wr``).

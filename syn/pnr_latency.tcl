@@ -80,15 +80,21 @@ proc plw_set_corner_port_latency {corner} {
   puts [format "Port clock latency at corner %s: early %.1f ps, late %.1f ps" $corner $early $late]
 }
 
-# Return the port delay commands that refer to port_clock, as write_sdc gives them
+# Return the port delay commands that refer to port_clock, as write_sdc gives them, and the
+# reference pins of an earlier hold repair, if any
 proc plw_port_clock_delays {} {
   set file [file join $::env(RESULTS_DIR) plw_port_delays.sdc]
   write_sdc -no_timestamp -digits 4 $file
   set channel [open $file r]
   set lines {}
+  set input_pin {}
+  set output_pin {}
   foreach line [split [read $channel] "\n"] {
     if {[regexp {^set_(input|output)_delay .*-clock \[get_clocks \{port_clock\}\]} $line]} {
       lappend lines $line
+    } elseif {[regexp {^set_(input|output)_delay .*\{core_clock\}.* -reference_pin \[get_pins \{([^\}]*)\}\]} \
+      $line -> direction pin]} {
+      set ${direction}_pin $pin
     }
   }
   close $channel
@@ -96,17 +102,23 @@ proc plw_port_clock_delays {} {
   if {[llength $lines] == 0} {
     error "port latency: no port delay refers to port_clock"
   }
-  return $lines
+  return [list $lines $input_pin $output_pin]
 }
 
-# Time every port against core_clock at a clock pin of the unit, for hold repair. Inputs are
-# launched at the pin with the shortest insertion delay and outputs captured at the pin with
-# the longest, as for the hold checks of the port clock, but a pin's delay follows its corner.
-proc plw_reference_port_delays {lines input_pin output_pin} {
-  unset_input_delay -clock port_clock [all_inputs -no_clocks]
-  unset_output_delay -clock port_clock [all_outputs]
+# Give every port a delay against core_clock at a clock pin of the unit, with the values of
+# the port clock or, when idle, with values that never bind. OpenSTA keeps a removed delay
+# with a reference pin in its tables and later crashes on it, so these delays are never
+# removed once made, and they stay in the SDC of every later step. An added delay keeps the
+# worse of the old and new value, so the idle values replace the port's delays instead, and
+# the port clock delays are set again after them.
+proc plw_set_reference_delays {lines input_pin output_pin active} {
   foreach line $lines {
     set pin [expr {[string match set_input_delay* $line] ? $input_pin : $output_pin}]
+    if {!$active} {
+      set value [expr {[string match "* -min *" $line] ? 1e6 : -1e6}]
+      regsub {^(\S+) \S+} $line "\\1 $value" line
+      set line [string map {" -add_delay" ""} $line]
+    }
     set line [string map {"{port_clock}" "{core_clock}"} $line]
     set at [string last " \[get_ports " $line]
     if {$at < 0} {
@@ -116,10 +128,18 @@ proc plw_reference_port_delays {lines input_pin output_pin} {
   }
 }
 
-# Put the port delays of plw_port_clock_delays back in place of the reference pins
-proc plw_restore_port_delays {lines} {
-  unset_input_delay -clock core_clock [all_inputs -no_clocks]
-  unset_output_delay -clock core_clock [all_outputs]
+# Time the ports at clock pins of the unit for hold repair. Inputs are launched at the pin
+# with the shortest insertion delay and outputs captured at the pin with the longest, as for
+# the hold checks of the port clock, but the delay of a pin follows its corner.
+proc plw_reference_port_delays {lines input_pin output_pin} {
+  unset_input_delay -clock port_clock [all_inputs -no_clocks]
+  unset_output_delay -clock port_clock [all_outputs]
+  plw_set_reference_delays $lines $input_pin $output_pin 1
+}
+
+# Put the port clock delays back and idle the reference delays
+proc plw_restore_port_delays {lines input_pin output_pin} {
+  plw_set_reference_delays $lines $input_pin $output_pin 0
   foreach line $lines {
     eval $line
   }

@@ -42,16 +42,21 @@ if {[info procs orfs_repair_timing_helper] eq ""} {
       return
     }
 
-    # Repair hold at pins of the fast corner's shortest and longest insertion delay
-    lassign [plw_core_latency_pins BC] early input_pin late output_pin
-    lassign [plw_core_latency_pins WC] slow_early slow_input_pin slow_late slow_output_pin
-    puts [format "Hold repair: inputs launched at %s (BC %.1f ps), outputs captured at %s (BC %.1f ps)" \
-      $input_pin $early $output_pin $late]
-    puts "Hold repair: at WC the shortest delay is at $slow_input_pin, the longest at $slow_output_pin"
-    set lines [plw_port_clock_delays]
+    # Repair hold at pins of the fast corner's shortest and longest insertion delay, or at
+    # the pins of an earlier repair, whose delays cannot be moved
+    lassign [plw_port_clock_delays] lines input_pin output_pin
+    lassign [plw_core_latency_pins BC] early shortest_pin late longest_pin
+    lassign [plw_core_latency_pins WC] - slow_shortest_pin - slow_longest_pin
+    if {$input_pin eq ""} {
+      set input_pin $shortest_pin
+      set output_pin $longest_pin
+    }
+    puts [format "Hold repair: inputs launched at %s, outputs captured at %s" $input_pin $output_pin]
+    puts [format "Hold repair: shortest delay at %s (BC %.1f ps, WC at %s), longest at %s (BC %.1f ps, WC at %s)" \
+      $shortest_pin $early $slow_shortest_pin $longest_pin $late $slow_longest_pin]
     plw_reference_port_delays $lines $input_pin $output_pin
     set failed [catch {plw_repair -hold {*}$setup_args} message]
-    plw_restore_port_delays $lines
+    plw_restore_port_delays $lines $input_pin $output_pin
     if {$failed} {
       error $message
     }
