@@ -114,6 +114,11 @@ low. The CRC result valid is left out of that list, because it stays high after
 a decode that ran to its end until the next trial starts, and the decoder reads
 it only while it waits for a result.
 
+The checker also notes whether the decoder had work, leaving out the abort
+itself, in the cycle in which a ``CTRL`` write with ``ABORT`` completes. The
+``abortwork`` step of a program checks it, which tells whether a trial of the
+aborted command was still in the front or already in the decoder.
+
 The checker counts open, closed and forced cycles, closings, closings at the
 end of a hold-off, hold-offs cut short by new work and ``HOLDOFF`` writes
 during a hold-off. Out of reset it also counts the cycles with
@@ -238,6 +243,23 @@ watchdog expiry or assertion.
        with neither outcome returned, so its 2_6 candidates must be
        ``WINDOW`` and its normal ones ``ABORTED``. ``LLR_RELEASE`` and
        ``CNT_TRIALS``, read before each abort, show the block in that state
+     -
+   * - ``abort_window_discard``
+     - eight rounds, each of a wake-up command that ends its window and is
+       aborted while one of its 2_6 tries, an AL8 hit under a budget of two,
+       is out. Behind it come a command that reuses the window tag, a window
+       without a hit and a window with a hit on the learned placement. The
+       abort lands in the fetch of the first try, after that fetch, early and
+       late in its decode, in the fetch and in the decode of the second try,
+       in the decode of the first try after two normal decodes of the command
+       (one a hit), and while a full one-slot ring holds the outcome of the
+       first try. The ``abortwork`` step checks in each round whether the
+       decoder had work at the abort. The aborted command must send the
+       default, and the discarded hit must leave no record, decision or
+       history entry. The command that reuses the tag must have its 2_6
+       candidates ``WINDOW``, the window without a hit must try all four
+       candidates, which shows that the budget does not apply, and the last
+       window must hit on its first try
      -
    * - ``flush``
      - flush with a commit marker in the queue while the block is stalled
@@ -928,6 +950,10 @@ record words, tags and LLR beat data are hexadecimal, and all other numbers
        high in at least I idle and B busy cycles, holding the gate open
        alone in at least S of them, and changed at least T times while the
        decoder had work
+   * - ``abortwork E``
+     - the decoder had work (E = 1) or none (E = 0) in the cycle in which the
+       last ``CTRL`` write with ``ABORT`` completed, by the rule of the
+       decoder clock without the abort itself. The step fails on a netlist
    * - ``scan E``
      - drive ``test_enable_i`` to E from the next falling clock edge
    * - ``listmax N``

@@ -54,6 +54,11 @@ module plw_tb_clock_gate
   bit edge_checked;
   int unsigned gated_edges;
 
+  // Decoder work in the cycle of the last abort written, without the abort term
+  bit abort_seen;
+  bit abort_work;
+  longint unsigned abort_cycle;
+
   function automatic logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
     logic [31:0] result = old;
     for (int b = 0; b < 4; b++) begin
@@ -92,6 +97,7 @@ module plw_tb_clock_gate
     logic enable;
     bit requests;
     bit write;
+    bit abort_write;
     logic [31:0] word;
     reset    = $sampled(in_reset);
     scan     = $sampled(test_enable);
@@ -99,7 +105,15 @@ module plw_tb_clock_gate
     enable   = $sampled(gate_enable);
     requests = $sampled(|decoder_requests);
     write    = $sampled(apb_req.psel && apb_req.penable && apb_req.pwrite && apb_rsp.pready);
+    abort_write = write && $sampled(!apb_rsp.pslverr && apb_req.paddr == REG_CTRL &&
+                                    apb_req.pstrb[0] && apb_req.pwdata[2]);
     write    = write && $sampled(!apb_rsp.pslverr && apb_req.paddr == REG_CLK_CTRL);
+
+    if (abort_write && !reset) begin
+      abort_seen  = 1'b1;
+      abort_work  = $sampled(|context_valid || decoder_busy || outcome_valid);
+      abort_cycle = cycle;
+    end
 
     if (reset) begin
       force_clock     = 1'b0;
@@ -219,6 +233,17 @@ module plw_tb_clock_gate
         scan_changes
         ));
     segment = '{default: 0};
+  endfunction
+
+  // Program check: the decoder had work, or none, when the last abort was written
+  function automatic void expect_abort_work(int unsigned line, bit expected);
+    string state;
+    state = !abort_seen ? "not seen" : abort_work ? "with work" : "without work";
+    $display("[%0d] abort written at cycle %0d, decoder %s", cycle, abort_cycle, state);
+    check(abort_seen && abort_work == expected, $sformatf(
+          "line %0d: the decoder had %s work when the abort was written", line,
+          expected ? "no" : "some"));
+    abort_seen = 1'b0;
   endfunction
 
   function automatic void report();

@@ -417,6 +417,16 @@ module plw_tb_top
                                        arg[6], arg[7], arg[8]);
 `endif
         end
+        "abortwork": begin
+          void'($sscanf(line, "abortwork %d", arg[0]));
+`ifdef PLW_GATE_LEVEL
+          check(1'b0, "abortwork step, which needs the decoder probes of the RTL");
+`else
+          // Let the checker take the edge that completed the write first
+          @(negedge clk);
+          u_clock_gate.expect_abort_work(line_number, arg[0][0]);
+`endif
+        end
         "scan": begin
           void'($sscanf(line, "scan %d", arg[0]));
           @(negedge clk);

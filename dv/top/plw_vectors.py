@@ -260,6 +260,11 @@ class Scenario:
             level = self.model.irq()
         self.op(f"irq {int(level)}")
 
+    def abort_work(self, busy):
+        """The decoder had work (busy) or none in the cycle in which the last abort was written,
+        by the rule of the decoder clock without the abort itself. Needs the RTL, not a netlist."""
+        self.op(f"abortwork {int(busy)}")
+
     def wait_llr(self, reads):
         self.op(f"waitllr {reads}")
 
