@@ -158,3 +158,26 @@ the known-issues list of the README.
      - the abort carries a tag and acts only on that command while its summary
        is not yet made
      - ``make test-top-abort`` (abort of a built list, abort in the middle of a decode, abort of an absent tag); passes
+   * - R22
+     - The occasion queue could overflow while a full decision queue held the
+       block, and no rule said what a refused push leaves behind or whether
+       the queued commands survive the stall
+     - medium
+     - a refused push gets ``PSLVERR`` and ``QUEUE_OVERFLOW`` and leaves no
+       trace; the queued commands complete in order once the power
+       controller takes a decision
+     - ``make test-top-wake_stall_overflow`` (queue filled behind a stall on
+       a first try and behind a stall on a closing default, one push refused
+       in each, every record, decision and release as the model); passes
+   * - R23
+     - An aborted last command of a window sends the default while one of its
+       2_6 tries is still in the front or the decoder, and a later command
+       that reuses the window tag could be given ``WINDOW`` before that try
+       has passed, or be held for ever
+     - medium
+     - ``WINDOW`` is given where the first 2_6 try would be issued, after
+       every earlier wake-up try has returned, discarded ones included
+     - ``make test-top-abort_window_discard`` (eight placements of the abort
+       in the fetch, rate recovery and decode of the first and second try and
+       behind a full ring); passes. The place where ``WINDOW`` is given shows
+       at no port and is checked through the records that follow it
