@@ -253,6 +253,11 @@ The block scenarios check the model against the rules of the interface
 specification as the model reads them. They do not check timing, which only
 the RTL testbenches see.
 
+``make test-model-polar`` compares the N selection, frozen set, rate
+recovery and encoder of ``polar`` with a reference written separately from TS
+38.212, on every code that the block decodes. The document *Plaster-WUS
+verification* describes it under "Polar construction reference".
+
 Register header
 ~~~~~~~~~~~~~~~
 

@@ -1202,6 +1202,88 @@ backpressure, but it does not compare them with a limit.
    * - AL16, K = 164, N = 512
      - 144 cycles
 
+Polar construction reference
+----------------------------
+
+py3gpp 0.6.0 has no N selection, puncturing, shortening or pre-frozen set,
+so the model implements them itself. ``make test-model-polar`` compares them
+with a second implementation, ``dv/model/tests/polar_reference.py``, which
+was written from TS 38.212 sections 5.3.1 and 5.4.1 without reference to the
+code of the model. It takes the reliability sequence and the input
+interleaver from py3gpp, as the model does, and has its own copy of the
+sub-block interleaver pattern, polar transform, bit selection and rate
+recovery. The target first checks the reference alone against hand-worked
+values of N, J(n) and the pre-frozen set (including an odd E and the 9N/16
+bound), against the frozen set and the encoder of py3gpp where no position is
+pre-frozen, and against the rule that every shortened codeword bit is zero.
+
+It then compares the model with the reference on every code that the block
+decodes, which is A = 12 to 140 at every aggregation level where K ≤ E
+(589 codes):
+
+* K, N and the selection mode
+* the information set, from both ``info_positions`` and ``frozen_mask``
+* that every pre-frozen position of the reference is frozen in the model
+* the recovered LLRs of two random soft-bit vectors per code, and that the
+  positions filled with 0 (puncturing) or +127 (shortening) are exactly the
+  positions that no soft bit carries
+* the rate-matched bits of three random payloads per code, and for the first
+  payload of each repetition code also the bits of py3gpp
+
+The model does not return its pre-frozen set, so the set is compared through
+the frozen mask and the fill positions of rate recovery. With E = 108 × L,
+some rules of section 5.3.1.2 never act: 3N/4 − E/2 is always an integer,
+K/E never equals 7/16, and no punctured code has E below 3N/4. A last check
+therefore also compares the code parameters and frozen sets of every K from
+36 to 164 with every E from K to 512 (every E above 512 is repetition).
+The model and the reference agree on all of them.
+
+.. list-table:: Codes compared (``make test-model-polar``)
+   :header-rows: 1
+
+   * - Codes
+     - Repetition
+     - Puncturing
+     - Shortening
+   * - block codes (589)
+     - 258
+     - 200
+     - 131
+   * - block codes whose information set the pre-frozen set changes
+     - 0
+     - 101
+     - 131
+   * - wider sweep (53,277)
+     - 4,832
+     - 33,341
+     - 15,104
+
+The target takes about half a minute. To show that it fails, six deliberate
+test faults were applied one at a time to a copy of ``polar.py``, and the
+target was run against the copy. None of them is in the repository.
+
+.. list-table:: Deliberate test faults in a copy of the model
+   :header-rows: 1
+
+   * - Fault
+     - Failed checks
+   * - floor in place of the ceiling in the 3N/4 bound
+     - wider sweep only (136 codes)
+   * - ``16 * K < 7 * E`` in place of ``<=``
+     - wider sweep only (13 codes)
+   * - 9N/16 bound in place of the 3N/4 bound
+     - wider sweep only (346 codes)
+   * - 9/16 in place of the 7/16 threshold
+     - every model check (40 block codes)
+   * - shortened positions taken from the first N − E entries of J
+     - frozen set and encoder (131 block codes), wider sweep
+   * - puncturing that sends the first E bits of the interleaved codeword
+     - encoder (200 block codes)
+
+The first three faults leave the frozen set of every block code unchanged,
+so they cannot corrupt a decode of the block. ``make test-rate_recover``
+compares the RTL with the model on the same 589 codes.
+
 Gate-level simulation
 ---------------------
 

@@ -96,7 +96,9 @@ scrambling sequence and tables from py3gpp 0.6.0. That version has no DCI,
 PDCCH or list-decoding functions, and of polar rate matching it implements
 only the repetition case. The model therefore implements search-space
 hashing, CCE-to-REG mapping, puncturing, shortening, the pre-frozen set and
-the fixed-point decoder from the TS sections (`doc/model.rst`). The
+the fixed-point decoder from the TS sections (`doc/model.rst`).
+`make test-model-polar` compares its N selection, puncturing, shortening and
+pre-frozen set with a second implementation written from TS 38.212. The
 statistical runs use a C copy of the model's decoders, built with the system
 C compiler and checked bit for bit against the model in CI.
 
@@ -175,7 +177,7 @@ confidence bounds, in `doc/statistics.rst` and the synthesis figures in
 | Decode length proved in parts | The schedule length and the cost of each instruction are proved for all time for all N and L. Rate recovery uses only N = 128 to 512, and the proved compositions at N = 32 and 64 (421 and 842 cycles) therefore apply to no legal code. For each of the 589 legal codes, `make test-list_dec-codes` shows in simulation, instruction by instruction, that the walker issues the schedule of the reference model, whose proved costs then sum to at most 1,053 cycles at L = 8 (A = 140, AL8 or AL16). Two parts are not proved. One is the equality of the walker with the model (simulated once per code and list size), and the other is the cycles in which the CRC check holds the decoder (measured at 15 or fewer at L = 8 and 28 at L = 1, with one payload and one RNTI per code). The 1,068 cycles of the worst trial are therefore a measurement. An arbitrary frozen mask at N = 512 still composes to 6,838 cycles, and the stop bound is proved only to 24 cycles from reset. |
 | Sorter proved only up to L = 4 | The L = 8 sorter was undecided after 28 minutes and is checked in simulation. The occasion queue is proved at depths 3 and 4, and depth 8 (9 minutes) is outside `make formal`. |
 | Mutant equivalence not proved with eqy or mcy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour. `dv/mutants/equiv.py` therefore runs the equivalence passes of Yosys directly (M16). M28, M29, M30 and M33 are proved by `dv/mutants/nextstate.py`, which compares the next-state logic of the two copies with the SAT solver of Yosys or with ABC. |
-| Puncturing, shortening and the pre-frozen set have no independent reference | The model implements them from TS 38.212 sections 5.3.1 and 5.4.1, because py3gpp 0.6.0 implements only the repetition case, and the model's encoder is compared with py3gpp only there. The RTL matches the model, so a misreading of section 5.4.1.1 that both share would pass every test. |
+| Puncturing, shortening and the pre-frozen set checked against a second reading only | py3gpp 0.6.0 implements only the repetition case. `make test-model-polar` compares the model on all 589 legal codes with a separate reference written from TS 38.212 sections 5.3.1 and 5.4.1, and `make test-rate_recover` compares the RTL with the model on the same codes. Both readings come from the same text and share the reliability sequence and input interleaver of py3gpp, and no outside implementation of puncturing or shortening has been run against them. |
 | Occasion queue overflow during a decision stall not tested | `wake_stall` holds the power controller's `ready` low across three kinds of stall and checks what goes on and what waits, but no case pushes commands during such a stall until the occasion queue refuses one (`PSLVERR` and `QUEUE_OVERFLOW`). |
 | Platform register-file stubs disagree with their LEF | The Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins. The models in `rtl/macros` follow the LEF and Liberty, and they model a same-cycle read and write of one row as returning the old word. If you use a real macro, you must check it for this. |
 | Reset paths not timed in the whole design | Before placement the synchronized reset is one unbuffered net, and the timing step of `make synth` therefore sets the paths of the synchronizer false. The unit layouts time recovery and removal from the reset port of the unit and meet both at both corners. However, the synchronizer, its buffer tree and the decoder clock gate sit in `plw_top`, which is not laid out whole. The path from the synchronizer to the enable of the clock gate is therefore not timed. |
