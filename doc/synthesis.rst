@@ -631,7 +631,11 @@ shortest insertion delay, and outputs are captured at the pin with its
 longest. The delay of a pin follows its corner, so each corner's hold checks
 see the tree of that corner. The log of each repair names both pins and the
 pins that have the extremes at the slow corner. After the step the port delays
-go back to ``port_clock``.
+go back to ``port_clock``. The delays at the reference pins stay in the SDC of
+every later step, with values that never bind (a minimum of 10^6 ps and a
+maximum of −10^6 ps), because OpenSTA crashes later on a removed delay that has
+a reference pin. The repair after global routing therefore reuses the pins of
+the repair after clock tree synthesis.
 
 Note that a reference pin gives the rising clock at that pin, while the late
 value of the span also takes the falling one and can be a few picoseconds
