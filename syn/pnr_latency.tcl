@@ -60,6 +60,10 @@ proc plw_core_latency_span {corner} {
     }
   }
   if {[llength $shortest] == 0} {
+    if {[llength [all_registers]] == 0} {
+      puts "Port clock latency: the unit has no flop, so its tree has no span"
+      return {0 0}
+    }
     error "no core_clock latency at corner $corner in:\n$text"
   }
   return [list [tcl::mathfunc::min {*}$shortest] [tcl::mathfunc::max {*}$longest]]
@@ -105,20 +109,25 @@ proc plw_port_clock_delays {} {
   return [list $lines $input_pin $output_pin]
 }
 
-# Give every port a delay against core_clock at a clock pin of the unit, with the values of
-# the port clock or, when idle, with values that never bind. OpenSTA keeps a removed delay
-# with a reference pin in its tables and later crashes on it, so these delays are never
-# removed once made, and they stay in the SDC of every later step. An added delay keeps the
-# worse of the old and new value, so the idle values replace the port's delays instead, and
-# the port clock delays are set again after them.
-proc plw_set_reference_delays {lines input_pin output_pin active} {
+# Give every port a minimum delay against core_clock at a clock pin of the unit, lowered by
+# a shift per direction, or, when idle, a value that never binds. OpenSTA keeps a removed
+# delay with a reference pin in its tables and later crashes on it, so these delays are
+# never removed once made, and they stay in the SDC of every later step. An added delay keeps
+# the smaller minimum, so the idle value replaces the port's delays instead, and the port
+# clock delays are set again after it.
+proc plw_set_reference_delays {lines input_pin output_pin shifts active} {
+  lassign $shifts input_shift output_shift
   foreach line $lines {
-    set pin [expr {[string match set_input_delay* $line] ? $input_pin : $output_pin}]
-    if {!$active} {
-      set value [expr {[string match "* -min *" $line] ? 1e6 : -1e6}]
-      regsub {^(\S+) \S+} $line "\\1 $value" line
+    set input [string match set_input_delay* $line]
+    set pin [expr {$input ? $input_pin : $output_pin}]
+    set value [lindex [split $line] 1]
+    if {$active} {
+      set value [expr {$value - ($input ? $input_shift : $output_shift)}]
+    } else {
+      set value 1e6
       set line [string map {" -add_delay" ""} $line]
     }
+    regsub {^(\S+) \S+} $line "\\1 $value" line
     set line [string map {"{port_clock}" "{core_clock}"} $line]
     set at [string last " \[get_ports " $line]
     if {$at < 0} {
@@ -128,18 +137,78 @@ proc plw_set_reference_delays {lines input_pin output_pin active} {
   }
 }
 
+# Return the worst hold slack at one corner of the paths from or to one port
+proc plw_port_hold_slack {corner direction port} {
+  set paths [find_timing_paths -$direction [get_ports $port] -path_delay min -corner $corner \
+    -group_path_count 1]
+  set slacks {}
+  foreach path $paths {
+    lappend slacks [get_property $path slack]
+  }
+  if {[llength $slacks] == 0} {
+    error "port latency: no hold path $direction $port at corner $corner"
+  }
+  return [tcl::mathfunc::min {*}$slacks]
+}
+
 # Time the ports at clock pins of the unit for hold repair. Inputs are launched at the pin
-# with the shortest insertion delay and outputs captured at the pin with the longest, as for
-# the hold checks of the port clock, but the delay of a pin follows its corner.
+# with the shortest insertion delay and outputs captured at the pin with the longest, and
+# the delay of a pin follows its corner. The maximum delays stay on the port clock, so that
+# the setup checks that hold repair respects keep the slow corner's span.
+#
+# A pin launches and captures at its own early arrival and rising edge, while the span's late
+# value is the latest arrival of either edge at any pin. The minimum delays of each direction
+# are therefore lowered by the most that the pin's hold slack exceeds the span's on the
+# worst port at either corner, so that repair is never more optimistic than the routed timing.
 proc plw_reference_port_delays {lines input_pin output_pin} {
-  unset_input_delay -clock port_clock [all_inputs -no_clocks]
-  unset_output_delay -clock port_clock [all_outputs]
-  plw_set_reference_delays $lines $input_pin $output_pin 1
+  set min_lines [lsearch -all -inline $lines "* -min *"]
+
+  # Find the worst hold port of each direction at the fast corner
+  set samples {}
+  foreach {direction ports} [list from [all_inputs -no_clocks] to [all_outputs]] {
+    set path {}
+    foreach candidate [find_timing_paths -$direction $ports -path_delay min -corner BC] {
+      if {$path eq "" || [get_property $candidate slack] < [get_property $path slack]} {
+        set path $candidate
+      }
+    }
+    if {$path eq ""} {
+      error "port latency: no hold path $direction a port"
+    }
+    set point [expr {$direction eq "from" ? "startpoint" : "endpoint"}]
+    lappend samples $direction [get_full_name [get_property $path $point]]
+  }
+
+  # Measure both views of the sample ports at each corner
+  foreach corner {WC BC} {
+    plw_set_corner_port_latency $corner
+    foreach {direction port} $samples {
+      set span_slack($corner,$direction) [plw_port_hold_slack $corner $direction $port]
+    }
+  }
+  plw_set_corner_port_latency WC
+  unset_input_delay -clock port_clock -min [all_inputs -no_clocks]
+  unset_output_delay -clock port_clock -min [all_outputs]
+  plw_set_reference_delays $min_lines $input_pin $output_pin {0 0} 1
+  set shifts {}
+  foreach {direction port} $samples {
+    set shift 0.0
+    foreach corner {WC BC} {
+      set gap [expr {[plw_port_hold_slack $corner $direction $port] - $span_slack($corner,$direction)}]
+      set shift [expr {max($shift, $gap)}]
+    }
+    lappend shifts $shift
+    puts [format "Hold repair: minimum delays %s %s lowered by %.1f ps" \
+      [expr {$direction eq "from" ? "of inputs, sampled at" : "of outputs, sampled at"}] $port $shift]
+  }
+
+  # Lower the minimum delays, which an added delay takes because they are smaller
+  plw_set_reference_delays $min_lines $input_pin $output_pin $shifts 1
 }
 
 # Put the port clock delays back and idle the reference delays
 proc plw_restore_port_delays {lines input_pin output_pin} {
-  plw_set_reference_delays $lines $input_pin $output_pin 0
+  plw_set_reference_delays [lsearch -all -inline $lines "* -min *"] $input_pin $output_pin {0 0} 0
   foreach line $lines {
     eval $line
   }

@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -206,7 +207,8 @@ def main():
         for corner in CORNERS:
             for check in ("setup", "hold"):
                 slack = row[f"{corner}_{check}_slack"]
-                if slack < 0:
+                # Count a slack printed as -0.0 as negative too
+                if slack < 0 or math.copysign(1.0, slack) < 0:
                     problems.append(f"{row['unit']}: {check} slack {slack:.1f} ps at {corner}")
         if row["drc"]:
             problems.append(f"{row['unit']}: {row['drc']} router DRC violations")
