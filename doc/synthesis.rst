@@ -624,24 +624,29 @@ An SDC latency cannot differ by corner, and one range for both corners would
 time a hold check between the fast corner's shortest and the slow corner's
 longest insertion delay, which no die sees. ``syn/pnr_repair.tcl`` therefore
 repairs in two steps once the tree exists. Setup is repaired with the slow
-corner's span on ``port_clock``. For the hold step the port delays are moved
-from ``port_clock`` to ``core_clock`` at a clock pin of the unit's tree
-(``-reference_pin``). Inputs are launched at the pin with the fast corner's
-shortest insertion delay, and outputs are captured at the pin with its
-longest. The delay of a pin follows its corner, so each corner's hold checks
-see the tree of that corner. The log of each repair names both pins and the
-pins that have the extremes at the slow corner. After the step the port delays
-go back to ``port_clock``. The delays at the reference pins stay in the SDC of
-every later step, with values that never bind (a minimum of 10^6 ps and a
-maximum of −10^6 ps), because OpenSTA crashes later on a removed delay that has
-a reference pin. The repair after global routing therefore reuses the pins of
-the repair after clock tree synthesis.
+corner's span on ``port_clock``. For the hold step the minimum port delays are
+moved from ``port_clock`` to ``core_clock`` at a clock pin of the unit's tree
+(``-reference_pin``), while the maximum delays stay on ``port_clock``. Inputs
+are launched at the pin with the fast corner's shortest insertion delay, and
+outputs are captured at the pin with its longest. The delay of a pin follows
+its corner, so each corner's hold checks see the tree of that corner, and the
+setup checks that hold repair must not break keep the slow corner's span.
 
-Note that a reference pin gives the rising clock at that pin, while the late
-value of the span also takes the falling one and can be a few picoseconds
-larger. The 20 ps hold margin below covers that difference. During the hold
-step the setup checks of port paths use the same pins and are optimistic,
-because an input is then launched at the earliest edge. The routed timing of
+A reference pin launches and captures at its own early arrival and rising
+edge, while the late value of the span is the latest arrival of either edge at
+any sink. Before the hold step the script therefore times the worst input and
+the worst output port both ways at each corner and lowers the minimum delays
+of that direction by the largest amount by which the pin's view is the more
+optimistic. Repair then
+never sees more hold slack than the routed timing at either corner, and is up
+to that amount more pessimistic at the other. The log of each repair names the
+pins and the amounts.
+
+After the step the port delays go back to ``port_clock``. The delays at the
+reference pins stay in the SDC of every later step as a minimum of 10^6 ps,
+which never binds, because OpenSTA crashes later on a removed delay that has a
+reference pin. The repair after global routing therefore reuses the pins of
+the repair after clock tree synthesis. The routed timing of
 ``syn/pnr_sta.tcl`` sets the span of one corner at a time and times that
 corner with it. Before this latency was modelled, the 20 ps minimum input delay was
 counted from the clock root while the flops behind it were clocked after the
