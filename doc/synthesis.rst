@@ -635,7 +635,8 @@ setup checks that hold repair must not break keep the slow corner's span.
 A reference pin launches and captures at its own early arrival and rising
 edge, while the late value of the span is the latest arrival of either edge at
 any sink. Before the hold step the script therefore times the worst input and
-the worst output port both ways at each corner and lowers the minimum delays
+the worst output port both ways at each corner, on their paths to and from
+flops, and lowers the minimum delays
 of that direction by the largest amount by which the pin's view is the more
 optimistic. Repair then
 never sees more hold slack than the routed timing at either corner, and is up

@@ -137,10 +137,11 @@ proc plw_set_reference_delays {lines input_pin output_pin shifts active} {
   }
 }
 
-# Return the worst hold slack at one corner of the paths from or to one port
+# Return the worst hold slack at one corner of the paths between one port and the flops
 proc plw_port_hold_slack {corner direction port} {
-  set paths [find_timing_paths -$direction [get_ports $port] -path_delay min -corner $corner \
-    -group_path_count 1]
+  set other [expr {$direction eq "from" ? "to" : "from"}]
+  set paths [find_timing_paths -$direction [get_ports $port] -$other [all_registers] \
+    -path_delay min -corner $corner -group_path_count 1]
   set slacks {}
   foreach path $paths {
     lappend slacks [get_property $path slack]
@@ -163,11 +164,14 @@ proc plw_port_hold_slack {corner direction port} {
 proc plw_reference_port_delays {lines input_pin output_pin} {
   set min_lines [lsearch -all -inline $lines "* -min *"]
 
-  # Find the worst hold port of each direction at the fast corner
+  # Find the worst hold port of each direction at the fast corner, on paths through a flop,
+  # because an input-to-output path takes the shift of both directions
   set samples {}
-  foreach {direction ports} [list from [all_inputs -no_clocks] to [all_outputs]] {
+  set registers [all_registers]
+  foreach {direction ports other} [list from [all_inputs -no_clocks] to to [all_outputs] from] {
     set path {}
-    foreach candidate [find_timing_paths -$direction $ports -path_delay min -corner BC] {
+    foreach candidate [find_timing_paths -$direction $ports -$other $registers -path_delay min \
+      -corner BC] {
       if {$path eq "" || [get_property $candidate slack] < [get_property $path slack]} {
         set path $candidate
       }
