@@ -71,13 +71,19 @@ def read_check(check_file):
 
 
 def read_path(report_file):
+    """Return the path with the least slack, because the report gives one path per group"""
     text = report_file.read_text()
-    start = re.search(r"^Startpoint: (\S+)", text, re.M)
-    end = re.search(r"^Endpoint: (\S+)", text, re.M)
-    slack = re.search(r"^\s+(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", text, re.M)
-    if not (start and end and slack):
+    paths = []
+    for block in re.split(r"^(?=Startpoint: )", text, flags=re.M)[1:]:
+        start = re.search(r"^Startpoint: (\S+)", block, re.M)
+        end = re.search(r"^Endpoint: (\S+)", block, re.M)
+        slack = re.search(r"^\s+(-?[\d.]+)\s+slack \((MET|VIOLATED)\)", block, re.M)
+        if not (start and end and slack):
+            raise ValueError(f"incomplete path in {report_file}")
+        paths.append((float(slack.group(1)), start.group(1), end.group(1)))
+    if not paths:
         raise ValueError(f"no complete path in {report_file}")
-    return float(slack.group(1)), start.group(1), end.group(1)
+    return min(paths)
 
 
 def main():
@@ -133,6 +139,9 @@ def main():
             cells, flops = read_cells(unit_dir / "stat.txt")
             slack, start, end = read_path(unit_dir / "timing.rpt")
             internal_slack, internal_start, internal_end = read_path(unit_dir / "internal.rpt")
+            worst = re.search(r"worst slack max (-?[\d.]+)", (unit_dir / "worst_slack.txt").read_text())
+            if not worst or abs(float(worst.group(1)) - slack) > 0.05:
+                raise ValueError(f"worst path {slack} ps differs from worst_slack.txt")
             problems = read_check(unit_dir / "check.txt")
             macros = len(re.findall(r"^\s*cell \(", (unit_dir / "ram_macros.lib").read_text(), re.M))
         except (OSError, ValueError) as error:
