@@ -303,11 +303,10 @@ Whole design
 The figures below come from ``make synth-top``, the first step of ``make
 synth``, which runs the flow's synthesis of ``plw_top`` with
 ``syn/config.mk`` and then the timing step of ``syn/sta_top.tcl`` on its
-netlist. The run used the current RTL, with the abort fixes of the skip
-controller. It took 51 minutes (3,067 s) with two threads on the shared build
-machine, beside two layouts, a gate-level build and the tests, and 1.9 GB at
-its peak in Yosys. The unit rows under Units come from an earlier whole
-``make synth`` run on older RTL.
+netlist. The run used revision ``ccc408f``, whose RTL is the current RTL. It
+took 27 minutes (1,607 s) on the shared build machine, beside two layouts, a
+second synthesis and the tests, and 1.9 GB at its peak in Yosys. The unit rows
+under Units come from the same ``make synth`` run.
 
 .. list-table::
    :header-rows: 1
@@ -315,7 +314,7 @@ its peak in Yosys. The unit rows under Units come from an earlier whole
    * - Figure
      - Value
    * - cells
-     - 662,657
+     - 659,397
    * - flops
      - 80,551
    * - macros
@@ -323,7 +322,7 @@ its peak in Yosys. The unit rows under Units come from an earlier whole
    * - clock gates
      - 1 ``ICGx1_ASAP7_75t_R``
    * - area
-     - 86,808 µm², macros included
+     - 86,418 µm², macros included
    * - worst setup slack
      - 408.2 ps, ``apb_req_i[53]`` to ``apb_rsp_o[33]``, input to output
    * - worst register-to-register slack
@@ -345,8 +344,9 @@ Whole design at two list paths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The netlist of the gate-level test comes from ``make synth-top
-GL_LIST_MAX=2``. It was run on the current RTL, on the shared build machine
-beside three layouts, a gate-level build and the tests.
+GL_LIST_MAX=2``. It was run on revision ``ccc408f``, whose RTL is the current
+RTL, on the shared build machine beside two layouts, a second synthesis and
+the tests.
 
 .. list-table::
    :header-rows: 1
@@ -354,7 +354,7 @@ beside three layouts, a gate-level build and the tests.
    * - Figure
      - Value
    * - cells
-     - 320,552
+     - 320,871
    * - flops
      - 45,715
    * - macros
@@ -362,9 +362,9 @@ beside three layouts, a gate-level build and the tests.
    * - clock gates
      - 1 ``ICGx1_ASAP7_75t_R``
    * - area
-     - 44,572 µm², macros included
+     - 44,612 µm², macros included
    * - flow synthesis
-     - 50 minutes (3,021 s), 1.0 GB peak in Yosys
+     - 13 minutes (795 s), 1.0 GB peak in Yosys
    * - worst setup slack
      - 408.2 ps, ``apb_req_i[53]`` to ``apb_rsp_o[33]``, input to output
    * - worst register-to-register slack
@@ -382,15 +382,8 @@ Units
 ~~~~~
 
 All rows come from the whole ``make synth`` run named above, which synthesizes
-each unit separately with ``make build/synth/<unit>/done`` after the top. That
-run used the RTL before the valids of the decoder leaf and the sorter got their
-reset and the ready of the extractor got its valid qualifier, before the abort
-of the decoder was keyed to the bank of the command, before the register block
-read ``AXI_ERROR.HALTED`` as cleared right after the clear and refused list
-sizes above ``LIST_MAX``, before the unit readies took their reset term from
-state and the decoder clock enable of ``plw_report_wr`` lost its reset term to
-the clock gate wrapper, and before the abort fixes of the skip controller. The
-clock is 2,713 ps and slack is in picoseconds. "Worst path" includes the port
+each unit separately with ``make build/synth/<unit>/done`` after the top, on
+revision ``ccc408f``, whose RTL is the current RTL. The clock is 2,713 ps and slack is in picoseconds. "Worst path" includes the port
 budgets of the SDC, and "internal path" runs from a register or RAM macro to a
 register or RAM macro.
 
@@ -406,69 +399,69 @@ register or RAM macro.
      - Internal slack
      - Internal path
    * - ``plw_regs``
-     - 19,780
+     - 19,807
      - 3,927
      - 0
-     - 394.1
-     - ``apb_req_i[53]`` to ``apb_rsp_o[33]``
-     - 1983.4
-     - ``u_check.code_o[0]_reg`` to ``u_queue.entries_q[99]_reg``
+     - 395.8
+     - ``apb_req_i[53]`` to ``apb_rsp_o[0]``
+     - 1964.7
+     - ``ready_q_reg`` to ``u_shadow.shadow_o[839]_reg``
    * - ``plw_cand_gen``
-     - 31,612
-     - 4,712
+     - 31,688
+     - 4,713
      - 1
      - 492.6
      - ``cfg_i[972]`` to ``occ_o[0]``
      - 1487.5
      - ``u_hash.c_rnti_q[11]_reg`` to ``u_hash.product_high[7]_reg``
    * - ``plw_skip_ctrl``
-     - 46,182
-     - 6,740
+     - 46,554
+     - 6,733
      - 1
-     - 371.3
+     - 358.9
      - ``item_ready_i`` to ``outcome_ready_o``
-     - 731.7
+     - 1087.9
      - ``issue_bank_reg`` to ``issue_idx[0]_reg``
    * - ``plw_llr_fetch``
-     - 26,630
-     - 3,606
+     - 26,325
+     - 3,611
      - 0
-     - 1124.5
-     - ``beat_ready_i`` to ``u_pack.pack_q[177]_reg``
-     - 1614.3
-     - ``u_walk.starts_q[59]_reg`` to ``u_walk.ends_q[225]_reg``
+     - 1129.0
+     - ``beat_ready_i`` to ``u_pack._66_[3]_reg``
+     - 1610.4
+     - ``u_walk.starts_q[66]_reg`` to ``u_walk.ends_q[248]_reg``
    * - ``plw_descramble``
-     - 2,179
-     - 455
+     - 2,192
+     - 457
      - 0
-     - 323.3
+     - 314.5
      - ``trial_ready_i`` to ``trial_ready_o``
-     - 2238.3
-     - ``active_q_reg`` to ``x1_q[10]_reg``
+     - 2243.3
+     - ``active_q_reg`` to ``x1_q[13]_reg``
    * - ``plw_rate_recover``
-     - 45,884
-     - 7,169
+     - 46,118
+     - 7,186
      - 3
-     - 974.7
+     - 997.7
      - ``u_accum.row_q[1]_reg`` to ``beat_ready_o``
-     - 1778.6
-     - ``gen_acc_bank[1].u_acc_ram`` to ``gen_acc_bank[0].u_acc_ram``
+     - 1709.3
+     - ``u_params._218_[4]_reg`` to ``u_params._419_.B[0]_reg``
    * - ``plw_list_dec``
-     - 417,184
-     - 45,381
+     - 414,369
+     - 45,373
      - 0
-     - 107.0
-     - ``sort_survivor_valid_i[6]`` to ``crc_event_o[166]``
-     - 475.7
-     - ``state_q[2]_reg`` to ``g_path[0].u_bank.g_stage[8].g_rows.upper_q[0][104]_reg``
+     - 161.7
+     - ``sort_survivor_valid_i[5]`` to ``crc_event_o[166]``
+     - 422.9
+     - ``state_q[2]_reg`` to ``g_path[7].u_bank.g_stage[4].lower_q[0][96]_reg``
    * - ``plw_pm_sort``
-     - 10,736
+     - 11,052
      - 590
      - 0
-     - 873.2
-     - ``metric_i[132]`` to ``before_q[251]_reg``
-     - 1702.7
-     - ``before_q[74]_reg`` to ``metric_o[61]_reg``
+     - 921.3
+     - ``metric_i[181]`` to ``before_q[79]_reg``
+     - 1693.4
+     - ``before_q[112]_reg`` to ``metric_o[41]_reg``
    * - ``plw_crc_check``
      - 20,274
      - 2,587
@@ -478,36 +471,34 @@ register or RAM macro.
      - 1039.8
      - ``read_ptr_q[0]_reg`` to ``syndrome_q[70]_reg``
    * - ``plw_dci_extract``
-     - 12,072
-     - 1,231
+     - 12,095
+     - 1,232
      - 0
-     - 385.0
+     - 340.6
      - ``rec_ready_i`` to ``item_ready_o``
-     - 1184.6
-     - ``u_deint._2503_.B[1]_reg`` to ``dci_record[321]_reg``
+     - 1290.2
+     - ``u_deint._2503_.B[1]_reg`` to ``dci_record[361]_reg``
    * - ``plw_report_wr``
-     - 11,715
-     - 2,259
+     - 11,845
+     - 2,260
      - 0
-     - 346.3
+     - 357.9
      - ``ctx_full_i`` to ``dec_clk_en_o``
-     - 1867.3
-     - ``alloc_ptr_q[4]_reg`` to ``ring_wr_ptr_o[12]_reg``
+     - 1882.9
+     - ``alloc_ptr_q[2]_reg`` to ``ring_full_q_reg``
 
 All units in the table meet 2,713 ps before placement, through the port
-budgets and register to register. The narrowest internal margin is the f or g
-step of ``plw_list_dec`` (475.7 ps), followed by the issue path of
-``plw_skip_ctrl`` (731.7 ps) and ``plw_crc_check`` (1,039.8 ps). The narrowest
-overall figure is the path of ``plw_list_dec`` from ``sort_survivor_valid_i``
-to ``crc_event_o`` (107.0 ps), an input-to-output path that the port budgets
-leave 20 % of the cycle. This run predates the per-bank abort mark
-``aborted_i`` of the decoder, which replaced the abort tag compare with a
-two-way select, and the decoder has not been synthesized again since. The APB
+budgets and register to register. The narrowest internal margin is a step of
+``plw_list_dec`` from its state to an LLR bank row (422.9 ps), followed by
+``plw_crc_check`` (1,039.8 ps) and the issue path of ``plw_skip_ctrl``
+(1,087.9 ps). The narrowest overall figure is the path of ``plw_list_dec``
+from ``sort_survivor_valid_i`` to ``crc_event_o`` (161.7 ps), an
+input-to-output path that the port budgets leave 20 % of the cycle. The APB
 response of ``plw_regs`` still goes from ``apb_req_i`` to ``apb_rsp_o`` in the
 same cycle for a zero-wait-state access, but the transfer is decoded in its
 setup phase. Only ``PSEL`` and ``PENABLE`` therefore reach ``PREADY`` and
 ``PSLVERR``, where they are ANDed with a flop. In its row, ``apb_req_i[53]``
-is ``PSEL`` and ``apb_rsp_o[33]`` is ``PREADY``. Before that change, the worst
+is ``PSEL`` and ``apb_rsp_o[0]`` is ``PSLVERR``. Before that change, the worst
 slack was 39.9 ps, from ``PADDR`` through the access decode to ``PRDATA``.
 
 ``plw_report_wr`` had a negative port-to-port path from the ring read pointer
@@ -697,8 +688,9 @@ UNIT=plw_list_dec``, which sets its list size from ``PNR_LIST_MAX`` (default
 ``plw_list_dec_fg`` has no flop. As a unit, each of its paths runs from an
 input port to an output port and gets only the 20 % of the cycle that the
 input and output budgets leave. In the decoder the same logic lies on a
-register-to-register path from the LLR bank back into it, which ``make synth``
-times with 475.7 ps of slack (Units).
+register-to-register path from the LLR bank back into it. The narrowest
+register-to-register path of the decoder has 422.9 ps of slack in ``make
+synth`` (Units).
 
 What the layouts do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -929,8 +921,8 @@ units.
 flop, and its paths get only the 20 % of the cycle that the port budgets
 leave (see Decoder as submodules). Its second layout gave the same slack to
 the tenth of a picosecond, so the miss stands after two attempts. In the
-decoder the same logic lies on a register-to-register path with 475.7 ps of
-slack in ``make synth``.
+decoder the same logic lies on register-to-register paths, the narrowest of
+which has 422.9 ps of slack in ``make synth``.
 
 ``plw_list_dec_bank`` misses setup at the slow corner by 8.9 ps (108.4 ps
 total) on its read multiplexer, from ``read_stage_i[3]`` to

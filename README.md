@@ -154,12 +154,12 @@ wall-clock and processor time. The CI figures are in the results table below and
 | Each decode finishes within a bound | proved with SymbiYosys | proved for all time for N = 32 to 512 and L = 1 to 8: a schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost; composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved; at N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget; for the 589 legal codes the walker is shown in simulation to issue the model's schedule, whose proved costs sum to at most 1,053 cycles at L = 8, and the worst trial measures 1,068 with CRC holds; stop bound (outcome within 16 cycles of an abort or early stop) bounded at 24 cycles | `make formal`, `make test-list_dec-codes` |
 | 30 one-line RTL faults, half in control logic | every one killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent, 2 waived (M01, M26), none surviving | `make mutants` |
 | CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | limited to two cores, with layouts and a gate-level build on the other six, on a clean clone with an empty HOME: 24.7 minutes for lint, test and elab and 63.3 minutes in all (7,660,268 checks passed, 0 failed; 113 minutes of processor time), above the aim; the all-core CI run of the previous landing took 21 minutes | `.ci/run` |
-| Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 662,657 cells, 80,551 flops, 12 register-file macros, 86,808 µm²; worst setup slack 408.2 ps (APB input to output), register to register 528.5 ps (decoder f or g step); current RTL, 51 minutes | `make synth-top` |
-| Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 475.7 ps (decoder f or g step), narrowest port path 107.0 ps (decoder, input to output) | `make synth` |
+| Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 659,397 cells, 80,551 flops, 12 register-file macros, 86,418 µm²; worst setup slack 408.2 ps (APB input to output), register to register 528.5 ps (decoder f or g step); revision `ccc408f` (current RTL), 27 minutes | `make synth-top` |
+| Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 422.9 ps (decoder state to an LLR bank row), narrowest port path 161.7 ps (decoder, input to output); revision `ccc408f` (current RTL) | `make synth` |
 | Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder as its submodules (`doc/synthesis.rst`, Layout); `plw_report_wr` (20,429 cells, 61 hold buffers, WC setup 23.4 ps, BC hold 13.1 ps), `plw_crc_check` (25,060 cells, 245 hold buffers, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 197 hold buffers, 726.4 and 12.0 ps), `plw_regs` (42,411 cells, 145 hold buffers, 70.6 and 12.6 ps), `plw_dci_extract` (21,607 cells, 483 hold buffers, 0.1 and 16.3 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets in two attempts; `plw_list_dec_bank` (32,831 cells, 427 hold buffers) misses WC setup by 8.9 ps on an input-to-output path in its first attempt; the first layout of `plw_rate_recover` failed in hold repair at clock tree synthesis; five units and submodules have no finished layout | `make pnr` |
 | Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the netlist of the current RTL (662,657 cells and macros): the eight control ports, the decoder clock enable and 417 internal ready and valid nets, 86,079 checks; build 2.0 minutes and 6.9 GB, run 2.5 minutes | `make gl-reset` |
-| Whole design at two list paths (`LIST_MAX` = 2), slow corner before placement | 2,713 ps | 320,552 cells, 45,715 flops, 12 macros, 44,572 µm², 50 minutes on a loaded machine; worst setup slack 408.2 ps (APB input to output), register to register 800.0 ps (decoder state to an LLR bank row); current RTL | `make synth-top GL_LIST_MAX=2` |
-| Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-path netlist above: 273 internal nets, 56,991 checks; build 1.5 minutes and 3.5 GB, run 1.9 minutes and 1.3 GB | `make gl-reset GL_LIST_MAX=2` |
+| Whole design at two list paths (`LIST_MAX` = 2), slow corner before placement | 2,713 ps | 320,871 cells, 45,715 flops, 12 macros, 44,612 µm², 13 minutes on a loaded machine; worst setup slack 408.2 ps (APB input to output), register to register 800.0 ps (decoder state to an LLR bank row); revision `ccc408f` (current RTL) | `make synth-top GL_LIST_MAX=2` |
+| Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-path netlist above: 273 internal nets, 56,991 checks; build 32 s and 3.5 GB, run 49 s and 1.3 GB | `make gl-reset GL_LIST_MAX=2` |
 | Top-level test on the netlist | one top-level case bit for bit | `e2e_list1` passes on the two-path netlist of the current RTL: 26 records and 10 releases, 192 checks, ending at cycle 70,316 as in the RTL; build 86 minutes at 6.2 GB peak, run 60 s; `wake_modes` (356 checks, 75 s) and `registers` (1,461 checks, 6 s) pass on it too; sequential cells from cycle models that `make gl-cells` checks against the library's models | `make gl-top GL_LIST_MAX=2` |
 
 The decoder figures are bit-exact against the reference model at every list
@@ -180,11 +180,10 @@ confidence bounds, in `doc/statistics.rst` and the synthesis figures in
 | Puncturing, shortening and the pre-frozen set checked against a second reading only | py3gpp 0.6.0 implements only the repetition case. `make test-model-polar` compares the model on all 589 legal codes with a separate reference written from TS 38.212 sections 5.3.1 and 5.4.1, and `make test-rate_recover` compares the RTL with the model on the same codes. Both readings come from the same text and share the reliability sequence and input interleaver of py3gpp, and no outside implementation of puncturing or shortening has been run against them. |
 | Platform register-file stubs disagree with their LEF | The Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins. The models in `rtl/macros` follow the LEF and Liberty, and they model a same-cycle read and write of one row as returning the old word. If you use a real macro, you must check it for this. |
 | Reset paths not timed in the whole design | Before placement the synchronized reset is one unbuffered net, and the timing step of `make synth` therefore sets the paths of the synchronizer false. The unit layouts time recovery and removal from the reset port of the unit and meet both at both corners. However, the synchronizer, its buffer tree and the decoder clock gate sit in `plw_top`, which is not laid out whole. The path from the synchronizer to the enable of the clock gate is therefore not timed. |
-| Unit synthesis figures predate several RTL changes | The whole-design figures of `make synth-top` are on the current RTL. The unit rows of `make synth` come from older RTL, before the abort of the decoder was keyed to the bank of the command, before the valids of the decoder leaf and the sorter got their reset and the ready of the extractor got its valid qualifier, before the register block read `AXI_ERROR.HALTED` as cleared right after the clear and refused list sizes above `LIST_MAX`, before the unit readies took their reset term from state and the decoder clock enable of the report writer lost its reset term to the clock gate wrapper, and before the abort fixes of the skip controller. |
 | Top-level test on the netlist only at two list paths | `make gl-top` has passed on the two-path netlist (`GL_LIST_MAX=2`), not on the full-size netlist, which has about twice the cells and was not tried. Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing, and Icarus cannot compile the testbench. The run takes the library's models of the combinational cells and cycle models of the three sequential cells, because Verilator turns the timing-check notifier of every library flop into an event trigger and the run with them had not ended after 100 minutes. `make gl-cells` compares the cycle models with the library's models, and unknown values are checked only by `make gl-reset`. The netlist was run with the testbench of the revision before the new interface cases, whose APB driver did not yet fail a transfer with wait states. |
 | Units without a finished layout | `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_descramble` and the decoder's path module (`plw_list_dec_paths`, laid out at two paths) have no finished layout on the current RTL, and their best figures are the unit synthesis rows in `doc/synthesis.rst`. A unit layout took 16 minutes to 3 hours here with two or three threads and up to three layouts at a time, about two thirds of it in the detailed router. The descrambler at the 40 % utilization of the other units stopped in global routing with congestion too high, because without hold buffers its 790 port bits sit on a 987 µm² die, so `make pnr` lays it out at 20 %. |
 | Rate recovery layout failed once | The first layout of `plw_rate_recover` failed in clock tree synthesis after 4,004 s. Hold repair found 9,242 failing endpoints, the worst at −190.4 ps on the outputs `ctx_info_o`, which come straight from flops, inserted 1,426 hold buffers, stopped at −143.1 ps, and detailed placement then failed (DPL-0036). The unit's clock tree, with its three register-file macros, spans 85 ps at the fast corner and 128 ps at the slow corner, and repair captures outputs at the slow corner's longest latency and launches them at the fast corner's shortest. No second attempt has run, and the best figure is the unit synthesis row. |
-| Decoder laid out only in part | The whole decoder at two list paths (94,582 cells) would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine, so it is laid out as its submodules. The walker, the leaf and the partial sums meet every check. The f and g unit has no flop and misses WC setup by 126.8 ps in two attempts, because its paths get only the 20 % of the cycle that the port budgets leave; in the decoder it lies on a register-to-register path with 475.7 ps of slack in `make synth`. The LLR bank misses WC setup by 8.9 ps in its first attempt, on the same kind of path from an input port to an output port (`read_stage_i[3]` to `read_data_a_o[55]`, its read multiplexer). The path module has no finished layout, and the glue of `plw_list_dec` is timed only by `make synth`. |
+| Decoder laid out only in part | The whole decoder at two list paths (94,582 cells) would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine, so it is laid out as its submodules. The walker, the leaf and the partial sums meet every check. The f and g unit has no flop and misses WC setup by 126.8 ps in two attempts, because its paths get only the 20 % of the cycle that the port budgets leave; in the decoder it lies on register-to-register paths, the narrowest of which has 422.9 ps of slack in `make synth`. The LLR bank misses WC setup by 8.9 ps in its first attempt, on the same kind of path from an input port to an output port (`read_stage_i[3]` to `read_data_a_o[55]`, its read multiplexer). The path module has no finished layout, and the glue of `plw_list_dec` is timed only by `make synth`. |
 | Decoder clock tree not measured | The decoder clock gate sits in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks is not measured. |
 | Some register header fields checked against the specification only | The model holds no field layout for `AXI_ERROR`, for the two fields of `CLK_CTRL` or for the widths of the `CFG_ERROR` fields. `make test-model` therefore takes those from the register table of the interface specification, and it checks against them only the writable bits of `CLK_CTRL` and the positions of the `CFG_ERROR` fields that the model holds. |
 | CI above the ten-minute and half-hour aims on two cores | Limited to two cores, with layouts and a gate-level build on the other six, `.ci/run` took 63.3 minutes (lint, test and elab 24.7, formal 8.3, mutants 29.7), within the two hours allowed on such a machine. The mutants stage is the longest, with proofs of 5 to 8 minutes for M16 and M28. |
