@@ -1529,10 +1529,11 @@ that drives it carry the same name. ``make gl-reset`` also passes on the
 fourth and fifth netlists.
 
 ``make gl-top GL_LIST_MAX=2`` passes ``e2e_list1`` on the two-path netlist of
-the current RTL, bit for bit against the model's vectors: 26 records and 10
+revision ``ccc408f`` (the current RTL), with the testbench of revision
+``d7a106a``, bit for bit against the model's vectors: 26 records and 10
 releases, 192 checks passed and 0 failed. The case ends at cycle 70,316, the
-cycle at which it ends in the RTL run. The figures are from the shared machine,
-with three layouts and the tests running beside it.
+cycle at which it ends in the RTL run. The figures are from the shared
+machine, with two layouts and a synthesis running beside it.
 
 .. list-table::
    :header-rows: 1
@@ -1540,23 +1541,24 @@ with three layouts and the tests running beside it.
    * - Step
      - Result
    * - verilation with the testbench and the cycle models
-     - 75 minutes (4,520 s), 6.0 GB allocated, 149 MB of C++ in 150 files
-   * - C++ compile at three jobs
-     - 9 minutes (518 s)
+     - 29 minutes (1,729 s), 6.0 GB allocated, 149 MB of C++ in 150 files
+   * - C++ compile at two jobs
+     - 4 minutes (254 s)
    * - whole build
-     - 86 minutes (5,139 s), 6.2 GB peak
+     - 33 minutes (2,006 s), 6.2 GB peak
    * - run of ``e2e_list1``
-     - 60 s, 18 MB peak, about 1,160 cycles per second
+     - 12 s, about 5,800 cycles per second
 
-The same model also passes ``wake_modes`` (356 checks, 75 s) and
-``registers`` (1,461 checks, 6 s) with ``GL_CASE``. A case must configure no
+The same model also passes ``wake_modes`` (356 checks, 10 s) and
+``registers`` (1,461 checks, 1 s) with ``GL_CASE``. A case must configure no
 list size above ``GL_LIST_MAX``. ``traffic`` and ``abort`` configure list sizes
 4 and 8, so at two paths their commits are refused, their waits for the first
 LLR read never end and they stop at their watchdogs. They stop the same way on
-the two-path RTL build.
+the two-path RTL build. An earlier build of the same flow, on a more loaded
+machine, took 86 minutes.
 
-Most of the verilation is one step in which Verilator ran a tight loop for
-about 45 minutes at a constant 3.1 GB. Switching off its data-flow optimizer
+Most of the verilation is one step in which Verilator runs a tight loop at a
+constant 3.1 GB (about 45 minutes in the earlier build). Switching off its data-flow optimizer
 (``-fno-dfg``) did not change that step, and it was not looked into further.
 
 Before the cycle models, two builds of earlier two-path netlists with the

@@ -160,7 +160,7 @@ wall-clock and processor time. The CI figures are in the results table below and
 | Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the netlist of the current RTL (662,657 cells and macros): the eight control ports, the decoder clock enable and 417 internal ready and valid nets, 86,079 checks; build 2.0 minutes and 6.9 GB, run 2.5 minutes | `make gl-reset` |
 | Whole design at two list paths (`LIST_MAX` = 2), slow corner before placement | 2,713 ps | 320,871 cells, 45,715 flops, 12 macros, 44,612 µm², 13 minutes on a loaded machine; worst setup slack 408.2 ps (APB input to output), register to register 800.0 ps (decoder state to an LLR bank row); revision `ccc408f` (current RTL) | `make synth-top GL_LIST_MAX=2` |
 | Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-path netlist above: 273 internal nets, 56,991 checks; build 32 s and 3.5 GB, run 49 s and 1.3 GB | `make gl-reset GL_LIST_MAX=2` |
-| Top-level test on the netlist | one top-level case bit for bit | `e2e_list1` passes on the two-path netlist of the current RTL: 26 records and 10 releases, 192 checks, ending at cycle 70,316 as in the RTL; build 86 minutes at 6.2 GB peak, run 60 s; `wake_modes` (356 checks, 75 s) and `registers` (1,461 checks, 6 s) pass on it too; sequential cells from cycle models that `make gl-cells` checks against the library's models | `make gl-top GL_LIST_MAX=2` |
+| Top-level test on the netlist | one top-level case bit for bit | `e2e_list1` passes on the two-path netlist of revision `ccc408f` (current RTL) with the current testbench: 26 records and 10 releases, 192 checks, ending at cycle 70,316 as in the RTL; build 33 minutes at 6.2 GB peak, run 12 s; `wake_modes` (356 checks, 10 s) and `registers` (1,461 checks, 1 s) pass on it too; sequential cells from cycle models that `make gl-cells` checks against the library's models | `make gl-top GL_LIST_MAX=2` |
 
 The decoder figures are bit-exact against the reference model at every list
 size. You will find the statistical figures, with their methods and
@@ -180,7 +180,7 @@ confidence bounds, in `doc/statistics.rst` and the synthesis figures in
 | Puncturing, shortening and the pre-frozen set checked against a second reading only | py3gpp 0.6.0 implements only the repetition case. `make test-model-polar` compares the model on all 589 legal codes with a separate reference written from TS 38.212 sections 5.3.1 and 5.4.1, and `make test-rate_recover` compares the RTL with the model on the same codes. Both readings come from the same text and share the reliability sequence and input interleaver of py3gpp, and no outside implementation of puncturing or shortening has been run against them. |
 | Platform register-file stubs disagree with their LEF | The Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins. The models in `rtl/macros` follow the LEF and Liberty, and they model a same-cycle read and write of one row as returning the old word. If you use a real macro, you must check it for this. |
 | Reset paths not timed in the whole design | Before placement the synchronized reset is one unbuffered net, and the timing step of `make synth` therefore sets the paths of the synchronizer false. The unit layouts time recovery and removal from the reset port of the unit and meet both at both corners. However, the synchronizer, its buffer tree and the decoder clock gate sit in `plw_top`, which is not laid out whole. The path from the synchronizer to the enable of the clock gate is therefore not timed. |
-| Top-level test on the netlist only at two list paths | `make gl-top` has passed on the two-path netlist (`GL_LIST_MAX=2`), not on the full-size netlist, which has about twice the cells and was not tried. Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing, and Icarus cannot compile the testbench. The run takes the library's models of the combinational cells and cycle models of the three sequential cells, because Verilator turns the timing-check notifier of every library flop into an event trigger and the run with them had not ended after 100 minutes. `make gl-cells` compares the cycle models with the library's models, and unknown values are checked only by `make gl-reset`. The netlist was run with the testbench of the revision before the new interface cases, whose APB driver did not yet fail a transfer with wait states. |
+| Top-level test on the netlist only at two list paths | `make gl-top` has passed on the two-path netlist (`GL_LIST_MAX=2`), not on the full-size netlist, which has about twice the cells and was not tried. Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing, and Icarus cannot compile the testbench. The run takes the library's models of the combinational cells and cycle models of the three sequential cells, because Verilator turns the timing-check notifier of every library flop into an event trigger and the run with them had not ended after 100 minutes. `make gl-cells` compares the cycle models with the library's models, and unknown values are checked only by `make gl-reset`. |
 | Units without a finished layout | `plw_cand_gen`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_descramble` and the decoder's path module (`plw_list_dec_paths`, laid out at two paths) have no finished layout on the current RTL, and their best figures are the unit synthesis rows in `doc/synthesis.rst`. A unit layout took 16 minutes to 3 hours here with two or three threads and up to three layouts at a time, about two thirds of it in the detailed router. The descrambler at the 40 % utilization of the other units stopped in global routing with congestion too high, because without hold buffers its 790 port bits sit on a 987 µm² die, so `make pnr` lays it out at 20 %. |
 | Rate recovery layout failed once | The first layout of `plw_rate_recover` failed in clock tree synthesis after 4,004 s. Hold repair found 9,242 failing endpoints, the worst at −190.4 ps on the outputs `ctx_info_o`, which come straight from flops, inserted 1,426 hold buffers, stopped at −143.1 ps, and detailed placement then failed (DPL-0036). The unit's clock tree, with its three register-file macros, spans 85 ps at the fast corner and 128 ps at the slow corner, and repair captures outputs at the slow corner's longest latency and launches them at the fast corner's shortest. No second attempt has run, and the best figure is the unit synthesis row. |
 | Decoder laid out only in part | The whole decoder at two list paths (94,582 cells) would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine, so it is laid out as its submodules. The walker, the leaf and the partial sums meet every check. The f and g unit has no flop and misses WC setup by 126.8 ps in two attempts, because its paths get only the 20 % of the cycle that the port budgets leave; in the decoder it lies on register-to-register paths, the narrowest of which has 422.9 ps of slack in `make synth`. The LLR bank misses WC setup by 8.9 ps in its first attempt, on the same kind of path from an input port to an output port (`read_stage_i[3]` to `read_data_a_o[55]`, its read multiplexer). The path module has no finished layout, and the glue of `plw_list_dec` is timed only by `make synth`. |
