@@ -723,11 +723,15 @@ peak of any flow step (always the detailed router), and run time is that of
 the flow with three threads, two layouts at a time, and tests and other builds
 running on the same machine.
 
-The first three rows come from an earlier run, on RTL that differs from the
-current RTL only in the skip controller. Their routed timing used the range
-of the repair step at both corners (see Flow settings), which is pessimistic
-for every check. The other rows are on the current RTL and time each corner
-with the latency of that corner.
+The row of ``plw_report_wr`` is on revision ``09b6a20`` (the current RTL),
+repaired in the two steps of Flow settings, setup at the slow corner's span
+and hold at reference pins. The other rows were repaired with one latency
+range for both corners, the slow corner's span as the maximum and the fast
+corner's as the minimum. The rows of ``plw_crc_check`` and ``plw_pm_sort``
+come from an earlier run, on RTL that differs from the current RTL only in the
+skip controller, and their routed timing also used that range at both corners,
+which is pessimistic for every check. The other rows are on the current RTL
+and time each corner with the latency of that corner.
 
 .. list-table::
    :header-rows: 1
@@ -749,21 +753,21 @@ with the latency of that corner.
      - Memory (GB)
      - Run time
    * - ``plw_report_wr``
-     - 20,429
-     - 2,318
-     - 54 %
-     - 61
-     - 23.4
-     - 19.3
+     - 19,563
+     - 2,255
+     - 52 %
+     - 5,632
+     - 110.4
+     - 79.4
      - 0.0
-     - 223.3
-     - 13.1
+     - 317.4
+     - 13.5
      - 0.0
      - 0
      - 0
-     - 63.8
-     - 6.1
-     - 0:45
+     - 64.1
+     - 5.1
+     - 0:22
    * - ``plw_crc_check``
      - 25,060
      - 3,026
@@ -944,14 +948,30 @@ Timed with the wider range of the repair step, the layout of
 −28.9 ps of hold slack at the fast corner, and timed with the latency of each
 corner the same layout meets both with 62.7 and 22.0 ps.
 
-Timing the ports against the port clock removed almost all hold buffers.
-``plw_report_wr`` needed 61 instead of 10,022, ``plw_crc_check`` 245 instead
-of 4,854 and ``plw_pm_sort`` 197 instead of 1,236. The worst hold path of
-each unit is now a flop that drives an output port, which is captured at the
-late edge of the span (``axi_req_o[65]`` of ``plw_report_wr`` at 13.1 ps,
-``result_o[7]`` of ``plw_crc_check`` at 17.5 ps and ``metric_o[23]`` of
-``plw_pm_sort`` at 12.0 ps). The worst setup path of ``plw_report_wr`` is
-the recovery check from ``rst_ni`` to ``resp_ptr_q[21]`` (23.4 ps).
+Timing the ports against the port clock removed almost all hold buffers of
+the one-range repair. ``plw_report_wr`` needed 61 instead of 10,022,
+``plw_crc_check`` 245 instead of 4,854 and ``plw_pm_sort`` 197 instead of
+1,236. The worst hold path of each of those layouts was a flop that drives an
+output port, captured at the late edge of the span (``axi_req_o[65]`` of
+``plw_report_wr`` at 13.1 ps, ``result_o[7]`` of ``plw_crc_check`` at 17.5 ps
+and ``metric_o[23]`` of ``plw_pm_sort`` at 12.0 ps).
+
+With the two-step repair, ``plw_report_wr`` gets 5,632 hold buffers, of which
+5,624 are inserted after clock tree synthesis, and 19,563 cells in all against
+20,429 in its earlier layout. At that step 2,263 endpoints fail hold in the
+repair's view, worst −41.4 ps at the fast corner. The timing of each corner
+with its own span, as the routed timing does it, gives the same worst slack
+there, and the one-range view of the same database gives −86.7 ps at the fast
+corner and −107.0 ps at the slow one. Most of these endpoints are bits of the
+record buffer ``entry_record_q`` behind ``rec_i``, whose flops lie up to 24 ps
+later on the tree than the flop of the shortest delay, with the 50 ps
+uncertainty on top. Why the earlier layout needed only 61 hold buffers for
+the same unit is not known, because its logs were not kept. The repair
+lowered the minimum delays of the outputs by 29.6 ps and those of the inputs
+by 0.0 ps. In the routed timing the worst hold path is now between two flops
+(``ring_full_q`` to ``waiting_full_q``, 13.5 ps at the fast corner), the
+outputs have at least 34.3 ps, and the worst setup path at the slow corner is
+the path from ``ring_reset_i`` to ``rec_ready_o`` (110.4 ps).
 
 The detailed route of ``plw_crc_check`` was stopped by the kernel's
 out-of-memory killer at 90 % of its first iteration, while a gate-level build
