@@ -158,6 +158,20 @@ the known-issues list of the README.
      - the abort carries a tag and acts only on that command while its summary
        is not yet made
      - ``make test-top-abort`` (abort of a built list, abort in the middle of a decode, abort of an absent tag); passes
+   * - R21
+     - Timing repair of the unit layouts gave the port clock one latency
+       range for both corners, so a hold check ran between the fast corner's
+       shortest and the slow corner's longest insertion delay; the first
+       layout of ``plw_rate_recover`` needed about 190 ps of hold delay on
+       every flop-driven output (−190.4 ps on ``ctx_info_o``) and failed in
+       detailed placement (DPL-0036)
+     - medium
+     - setup is repaired with the slow corner's span, hold with the minimum
+       port delays at clock pins of the tree, whose delay follows each
+       corner, lowered so that repair never sees more slack than the routed
+       timing of either corner
+     - ``make pnr UNIT=plw_report_wr`` (meets every check with the new
+       repair); passes
    * - R22
      - The occasion queue could overflow while a full decision queue held the
        block, and no rule said what a refused push leaves behind or whether
