@@ -1753,11 +1753,15 @@ of the stage in its cache. Because the top-level cases and the random seeds
 are short runs of one binary that write their vectors in 1 to 15 seconds
 each, they were left as they are.
 
-Both aims are still missed on two cores. The first stage is above ten minutes,
-and the whole run is above half an hour, with the mutants as the longest stage.
-Two rows of the mutant table are proofs that run for 5 to 8 minutes each (M16
-and M28), and a decoder proof of ``make formal`` runs for 4 minutes with
-``smtbmc yices``.
+The latest run, of revision ``477d521`` on a clean clone with an empty
+``HOME``, limited to two cores while two layouts and a synthesis ran on the
+other six, passed with 7,661,175 checks passed and 0 failed in 22.9 minutes
+(1,363 s for the stages, 44 minutes of processor time). The stages took 586 s
+for lint, tests and elaboration, 1 s for coverage, 156 s for formal and 617 s
+for the mutants, so both aims were met in that run. The previous two-core run,
+beside three layouts and a gate-level build, took 63.3 minutes for nearly the
+same tests, with the mutants as the longest stage. On this machine the load
+beside the run therefore decides whether the aims are met.
 
 Limitations
 -----------

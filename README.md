@@ -153,7 +153,7 @@ wall-clock and processor time. The CI figures are in the results table below and
 | The sorter keeps the L best paths, proved at small L | proved with SymbiYosys | proved by k-induction for L up to 4, in sorters of two, four and eight paths; L = 8 checked in simulation | `make formal` |
 | Each decode finishes within a bound | proved with SymbiYosys | proved for all time for N = 32 to 512 and L = 1 to 8: a schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost; composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved; at N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget; for the 589 legal codes the walker is shown in simulation to issue the model's schedule, whose proved costs sum to at most 1,053 cycles at L = 8, and the worst trial measures 1,068 with CRC holds; stop bound (outcome within 16 cycles of an abort or early stop) bounded at 24 cycles | `make formal`, `make test-list_dec-codes` |
 | 30 one-line RTL faults, half in control logic | every one killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent, 2 waived (M01, M26), none surviving | `make mutants` |
-| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | limited to two cores, with layouts and a gate-level build on the other six, on a clean clone with an empty HOME: 24.7 minutes for lint, test and elab and 63.3 minutes in all (7,660,268 checks passed, 0 failed; 113 minutes of processor time), above the aim; the all-core CI run of the previous landing took 21 minutes | `.ci/run` |
+| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | limited to two cores, with two layouts and a synthesis on the other six, on a clean clone of revision `477d521` with an empty HOME: 9.8 minutes for lint, test and elab and 22.9 minutes in all (formal 2.6, mutants 10.3; 7,661,175 checks passed, 0 failed; 44 minutes of processor time) | `.ci/run` |
 | Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 659,397 cells, 80,551 flops, 12 register-file macros, 86,418 µm²; worst setup slack 408.2 ps (APB input to output), register to register 528.5 ps (decoder f or g step); revision `ccc408f` (current RTL), 27 minutes | `make synth-top` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 422.9 ps (decoder state to an LLR bank row), narrowest port path 161.7 ps (decoder, input to output); revision `ccc408f` (current RTL) | `make synth` |
 | Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder as its submodules (`doc/synthesis.rst`, Layout); `plw_report_wr` (19,563 cells, 5,632 hold buffers from the repair of each corner at its own clock tree, WC setup 110.4 ps, BC hold 13.5 ps), `plw_crc_check` (25,060 cells, 245 hold buffers, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 197 hold buffers, 726.4 and 12.0 ps), `plw_regs` (42,411 cells, 145 hold buffers, 70.6 and 12.6 ps), `plw_dci_extract` (21,607 cells, 483 hold buffers, 0.1 and 16.3 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets in two attempts; `plw_list_dec_bank` (32,831 cells, 427 hold buffers) misses WC setup by 8.9 ps on an input-to-output path in its first attempt; the first layout of `plw_rate_recover` failed in hold repair at clock tree synthesis; five units and submodules have no finished layout | `make pnr` |
@@ -186,5 +186,4 @@ confidence bounds, in `doc/statistics.rst` and the synthesis figures in
 | Decoder laid out only in part | The whole decoder at two list paths (94,582 cells) would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine, so it is laid out as its submodules. The walker, the leaf and the partial sums meet every check. The f and g unit has no flop and misses WC setup by 126.8 ps in two attempts, because its paths get only the 20 % of the cycle that the port budgets leave; in the decoder it lies on register-to-register paths, the narrowest of which has 422.9 ps of slack in `make synth`. The LLR bank misses WC setup by 8.9 ps in its first attempt, on the same kind of path from an input port to an output port (`read_stage_i[3]` to `read_data_a_o[55]`, its read multiplexer). The path module has no finished layout, and the glue of `plw_list_dec` is timed only by `make synth`. |
 | Decoder clock tree not measured | The decoder clock gate sits in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks is not measured. |
 | Some register header fields checked against the specification only | The model holds no field layout for `AXI_ERROR`, for the two fields of `CLK_CTRL` or for the widths of the `CFG_ERROR` fields. `make test-model` therefore takes those from the register table of the interface specification, and it checks against them only the writable bits of `CLK_CTRL` and the positions of the `CFG_ERROR` fields that the model holds. |
-| CI above the ten-minute and half-hour aims on two cores | Limited to two cores, with layouts and a gate-level build on the other six, `.ci/run` took 63.3 minutes (lint, test and elab 24.7, formal 8.3, mutants 29.7), within the two hours allowed on such a machine. The mutants stage is the longest, with proofs of 5 to 8 minutes for M16 and M28. |
 | Two mutant proofs rest on stated limits | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction). Without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants). |
