@@ -1,8 +1,7 @@
 # Port clock latency for unit layouts
 
-# Return the shortest and longest insertion delay of core_clock at one corner, each with
-# the clock pin that sees it
-proc plw_core_latency_pins {corner} {
+# Return the clock latency report of core_clock at one corner
+proc plw_clock_latency_report {corner} {
   # End the redirection before raising an error, or every later message is lost
   sta::redirect_string_begin
   set failed [catch {report_clock_latency -clocks core_clock -scenes $corner -digits 3} message]
@@ -10,6 +9,13 @@ proc plw_core_latency_pins {corner} {
   if {$failed} {
     error "port latency: no clock latency report at corner $corner: $message"
   }
+  return $text
+}
+
+# Return the shortest and longest insertion delay of core_clock at one corner, each with
+# the clock pin that sees it
+proc plw_core_latency_pins {corner} {
+  set text [plw_clock_latency_report $corner]
 
   # Tell the min column from the max column by where the value ends
   set shortest {}
@@ -44,13 +50,7 @@ proc plw_core_latency_pins {corner} {
 
 # Return the shortest and longest insertion delay of core_clock at one corner
 proc plw_core_latency_span {corner} {
-  # End the redirection before raising an error, or every later message is lost
-  sta::redirect_string_begin
-  set failed [catch {report_clock_latency -clocks core_clock -scenes $corner -digits 3} message]
-  set text [sta::redirect_string_end]
-  if {$failed} {
-    error "port latency: no clock latency report at corner $corner: $message"
-  }
+  set text [plw_clock_latency_report $corner]
   set shortest {}
   set longest {}
   foreach line [split $text "\n"] {

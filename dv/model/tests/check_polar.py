@@ -3,7 +3,6 @@
 
 import argparse
 import sys
-import time
 from pathlib import Path
 
 import numpy as np
@@ -15,6 +14,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 import polar_reference as ref  # noqa: E402
+from check_runner import check, expect, run  # noqa: E402
 from plw_model import polar  # noqa: E402
 
 SEED = 20260215
@@ -22,18 +22,6 @@ PAYLOADS_PER_CODE = 3
 CRC_LENGTH = 24
 LEVELS = (1, 2, 4, 8, 16)
 MODES = ("repetition", "puncturing", "shortening")
-RESULTS = {"passed": 0, "failed": 0}
-CHECKS = []
-
-
-def check(function):
-    CHECKS.append(function)
-    return function
-
-
-def expect(condition, message):
-    if not condition:
-        raise AssertionError(message)
 
 
 def block_codes():
@@ -311,23 +299,7 @@ def model_wider_e_range():
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("checks", nargs="*")
-    selected = parser.parse_args().checks
-    start = time.perf_counter()
-    for function in CHECKS:
-        if selected and function.__name__ not in selected:
-            continue
-        began = time.perf_counter()
-        try:
-            function()
-        except Exception as error:  # noqa: BLE001
-            RESULTS["failed"] += 1
-            print(f"FAIL {function.__name__}: {error}")
-        else:
-            RESULTS["passed"] += 1
-            print(f"pass {function.__name__} ({time.perf_counter() - began:.1f} s)")
-    print(f"polar checks took {time.perf_counter() - start:.1f} s")
-    print(f"{RESULTS['passed']} passed, {RESULTS['failed']} failed")
-    return 1 if RESULTS["failed"] else 0
+    return run("polar", parser.parse_args().checks)
 
 
 if __name__ == "__main__":

@@ -8,24 +8,14 @@ from pathlib import Path
 
 import numpy as np
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
+from check_runner import check, expect, run  # noqa: E402
 from plw_model import (block, candidates, config, decoder, fetch, polar, reference, scenario, scramble,  # noqa: E402
                        stimulus)
 
 SEED = 20260101
-RESULTS = {"passed": 0, "failed": 0}
-CHECKS = []
-
-
-def check(function):
-    CHECKS.append(function)
-    return function
-
-
-def expect(condition, message):
-    if not condition:
-        raise AssertionError(message)
 
 
 # Code construction
@@ -800,23 +790,7 @@ def block_random_occasions():
 
 
 def main():
-    start = time.perf_counter()
-    selected = sys.argv[1:]
-    for function in CHECKS:
-        if selected and function.__name__ not in selected:
-            continue
-        began = time.perf_counter()
-        try:
-            function()
-        except Exception as error:  # noqa: BLE001
-            RESULTS["failed"] += 1
-            print(f"FAIL {function.__name__}: {error}")
-        else:
-            RESULTS["passed"] += 1
-            print(f"pass {function.__name__} ({time.perf_counter() - began:.1f} s)")
-    print(f"model checks took {time.perf_counter() - start:.1f} s")
-    print(f"{RESULTS['passed']} passed, {RESULTS['failed']} failed")
-    return 1 if RESULTS["failed"] else 0
+    return run("model", sys.argv[1:])
 
 
 if __name__ == "__main__":
