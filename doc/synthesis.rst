@@ -730,8 +730,13 @@ range for both corners, the slow corner's span as the maximum and the fast
 corner's as the minimum. The rows of ``plw_crc_check`` and ``plw_pm_sort``
 come from an earlier run, on RTL that differs from the current RTL only in the
 skip controller, and their routed timing also used that range at both corners,
-which is pessimistic for every check. The other rows are on the current RTL
-and time each corner with the latency of that corner.
+which is pessimistic for every check. The other rows time each corner with
+the latency of that corner. Each row was measured on the revision before the
+commit that added it: ``5dd87ce`` for ``plw_crc_check`` and ``plw_pm_sort``,
+``bcc7060`` for the walker, the leaf and the partial sums of the decoder,
+``d0354bf`` for ``plw_regs``, and ``450924d`` for the LLR bank, the f and g
+unit and ``plw_dci_extract``. Since those revisions only the RTL of the skip
+controller has changed, so every row is on the current RTL of its unit.
 
 .. list-table::
    :header-rows: 1
