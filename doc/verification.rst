@@ -1458,8 +1458,10 @@ was synthesized from the RTL before the flops named below got their reset, the
 second after it (and before the abort was keyed to the bank of the command).
 The third is the two-path netlist of ``make synth-top GL_LIST_MAX=2``, checked
 with ``make gl-reset GL_LIST_MAX=2`` on the RTL with the ``LIST_MAX`` check of
-the commit. The fourth is the full-size netlist of the current RTL, and the
-fifth the two-path netlist of the current RTL.
+the commit. The fourth and fifth are the full-size and two-path netlists of
+revision ``ccc408f``, whose RTL is the current RTL. An earlier pair of
+netlists of the RTL before the abort fixes of the skip controller (662,657 and
+320,552 cells) passed with the same check counts.
 
 .. list-table::
    :header-rows: 1
@@ -1474,8 +1476,8 @@ fifth the two-path netlist of the current RTL.
      - 656,475
      - 661,427
      - 318,387
-     - 662,657
-     - 320,552
+     - 659,397
+     - 320,871
    * - internal ready and valid nets listed
      - 562
      - 418
@@ -1486,14 +1488,14 @@ fifth the two-path netlist of the current RTL.
      - 1 min 53 s to 1 min 55 s, 6.5 GiB peak
      - 1 min 48 s, 6.9 GB peak
      - 42 s, 3.5 GB peak
-     - 2 min 0 s, 6.9 GB peak
-     - 1 min 28 s, 3.5 GB peak
+     - 49 s, 6.8 GB peak
+     - 32 s, 3.5 GB peak
    * - run of about 200 cycles from X
      - 2 min 11 s to 2 min 57 s, 2.4 GiB peak
      - 2 min 3 s, 2.5 GB peak
      - 1 min 29 s, 1.3 GB peak
-     - 2 min 27 s, 2.5 GB peak
-     - 1 min 53 s, 1.3 GB peak
+     - 57 s, 2.5 GB peak
+     - 49 s, 1.3 GB peak
    * - control outputs (eight ports and the decoder clock enable)
      - 0 in reset and known after it in every cycle
      - 0 in reset and known after it in every cycle

@@ -157,7 +157,7 @@ wall-clock and processor time. The CI figures are in the results table below and
 | Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 659,397 cells, 80,551 flops, 12 register-file macros, 86,418 µm²; worst setup slack 408.2 ps (APB input to output), register to register 528.5 ps (decoder f or g step); revision `ccc408f` (current RTL), 27 minutes | `make synth-top` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 422.9 ps (decoder state to an LLR bank row), narrowest port path 161.7 ps (decoder, input to output); revision `ccc408f` (current RTL) | `make synth` |
 | Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder as its submodules (`doc/synthesis.rst`, Layout); `plw_report_wr` (19,563 cells, 5,632 hold buffers from the repair of each corner at its own clock tree, WC setup 110.4 ps, BC hold 13.5 ps), `plw_crc_check` (25,060 cells, 245 hold buffers, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 197 hold buffers, 726.4 and 12.0 ps), `plw_regs` (42,411 cells, 145 hold buffers, 70.6 and 12.6 ps), `plw_dci_extract` (21,607 cells, 483 hold buffers, 0.1 and 16.3 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets in two attempts; `plw_list_dec_bank` (32,831 cells, 427 hold buffers) misses WC setup by 8.9 ps on an input-to-output path in its first attempt; the first layout of `plw_rate_recover` failed in hold repair at clock tree synthesis; five units and submodules have no finished layout | `make pnr` |
-| Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the netlist of the current RTL (662,657 cells and macros): the eight control ports, the decoder clock enable and 417 internal ready and valid nets, 86,079 checks; build 2.0 minutes and 6.9 GB, run 2.5 minutes | `make gl-reset` |
+| Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the netlist of revision `ccc408f` (current RTL, 659,397 cells and macros): the eight control ports, the decoder clock enable and 417 internal ready and valid nets, 86,079 checks; build 49 s and 6.8 GB, run 57 s | `make gl-reset` |
 | Whole design at two list paths (`LIST_MAX` = 2), slow corner before placement | 2,713 ps | 320,871 cells, 45,715 flops, 12 macros, 44,612 µm², 13 minutes on a loaded machine; worst setup slack 408.2 ps (APB input to output), register to register 800.0 ps (decoder state to an LLR bank row); revision `ccc408f` (current RTL) | `make synth-top GL_LIST_MAX=2` |
 | Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-path netlist above: 273 internal nets, 56,991 checks; build 32 s and 3.5 GB, run 49 s and 1.3 GB | `make gl-reset GL_LIST_MAX=2` |
 | Top-level test on the netlist | one top-level case bit for bit | `e2e_list1` passes on the two-path netlist of revision `ccc408f` (current RTL) with the current testbench: 26 records and 10 releases, 192 checks, ending at cycle 70,316 as in the RTL; build 33 minutes at 6.2 GB peak, run 12 s; `wake_modes` (356 checks, 10 s) and `registers` (1,461 checks, 1 s) pass on it too; sequential cells from cycle models that `make gl-cells` checks against the library's models | `make gl-top GL_LIST_MAX=2` |
