@@ -532,7 +532,7 @@ report, one unit at a time, with the same ``syn/config.mk`` and
 ``syn/constraint.sdc`` as ``make synth``. The unit is passed to the flow as
 ``DESIGN_NAME``, which is ``plw_top`` when nothing sets it, and ``make synth``
 therefore still reads the whole design from the same file. The whole design is
-662,657 cells, and a 60,000-cell route on ASAP7 takes about 18 GB of the 24 GB
+659,397 cells, and a 60,000-cell route on ASAP7 takes about 18 GB of the 24 GB
 of the build machine and about two hours. The block is therefore laid out unit
 by unit, and the decoder as its submodules (see Decoder as submodules).
 
