@@ -1025,8 +1025,18 @@ at −143.1 ps, and detailed placement then failed to place 319 instances
 238 to 323 ps at the fast corner and 337 to 466 ps at the slow corner. Repair
 captures outputs at the slow corner's longest latency and launches them at the
 fast corner's shortest (see Flow settings), so a flop with an early clock
-needs about 190 ps of hold delay on every output bit. No second attempt has
-run.
+needs about 190 ps of hold delay on every output bit.
+
+A second layout on revision ``38bb23f`` (the current RTL) repaired hold at
+reference pins, in an earlier form of the two steps of Flow settings that
+moved the maximum port delays to the pins as well and did not yet lower the
+minimum delays. Hold repair inserted 2,792 buffers after clock tree synthesis
+(8,979 endpoints) and 46 after global routing, and placement and global
+routing finished. The detailed router then grew to 16.7 GB and was stopped by
+the kernel's out-of-memory killer after 52 minutes, in its third iteration
+with 1,871 violations left, while another layout ran beside it. This does not
+count as an attempt. The router needs the machine nearly to itself for this
+unit.
 
 ``plw_cand_gen``, ``plw_skip_ctrl``, ``plw_llr_fetch``, ``plw_descramble`` and
 ``plw_list_dec_paths`` have no finished layout on the current RTL. Their best
