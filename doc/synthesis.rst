@@ -723,8 +723,9 @@ peak of any flow step (always the detailed router), and run time is that of
 the flow with three threads, two layouts at a time, and tests and other builds
 running on the same machine.
 
-The row of ``plw_report_wr`` is on revision ``09b6a20`` (the current RTL),
-repaired in the two steps of Flow settings, setup at the slow corner's span
+The rows of ``plw_report_wr`` and ``plw_descramble`` are on revisions
+``09b6a20`` and ``477d521`` (the current RTL), repaired in the two steps of
+Flow settings, setup at the slow corner's span
 and hold at reference pins. The other rows were repaired with one latency
 range for both corners, the slow corner's span as the maximum and the fast
 corner's as the minimum. The rows of ``plw_crc_check`` and ``plw_pm_sort``
@@ -773,6 +774,22 @@ controller has changed, so every row is on the current RTL of its unit.
      - 64.1
      - 5.1
      - 0:22
+   * - ``plw_descramble``
+     - 5,932
+     - 607
+     - 35 %
+     - 211
+     - 181.0
+     - 80.6
+     - 0.0
+     - 346.6
+     - 17.5
+     - 0.0
+     - 0
+     - 0
+     - 67.7
+     - 2.4
+     - 0:06
    * - ``plw_crc_check``
      - 25,060
      - 3,026
@@ -985,17 +1002,18 @@ global route. Its run time in the table covers only that second run. The
 flow's steps add up to 6,708 s (1:52), and the stopped route had run for 31
 minutes before it.
 
-``plw_descramble`` has no layout on the current RTL. Its first layout, at the
-40 % utilization of the other units, stopped in global routing with
-congestion too high (GRT-0232). Without the thousands of hold buffers of its
-earlier layouts the unit is about 2,200 cells with 790 port bits, on a die
-of 987 µm². ``make pnr`` therefore lays it out at 20 % utilization
-(``PNR_PARAMS_plw_descramble``). A layout at 20 % was stopped in detailed
-routing, after three iterations that left 2,208, 701 and 772 violations, and
-it does not count as an attempt. A second layout at 20 % was stopped by the
-kernel's out-of-memory killer after 1 h 42 min of detailed routing, with two
-other layouts and a gate-level build beside it, and it does not count as an
-attempt either. No layout at 20 % has run to its end.
+``plw_descramble``, on revision ``477d521`` (the current RTL) with the
+two-step repair, meets every check in 6 minutes, laid out for 20 % core
+utilization (``PNR_PARAMS_plw_descramble``), which buffering raised to 35 %: 5,932 cells, 211 hold
+buffers, 181.0 ps of setup slack at the slow corner and 17.5 ps of hold slack
+at the fast corner, on a path between two flops of its Gold sequence
+(``x1_q``). Its first layout, at the 40 % utilization of the other units,
+stopped in global routing with congestion too high (GRT-0232), because the
+unit is about 2,200 cells with 790 port bits. Two earlier layouts at 20 %,
+repaired with one latency range for both corners, did not reach their end: the
+first was stopped in detailed routing with 772 violations left, and the
+second was stopped by the kernel's out-of-memory killer after 1 h 42 min of
+detailed routing beside two other layouts and a gate-level build.
 
 The first layout of ``plw_dci_extract``, at 40 % utilization, stopped after
 4,058 s in the incremental global route that follows timing repair, with
