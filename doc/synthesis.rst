@@ -723,9 +723,9 @@ peak of any flow step (always the detailed router), and run time is that of
 the flow with three threads, two layouts at a time, and tests and other builds
 running on the same machine.
 
-The rows of ``plw_report_wr`` and ``plw_descramble`` are on revisions
-``09b6a20`` and ``477d521`` (the current RTL), repaired in the two steps of
-Flow settings, setup at the slow corner's span
+The rows of ``plw_report_wr``, ``plw_descramble`` and ``plw_cand_gen`` are on
+revisions ``09b6a20``, ``477d521`` and ``8deed04`` (the current RTL), repaired
+in the two steps of Flow settings, setup at the slow corner's span
 and hold at reference pins. The other rows were repaired with one latency
 range for both corners, the slow corner's span as the maximum and the fast
 corner's as the minimum. The rows of ``plw_crc_check`` and ``plw_pm_sort``
@@ -790,6 +790,22 @@ controller has changed, so every row is on the current RTL of its unit.
      - 67.7
      - 2.4
      - 0:06
+   * - ``plw_cand_gen``
+     - 58,258
+     - 7,052
+     - 50 %
+     - 1,774
+     - 112.0
+     - 76.5
+     - 0.0
+     - 314.4
+     - 13.9
+     - 0.0
+     - 0
+     - 0
+     - 79.6
+     - 14.2
+     - 1:07
    * - ``plw_crc_check``
      - 25,060
      - 3,026
@@ -978,22 +994,39 @@ output port, captured at the late edge of the span (``axi_req_o[65]`` of
 ``plw_report_wr`` at 13.1 ps, ``result_o[7]`` of ``plw_crc_check`` at 17.5 ps
 and ``metric_o[23]`` of ``plw_pm_sort`` at 12.0 ps).
 
-With the two-step repair, ``plw_report_wr`` gets 5,632 hold buffers, of which
-5,624 are inserted after clock tree synthesis, and 19,563 cells in all against
-20,429 in its earlier layout. At that step 2,263 endpoints fail hold in the
-repair's view, worst −41.4 ps at the fast corner. The timing of each corner
-with its own span, as the routed timing does it, gives the same worst slack
-there, and the one-range view of the same database gives −86.7 ps at the fast
-corner and −107.0 ps at the slow one. Most of these endpoints are bits of the
-record buffer ``entry_record_q`` behind ``rec_i``, whose flops lie up to 24 ps
-later on the tree than the flop of the shortest delay, with the 50 ps
-uncertainty on top. Why the earlier layout needed only 61 hold buffers for
-the same unit is not known, because its logs were not kept. The repair
-lowered the minimum delays of the outputs by 29.6 ps and those of the inputs
-by 0.0 ps. In the routed timing the worst hold path is now between two flops
-(``ring_full_q`` to ``waiting_full_q``, 13.5 ps at the fast corner), the
-outputs have at least 34.3 ps, and the worst setup path at the slow corner is
-the path from ``ring_reset_i`` to ``rec_ready_o`` (110.4 ps).
+Note that the hold-buffer column counts the insertions that the flow's repair
+reports (RSZ-0032), and an insertion can be a chain of several buffers. The
+cells that hold repair added, read from the detailed placement before and
+after each repair step, were 5,632 for ``plw_report_wr``, 2,548 for
+``plw_descramble`` (211 insertions) and 17,252 for ``plw_cand_gen`` (1,774
+insertions). The logs of the earlier layouts were not kept, so their cells
+per insertion are not known.
+
+With the two-step repair, ``plw_report_wr`` has 19,563 cells in all, against
+20,429 with 61 insertions in its earlier layout. At clock tree synthesis 2,263
+endpoints fail hold in the repair's view, worst −41.4 ps at the fast corner.
+The timing of each corner with its own span, as the routed timing does it,
+gives the same worst slack there, and the one-range view of the same database
+gives −86.7 ps at the fast corner and −107.0 ps at the slow one. Most of these
+endpoints are bits of the record buffer ``entry_record_q`` behind ``rec_i``,
+whose flops lie up to 24 ps later on the tree than the flop of the shortest
+delay, with the 50 ps uncertainty on top. The repair lowered the minimum
+delays of the outputs by 29.6 ps and those of the inputs by 0.0 ps. In the
+routed timing the worst hold path is now between two flops (``ring_full_q``
+to ``waiting_full_q``, 13.5 ps at the fast corner), the outputs have at least
+34.3 ps, and the worst setup path at the slow corner is the path from
+``ring_reset_i`` to ``rec_ready_o`` (110.4 ps).
+
+``plw_cand_gen`` meets every check in 1:07, with 58,258 cells against the
+40,568 instances of the flow's synthesis. Its outputs ``occ_o`` need most of
+the hold delay. The repair lowered their minimum delays by 51.8 ps after clock
+tree synthesis and by 42.3 ps after global routing, because the slow corner's
+span is 65 ps wide there, and after clock tree synthesis it stopped with
+−66.9 ps left (RSZ-0064), which the repair after global routing closed. The
+worst hold path of the routed layout is between two flops of its CCE step
+(``side_q`` to ``side_o``, 13.9 ps at the fast corner), and the worst setup
+path is from ``cfg_i[464]`` to ``occ_o[470]`` (112.0 ps). Its detailed router
+peaked at 14.2 GB.
 
 The detailed route of ``plw_crc_check`` was stopped by the kernel's
 out-of-memory killer at 90 % of its first iteration, while a gate-level build
