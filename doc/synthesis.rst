@@ -1020,8 +1020,8 @@ to ``waiting_full_q``, 13.5 ps at the fast corner), the outputs have at least
 ``plw_cand_gen`` meets every check in 1:07, with 58,258 cells against the
 40,568 instances of the flow's synthesis. Its outputs ``occ_o`` need most of
 the hold delay. The repair lowered their minimum delays by 51.8 ps after clock
-tree synthesis and by 42.3 ps after global routing, because the slow corner's
-span is 65 ps wide there, and after clock tree synthesis it stopped with
+tree synthesis and by 42.3 ps after global routing, where the slow corner's
+span in the routed timing is 65 ps wide. After clock tree synthesis it stopped with
 −66.9 ps left (RSZ-0064), which the repair after global routing closed. The
 worst hold path of the routed layout is between two flops of its CCE step
 (``side_q`` to ``side_o``, 13.9 ps at the fast corner), and the worst setup
