@@ -1760,7 +1760,9 @@ The latest run, of revision ``477d521`` on a clean clone with an empty
 other six, passed with 7,661,175 checks passed and 0 failed in 22.9 minutes
 (1,363 s for the stages, 44 minutes of processor time). The stages took 586 s
 for lint, tests and elaboration, 1 s for coverage, 156 s for formal and 617 s
-for the mutants, so both aims were met in that run. The previous two-core run,
+for the mutants, so both aims were met in that run. A last run, of revision
+``26dc071`` beside two layouts, passed the same 7,661,175 checks in 23.4
+minutes (576 s, 1 s, 184 s and 627 s for the four stages). The previous two-core run,
 beside three layouts and a gate-level build, took 63.3 minutes for nearly the
 same tests, with the mutants as the longest stage. On this machine the load
 beside the run therefore decides whether the aims are met.

@@ -153,7 +153,7 @@ wall-clock and processor time. The CI figures are in the results table below and
 | The sorter keeps the L best paths, proved at small L | proved with SymbiYosys | proved by k-induction for L up to 4, in sorters of two, four and eight paths; L = 8 checked in simulation | `make formal` |
 | Each decode finishes within a bound | proved with SymbiYosys | proved for all time for N = 32 to 512 and L = 1 to 8: a schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost; composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved; at N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget; for the 589 legal codes the walker is shown in simulation to issue the model's schedule, whose proved costs sum to at most 1,053 cycles at L = 8, and the worst trial measures 1,068 with CRC holds; stop bound (outcome within 16 cycles of an abort or early stop) bounded at 24 cycles | `make formal`, `make test-list_dec-codes` |
 | 30 one-line RTL faults, half in control logic | every one killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent, 2 waived (M01, M26), none surviving | `make mutants` |
-| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | limited to two cores, with two layouts and a synthesis on the other six, on a clean clone of revision `477d521` with an empty HOME: 9.8 minutes for lint, test and elab and 22.9 minutes in all (formal 2.6, mutants 10.3; 7,661,175 checks passed, 0 failed; 44 minutes of processor time) | `.ci/run` |
+| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | limited to two cores, with two layouts on the other six, on a clean clone of revision `26dc071` with an empty HOME: 9.6 minutes for lint, test and elab and 23.4 minutes in all (formal 3.1, mutants 10.5; 7,661,175 checks passed, 0 failed; 46 minutes of processor time) | `.ci/run` |
 | Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 659,397 cells, 80,551 flops, 12 register-file macros, 86,418 µm²; worst setup slack 408.2 ps (APB input to output), register to register 528.5 ps (decoder f or g step); revision `ccc408f` (current RTL), 27 minutes | `make synth-top` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 422.9 ps (decoder state to an LLR bank row), narrowest port path 161.7 ps (decoder, input to output); revision `ccc408f` (current RTL) | `make synth` |
 | Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder as its submodules (`doc/synthesis.rst`, Layout, which names the revision of each row); `plw_report_wr` (19,563 cells, WC setup 110.4 ps, BC hold 13.5 ps), `plw_descramble` (5,932 cells, 181.0 and 17.5 ps) and `plw_cand_gen` (58,258 cells, 112.0 and 13.9 ps), with hold repaired at each corner's own clock tree, and `plw_crc_check` (25,060 cells, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 726.4 and 12.0 ps), `plw_regs` (42,411 cells, 70.6 and 12.6 ps), `plw_dci_extract` (21,607 cells, 0.1 and 16.3 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets in two attempts; `plw_list_dec_bank` (32,831 cells) misses WC setup by 8.9 ps on an input-to-output path in its first attempt; the first layout of `plw_rate_recover` failed in hold repair at clock tree synthesis; three units and submodules have no finished layout | `make pnr` |
