@@ -723,9 +723,9 @@ peak of any flow step (always the detailed router), and run time is that of
 the flow with three threads, two layouts at a time, and tests and other builds
 running on the same machine.
 
-The rows of ``plw_report_wr``, ``plw_descramble`` and ``plw_cand_gen`` are on
-revisions ``09b6a20``, ``477d521`` and ``8deed04`` (the current RTL), repaired
-in the two steps of Flow settings, setup at the slow corner's span
+The rows of ``plw_report_wr``, ``plw_descramble``, ``plw_cand_gen`` and
+``plw_llr_fetch`` are on revisions ``09b6a20``, ``275319a``, ``8deed04`` and
+``275319a`` (the current RTL), repaired in the two steps of Flow settings, setup at the slow corner's span
 and hold at reference pins. The other rows were repaired with one latency
 range for both corners, the slow corner's span as the maximum and the fast
 corner's as the minimum. The rows of ``plw_crc_check`` and ``plw_pm_sort``
@@ -806,6 +806,22 @@ controller has changed, so every row is on the current RTL of its unit.
      - 79.6
      - 14.2
      - 1:07
+   * - ``plw_llr_fetch``
+     - 36,439
+     - 4,180
+     - 48 %
+     - 5,043
+     - 771.0
+     - 85.5
+     - 0.0
+     - 1202.0
+     - 14.6
+     - 0.0
+     - 0
+     - 0
+     - 84.2
+     - 9.8
+     - 0:48
    * - ``plw_crc_check``
      - 25,060
      - 3,026
@@ -955,7 +971,7 @@ No unit here has a macro. All units but ``plw_list_dec_bank`` and
 ``plw_list_dec_fg`` meet all checks at both corners. All nets are routed, the
 router reports no DRC violation, and no setup or hold slack is negative, with
 recovery and removal of ``rst_ni`` included. The port clock latency spans 34
-to 131 ps at the fast corner and 65 to 229 ps at the slow corner across these
+to 163 ps at the fast corner and 65 to 280 ps at the slow corner across these
 units.
 
 ``plw_list_dec_fg`` misses setup at the slow corner by 126.8 ps, from
@@ -998,8 +1014,8 @@ Note that the hold-buffer column counts the insertions that the flow's repair
 reports (RSZ-0032), and an insertion can be a chain of several buffers. The
 cells that hold repair added, read from the detailed placement before and
 after each repair step, were 5,632 for ``plw_report_wr``, 2,548 for
-``plw_descramble`` (211 insertions) and 17,252 for ``plw_cand_gen`` (1,774
-insertions). The logs of the earlier layouts were not kept, so their cells
+``plw_descramble`` (211 insertions), 17,252 for ``plw_cand_gen`` (1,774
+insertions) and 7,302 for ``plw_llr_fetch`` (5,043 insertions). The logs of the earlier layouts were not kept, so their cells
 per insertion are not known.
 
 With the two-step repair, ``plw_report_wr`` has 19,563 cells in all, against
@@ -1016,6 +1032,11 @@ routed timing the worst hold path is now between two flops (``ring_full_q``
 to ``waiting_full_q``, 13.5 ps at the fast corner), the outputs have at least
 34.3 ps, and the worst setup path at the slow corner is the path from
 ``ring_reset_i`` to ``rec_ready_o`` (110.4 ps).
+
+``plw_llr_fetch`` meets every check in 0:48 with 36,439 cells. Its worst hold
+path runs between two flops, from the map stage to the walker
+(``u_map/map_trial_o`` to ``u_walk/row_base_q``, 14.6 ps at the fast corner),
+and its outputs have at least 40.9 ps.
 
 ``plw_cand_gen`` meets every check in 1:07, with 58,258 cells against the
 40,568 instances of the flow's synthesis. Its outputs ``occ_o`` need most of
@@ -1035,7 +1056,7 @@ global route. Its run time in the table covers only that second run. The
 flow's steps add up to 6,708 s (1:52), and the stopped route had run for 31
 minutes before it.
 
-``plw_descramble``, on revision ``477d521`` (the current RTL) with the
+``plw_descramble``, on revision ``275319a`` (the current RTL) with the
 two-step repair, meets every check in 6 minutes, laid out for 20 % core
 utilization (``PNR_PARAMS_plw_descramble``), which buffering raised to 35 %: 5,932 cells, 211 hold
 buffers, 181.0 ps of setup slack at the slow corner and 17.5 ps of hold slack
@@ -1089,9 +1110,9 @@ with 1,871 violations left, while another layout ran beside it. This does not
 count as an attempt. The router needs the machine nearly to itself for this
 unit.
 
-``plw_cand_gen``, ``plw_skip_ctrl``, ``plw_llr_fetch``, ``plw_descramble`` and
-``plw_list_dec_paths`` have no finished layout on the current RTL. Their best
-figures are the unit synthesis rows above.
+``plw_skip_ctrl``, ``plw_rate_recover`` and ``plw_list_dec_paths`` have no
+finished layout on the current RTL. Their best figures are the unit synthesis
+rows above.
 
 Where the run time goes
 ~~~~~~~~~~~~~~~~~~~~~~~
