@@ -982,15 +982,24 @@ the tenth of a picosecond, so the miss stands after two attempts. In the
 decoder the same logic lies on register-to-register paths, the narrowest of
 which has 422.9 ps of slack in ``make synth``.
 
-``plw_list_dec_bank`` misses setup at the slow corner by 8.9 ps (108.4 ps
-total) on its read multiplexer, from ``read_stage_i[3]`` to
-``read_data_a_o[55]``. This is also a path from an input port to an output
-port, which gets the 20 % of the cycle that the two 40 % port budgets leave,
-and the hold buffers that the same input needs for its flops lie on it. This
-is its first attempt. The layout was stopped in detailed routing when an
-earlier session ended (37 minutes into the route) and was run again from the
-global route, so its run time covers only that second run. The flow's steps
-add up to 10,746 s (2:59).
+``plw_list_dec_bank`` misses setup at the slow corner in two attempts. Its
+first attempt, in the table, misses by 8.9 ps (108.4 ps total) on its read
+multiplexer, from ``read_stage_i[3]`` to ``read_data_a_o[55]``. This is a path
+from an input port to an output port, which gets the 20 % of the cycle that
+the two 40 % port budgets leave, less the span of the unit's tree and the
+uncertainty. That layout was stopped in detailed routing when an earlier
+session ended (37 minutes into the route) and was run again from the global
+route, so its run time covers only that second run. The flow's steps add up to
+10,746 s (2:59). The second attempt, on revision ``f5ab84a`` with the two-step
+repair, routed 29,940 cells with 7,876 hold insertions, no DRC violation and
+20.9 ps of hold slack at the fast corner, and missed setup at the slow corner
+by 33.8 ps (1,873.5 ps total) from ``read_row_i[1]`` to ``read_data_a_o[25]``.
+Of that path's 481 ps, about 190 ps are the input buffer and the placement
+buffers that spread ``read_row_i`` over the rows of the bank, and 45 ps of
+the span of the tree count against it. The first attempt's figure is the best,
+and the miss is listed. In the decoder the same multiplexer lies between
+flops of the decoder and the f and g unit, which ``make synth`` times with
+at least 422.9 ps of slack.
 
 ``plw_dci_extract`` meets every check at 20 % utilization, with 0.1 ps of
 setup slack at the slow corner. Its layout was also stopped in detailed
