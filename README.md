@@ -182,6 +182,7 @@ confidence bounds, in `doc/statistics.rst` and the synthesis figures in
 | Reset paths not timed in the whole design | Before placement the synchronized reset is one unbuffered net, and the timing step of `make synth` therefore sets the paths of the synchronizer false. The unit layouts time recovery and removal from the reset port of the unit and meet both at both corners. However, the synchronizer, its buffer tree and the decoder clock gate sit in `plw_top`, which is not laid out whole. The path from the synchronizer to the enable of the clock gate is therefore not timed. |
 | Top-level test on the netlist only at two list paths | `make gl-top` has passed on the two-path netlist (`GL_LIST_MAX=2`), not on the full-size netlist, which has about twice the cells and was not tried. Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing, and Icarus cannot compile the testbench. The run takes the library's models of the combinational cells and cycle models of the three sequential cells, because Verilator turns the timing-check notifier of every library flop into an event trigger and the run with them had not ended after 100 minutes. `make gl-cells` compares the cycle models with the library's models, and unknown values are checked only by `make gl-reset`. |
 | Units without a finished layout | `plw_skip_ctrl`, `plw_rate_recover` and the decoder's path module (`plw_list_dec_paths`, laid out at two paths) have no finished layout on the current RTL, and their best figures are the unit synthesis rows in `doc/synthesis.rst`. A unit layout took 6 minutes to 3 hours here with two or three threads and up to three layouts at a time, about two thirds of it in the detailed router, which peaked at 14.2 GB for `plw_cand_gen` and passed 16.7 GB for `plw_rate_recover`. The descrambler at the 40 % utilization of the other units stopped in global routing with congestion too high, so `make pnr` lays it out at 20 %. |
+| Hold repair of unit layouts pessimistic at one corner | An SDC latency cannot differ by corner, so `syn/pnr_repair.tcl` times hold at clock pins of the unit's tree and lowers the minimum port delays of each direction by the most that this view is more optimistic than the routed timing at either corner (up to 51.8 ps for the outputs of `plw_cand_gen`). At the other corner repair therefore adds hold delay that the routed timing does not need. The routed timing of each corner decides. |
 | Rate recovery layout failed once | The first layout of `plw_rate_recover` failed in clock tree synthesis after 4,004 s. Hold repair, which then captured outputs at the slow corner's longest latency and launched them at the fast corner's shortest, found 9,242 failing endpoints, the worst at −190.4 ps on the outputs `ctx_info_o`, inserted 1,426 hold buffers, stopped at −143.1 ps, and detailed placement then failed (DPL-0036). A second layout, with hold repaired at each corner's own tree, passed clock tree synthesis and global routing with 2,838 hold buffers, and its detailed router was stopped by the out-of-memory killer at 16.7 GB beside another layout, so it is not an attempt. The best figure is the unit synthesis row. |
 | Decoder laid out only in part | The whole decoder at two list paths (94,582 cells) would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine, so it is laid out as its submodules. The walker, the leaf and the partial sums meet every check. The f and g unit has no flop and misses WC setup by 126.8 ps in two attempts, because its paths get only the 20 % of the cycle that the port budgets leave; in the decoder it lies on register-to-register paths, the narrowest of which has 422.9 ps of slack in `make synth`. The LLR bank misses WC setup in two attempts, at best by 8.9 ps in the first, on the same kind of path from an input port to an output port (`read_stage_i[3]` to `read_data_a_o[55]`, its read multiplexer); the second, with hold repaired at each corner's own tree, missed by 33.8 ps from `read_row_i[1]`, whose fanout buffers take about 190 ps of the path. The path module has no finished layout, and the glue of `plw_list_dec` is timed only by `make synth`. |
 | Decoder clock tree not measured | The decoder clock gate sits in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks is not measured. |
