@@ -171,8 +171,9 @@ the known-issues list of the README.
        corner, lowered so that repair never sees more slack than the routed
        timing of either corner
      - ``make pnr UNIT=plw_report_wr``, ``plw_descramble``, ``plw_cand_gen``
-       and ``plw_llr_fetch`` (each meets every check with the new repair);
-       passes. ``plw_rate_recover`` has not finished a layout with it
+       and ``plw_llr_fetch`` (each meets every check with the new repair)
+       and ``make pnr UNIT=plw_rate_recover`` (meets every check with an
+       earlier form of it); passes
    * - R22
      - The occasion queue could overflow while a full decision queue held the
        block, and no rule said what a refused push leaves behind or whether

@@ -725,7 +725,8 @@ running on the same machine.
 
 The rows of ``plw_report_wr``, ``plw_descramble``, ``plw_cand_gen`` and
 ``plw_llr_fetch`` are on revisions ``09b6a20``, ``275319a``, ``8deed04`` and
-``275319a`` (the current RTL), repaired in the two steps of Flow settings, setup at the slow corner's span
+``275319a`` (the current RTL), repaired in the two steps of Flow settings (for
+``plw_rate_recover`` see below), setup at the slow corner's span
 and hold at reference pins. The other rows were repaired with one latency
 range for both corners, the slow corner's span as the maximum and the fast
 corner's as the minimum. The rows of ``plw_crc_check`` and ``plw_pm_sort``
@@ -822,6 +823,22 @@ controller has changed, so every row is on the current RTL of its unit.
      - 84.2
      - 9.8
      - 0:48
+   * - ``plw_rate_recover``
+     - 64,257
+     - 8,933
+     - 48 %
+     - 2,838
+     - 427.7
+     - 39.2
+     - 0.0
+     - 1008.8
+     - 1.8
+     - 0.0
+     - 0
+     - 0
+     - 118.1
+     - 17.4
+     - 0:34
    * - ``plw_crc_check``
      - 25,060
      - 3,026
@@ -967,7 +984,7 @@ controller has changed, so every row is on the current RTL of its unit.
      - 6.7
      - 1:49
 
-No unit here has a macro. All units but ``plw_list_dec_bank`` and
+All units but ``plw_list_dec_bank`` and
 ``plw_list_dec_fg`` meet all checks at both corners. All nets are routed, the
 router reports no DRC violation, and no setup or hold slack is negative, with
 recovery and removal of ``rst_ni`` included. The port clock latency spans 34
@@ -1108,20 +1125,20 @@ captures outputs at the slow corner's longest latency and launches them at the
 fast corner's shortest (see Flow settings), so a flop with an early clock
 needs about 190 ps of hold delay on every output bit.
 
-A second layout on revision ``38bb23f`` (the current RTL) repaired hold at
-reference pins, in an earlier form of the two steps of Flow settings that
-moved the maximum port delays to the pins as well and did not yet lower the
-minimum delays. Hold repair inserted 2,792 buffers after clock tree synthesis
-(8,979 endpoints) and 46 after global routing, and placement and global
-routing finished. The detailed router then grew to 16.7 GB and was stopped by
-the kernel's out-of-memory killer after 52 minutes, in its third iteration
-with 1,871 violations left, while another layout ran beside it. This does not
-count as an attempt. The router needs the machine nearly to itself for this
-unit.
+The second layout, on revision ``38bb23f`` (the current RTL), meets every
+check (row above). Its repair was an earlier form of the two steps of Flow
+settings, from revision ``e4ab608``, which moved the maximum port delays to
+the reference pins as well and did not yet lower the minimum delays. Hold
+repair made 2,792 insertions after clock tree synthesis (8,979 endpoints) and
+46 after global routing. The first detailed route was stopped by the kernel's
+out-of-memory killer at 16.7 GB after 52 minutes, while another layout ran
+beside it, and the route was run again alone from the global route with six
+threads, so the run time in the table covers only that run. It converged to no
+violation in five iterations and peaked at 17.4 GB. The fast-corner hold slack
+of 1.8 ps, on the output ``ctx_info_o[764]``, is the thinnest of all layouts.
 
-``plw_skip_ctrl``, ``plw_rate_recover`` and ``plw_list_dec_paths`` have no
-finished layout on the current RTL. Their best figures are the unit synthesis
-rows above.
+``plw_skip_ctrl`` and ``plw_list_dec_paths`` have no finished layout on the
+current RTL. Their best figures are the unit synthesis rows above.
 
 Where the run time goes
 ~~~~~~~~~~~~~~~~~~~~~~~
