@@ -17,7 +17,7 @@ proc plw_clock_latency_report {corner} {
 proc plw_core_latency_pins {corner} {
   set text [plw_clock_latency_report $corner]
 
-  # Tell the min column from the max column by where the value ends
+  # Tell the min column from the max column by where a lone value ends
   set shortest {}
   set longest {}
   foreach line [split $text "\n"] {
@@ -27,17 +27,19 @@ proc plw_core_latency_pins {corner} {
     }
     set pin [string trim [string range $line [expr {$at + 15}] end]]
     set prefix [string range $line 0 [expr {$at - 1}]]
-    foreach value [regexp -all -inline {\S+} $prefix] {
-      set column_end [expr {[string first $value $prefix] + [string length $value]}]
+    set values [regexp -all -inline {\S+} $prefix]
+    foreach value $values {
       if {![string is double -strict $value]} {
         error "port latency: unexpected line at corner $corner: $line"
       }
-      if {[llength [regexp -all -inline {\S+} $prefix]] == 2 || $column_end <= 8} {
-        lappend shortest [list $value $pin]
-      }
-      if {[llength [regexp -all -inline {\S+} $prefix]] == 2 || $column_end > 8} {
-        lappend longest [list $value $pin]
-      }
+    }
+    if {[llength $values] == 2} {
+      lappend shortest [list [lindex $values 0] $pin]
+      lappend longest [list [lindex $values 1] $pin]
+    } elseif {[string length [string trimright $prefix]] <= 8} {
+      lappend shortest [list [lindex $values 0] $pin]
+    } else {
+      lappend longest [list [lindex $values 0] $pin]
     }
   }
   if {[llength $shortest] == 0 || [llength $longest] == 0} {
@@ -137,19 +139,21 @@ proc plw_set_reference_delays {lines input_pin output_pin shifts active} {
   }
 }
 
-# Return the worst hold slack at one corner of the paths between one port and the flops
-proc plw_port_hold_slack {corner direction port} {
+# Return the path with the least hold slack at one corner between the given ports and the
+# flops, from them for inputs and to them for outputs
+proc plw_worst_port_hold_path {corner direction ports} {
   set other [expr {$direction eq "from" ? "to" : "from"}]
-  set paths [find_timing_paths -$direction [get_ports $port] -$other [all_registers] \
-    -path_delay min -corner $corner -group_path_count 1]
-  set slacks {}
-  foreach path $paths {
-    lappend slacks [get_property $path slack]
+  set worst {}
+  foreach path [find_timing_paths -$direction $ports -$other [all_registers] -path_delay min \
+    -corner $corner] {
+    if {$worst eq "" || [get_property $path slack] < [get_property $worst slack]} {
+      set worst $path
+    }
   }
-  if {[llength $slacks] == 0} {
-    error "port latency: no hold path $direction $port at corner $corner"
+  if {$worst eq ""} {
+    error "port latency: no hold path $direction a port at corner $corner"
   }
-  return [tcl::mathfunc::min {*}$slacks]
+  return $worst
 }
 
 # Time the ports at clock pins of the unit for hold repair. Inputs are launched at the pin
@@ -167,19 +171,9 @@ proc plw_reference_port_delays {lines input_pin output_pin} {
   # Find the worst hold port of each direction at the fast corner, on paths through a flop,
   # because an input-to-output path takes the shift of both directions
   set samples {}
-  set registers [all_registers]
-  foreach {direction ports other} [list from [all_inputs -no_clocks] to to [all_outputs] from] {
-    set path {}
-    foreach candidate [find_timing_paths -$direction $ports -$other $registers -path_delay min \
-      -corner BC] {
-      if {$path eq "" || [get_property $candidate slack] < [get_property $path slack]} {
-        set path $candidate
-      }
-    }
-    if {$path eq ""} {
-      error "port latency: no hold path $direction a port"
-    }
-    set point [expr {$direction eq "from" ? "startpoint" : "endpoint"}]
+  foreach {direction ports point} [list from [all_inputs -no_clocks] startpoint \
+    to [all_outputs] endpoint] {
+    set path [plw_worst_port_hold_path BC $direction $ports]
     lappend samples $direction [get_full_name [get_property $path $point]]
   }
 
@@ -187,7 +181,8 @@ proc plw_reference_port_delays {lines input_pin output_pin} {
   foreach corner {WC BC} {
     plw_set_corner_port_latency $corner
     foreach {direction port} $samples {
-      set span_slack($corner,$direction) [plw_port_hold_slack $corner $direction $port]
+      set path [plw_worst_port_hold_path $corner $direction [get_ports $port]]
+      set span_slack($corner,$direction) [get_property $path slack]
     }
   }
   plw_set_corner_port_latency WC
@@ -198,7 +193,8 @@ proc plw_reference_port_delays {lines input_pin output_pin} {
   foreach {direction port} $samples {
     set shift 0.0
     foreach corner {WC BC} {
-      set gap [expr {[plw_port_hold_slack $corner $direction $port] - $span_slack($corner,$direction)}]
+      set path [plw_worst_port_hold_path $corner $direction [get_ports $port]]
+      set gap [expr {[get_property $path slack] - $span_slack($corner,$direction)}]
       set shift [expr {max($shift, $gap)}]
     }
     lappend shifts $shift

@@ -208,7 +208,7 @@ def main():
             for check in ("setup", "hold"):
                 slack = row[f"{corner}_{check}_slack"]
                 # Count a slack printed as -0.0 as negative too
-                if slack < 0 or math.copysign(1.0, slack) < 0:
+                if math.copysign(1.0, slack) < 0:
                     problems.append(f"{row['unit']}: {check} slack {slack:.1f} ps at {corner}")
         if row["drc"]:
             problems.append(f"{row['unit']}: {row['drc']} router DRC violations")

@@ -34,6 +34,14 @@ def block_codes():
                 yield A, K, E
 
 
+def block_codes_in_mode(mode):
+    """(K, N, E) of every block code that the reference selects in one mode."""
+    for _, K, E in block_codes():
+        N = ref.mother_code_length(K, E)
+        if ref.selection_mode(K, N, E) == mode:
+            yield K, N, E
+
+
 def wider_codes():
     """(A, K, E) of every K of the block with every E from K to the largest mother code."""
     for A in range(12, 141):
@@ -124,10 +132,7 @@ def reference_shortened_bits_are_zero():
     # Shortened positions form a set that no information bit reaches through G_N
     rng = np.random.default_rng(SEED)
     count = 0
-    for _, K, E in block_codes():
-        N = ref.mother_code_length(K, E)
-        if ref.selection_mode(K, N, E) != "shortening":
-            continue
+    for K, N, E in block_codes_in_mode("shortening"):
         information = ref.information_set(K, N, E)
         u = np.zeros(N, dtype=np.uint8)
         u[information] = rng.integers(0, 2, K)
@@ -141,10 +146,7 @@ def reference_shortened_bits_are_zero():
 def reference_encoder_matches_py3gpp():
     rng = np.random.default_rng(SEED)
     count = 0
-    for _, K, E in block_codes():
-        N = ref.mother_code_length(K, E)
-        if ref.selection_mode(K, N, E) != "repetition":
-            continue
+    for K, N, E in block_codes_in_mode("repetition"):
         c = rng.integers(0, 2, K)
         wanted = nrRateMatchPolar(nrPolarEncode(c, E, nmax=N.bit_length() - 1, iil=True), K, E)
         expect(np.array_equal(ref.encode(c, K, N, E), wanted), f"K={K} E={E}")
