@@ -55,8 +55,8 @@ controller its wake-up and SCell dormancy decision.
   replay after a write error; wake-up decisions through a four-entry queue to
   the power controller.
 - RAMs over 4,096 bits behind two wrappers, which synthesis maps onto ASAP7
-  fakeregfile macros (twelve in the current design, and no fakeram) and
-  simulation runs on the models in `rtl/macros`.
+  fakeregfile macros (twelve in the `make synth-top` netlist of the current
+  design, and no fakeram) and simulation runs on the models in `rtl/macros`.
 - A decoder clock gate, which is the library's integrated clock-gate cell in
   synthesis and a latch-and-AND model in simulation. It is open while the
   decoder has work and for `CLK_CTRL.HOLDOFF` idle cycles after. If you set
@@ -172,9 +172,9 @@ confidence bounds, in `doc/statistics.rst` and the synthesis figures in
 | Item | Reason |
 |---|---|
 | Abort of a command whose `WINDOW` waits for a discarded 2_6 try not placed | `abort_window_discard` aborts the last command of a window while its 2_6 try is in the front or in the decoder and checks the command that reuses the window tag behind it. The place where that command gets `WINDOW` shows at no port, however. No case places an abort of that command between the abort of the earlier one and the end of its discarded try, whose length the specification bounds only for a running decode. |
-| Full-CRC false-detection bound at L = 8 not shown | A run of 2.4 × 10^8 decodes at A = 12, fixed before it started, measured 4.75e-7, which is the law itself (8 × 2^-24 = 4.77e-7). Its 95% upper bound of 5.55e-7 therefore stays above the law, and more decodes will not bring it below. |
+| Full-CRC false-detection bound at L = 8 not shown | A `make stats` run of 2.4 × 10^8 decodes at A = 12, fixed before it started, measured 4.75e-7, which is the law itself (8 × 2^-24 = 4.77e-7). Its 95% upper bound of 5.55e-7 therefore stays above the law, and more decodes will not bring it below. |
 | N = 32 and 64 never occur through the ports | With K of at least 36 and E = 108 × AL, the mother code is 128 or more. Those paths are checked only in the N-selection sweep of the rate-recovery unit, in the direct N = 64 trial of the decoder and in the decoder proofs of `make formal`. |
-| Decode length proved in parts | The schedule length and the cost of each instruction are proved for all time for all N and L. Rate recovery uses only N = 128 to 512, and the proved compositions at N = 32 and 64 (421 and 842 cycles) therefore apply to no legal code. For each of the 589 legal codes, `make test-list_dec-codes` shows in simulation, instruction by instruction, that the walker issues the schedule of the reference model, whose proved costs then sum to at most 1,053 cycles at L = 8 (A = 140, AL8 or AL16). Two parts are not proved. One is the equality of the walker with the model (simulated once per code and list size), and the other is the cycles in which the CRC check holds the decoder (measured at 15 or fewer at L = 8 and 28 at L = 1, with one payload and one RNTI per code). The 1,068 cycles of the worst trial are therefore a measurement. An arbitrary frozen mask at N = 512 still composes to 6,838 cycles, and the stop bound is proved only to 24 cycles from reset. |
+| Decode length proved in parts | The schedule length and the cost of each instruction are proved for all time for all N and L. Rate recovery uses only N = 128 to 512, and the compositions that `make formal` proves at N = 32 and 64 (421 and 842 cycles) therefore apply to no legal code. For each of the 589 legal codes, `make test-list_dec-codes` shows in simulation, instruction by instruction, that the walker issues the schedule of the reference model, whose proved costs then sum to at most 1,053 cycles at L = 8 (A = 140, AL8 or AL16). Two parts are not proved. One is the equality of the walker with the model (simulated once per code and list size), and the other is the cycles in which the CRC check holds the decoder (measured at 15 or fewer at L = 8 and 28 at L = 1, with one payload and one RNTI per code). The 1,068 cycles of the worst trial are therefore a measurement. An arbitrary frozen mask at N = 512 still composes to 6,838 cycles, and the stop bound is proved only to 24 cycles from reset. |
 | Sorter proved only up to L = 4 | The L = 8 sorter was undecided after 28 minutes and is checked in simulation. The occasion queue is proved at depths 3 and 4, and depth 8 (9 minutes) is outside `make formal`. |
 | Mutant equivalence not proved with eqy or mcy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour. `dv/mutants/equiv.py` therefore runs the equivalence passes of Yosys directly (M16). M28, M29, M30 and M33 are proved by `dv/mutants/nextstate.py`, which compares the next-state logic of the two copies with the SAT solver of Yosys or with ABC. |
 | Puncturing, shortening and the pre-frozen set checked against a second reading only | py3gpp 0.6.0 implements only the repetition case. `make test-model-polar` compares the model on all 589 legal codes with a separate reference written from TS 38.212 sections 5.3.1 and 5.4.1, and `make test-rate_recover` compares the RTL with the model on the same codes. Both readings come from the same text and share the reliability sequence and input interleaver of py3gpp, and no outside implementation of puncturing or shortening has been run against them. |
@@ -182,8 +182,8 @@ confidence bounds, in `doc/statistics.rst` and the synthesis figures in
 | Reset paths not timed in the whole design | Before placement the synchronized reset is one unbuffered net, and the timing step of `make synth` therefore sets the paths of the synchronizer false. The unit layouts time recovery and removal from the reset port of the unit and meet both at both corners. However, the synchronizer, its buffer tree and the decoder clock gate sit in `plw_top`, which is not laid out whole. The path from the synchronizer to the enable of the clock gate is therefore not timed. |
 | Top-level test on the netlist only at two list paths | `make gl-top` has passed on the two-path netlist (`GL_LIST_MAX=2`), not on the full-size netlist, which has about twice the cells and was not tried. Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing, and Icarus cannot compile the testbench. The run takes the library's models of the combinational cells and cycle models of the three sequential cells, because Verilator turns the timing-check notifier of every library flop into an event trigger and the run with them had not ended after 100 minutes. `make gl-cells` compares the cycle models with the library's models, and unknown values are checked only by `make gl-reset`. |
 | Units without a finished layout | `plw_skip_ctrl` and the decoder's path module (`plw_list_dec_paths`, laid out at two paths) have no finished layout on the current RTL, and their best figures are the unit synthesis rows in `doc/synthesis.rst`. A unit layout took 6 minutes to 3 hours here with two or three threads and up to three layouts at a time, about two thirds of it in the detailed router, which peaked at 14.2 GB for `plw_cand_gen` and 17.4 GB for `plw_rate_recover`. The descrambler at the 40 % utilization of the other units stopped in global routing with congestion too high, so `make pnr` lays it out at 20 %. |
-| Hold repair of unit layouts pessimistic at one corner | An SDC latency cannot differ by corner, so `syn/pnr_repair.tcl` times hold at clock pins of the unit's tree and lowers the minimum port delays of each direction by the most that this view is more optimistic than the routed timing at either corner (up to 51.8 ps for the outputs of `plw_cand_gen`). At the other corner repair therefore adds hold delay that the routed timing does not need. The routed timing of each corner decides. |
-| Decoder laid out only in part | The whole decoder at two list paths (94,582 cells) would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine, so it is laid out as its submodules. The walker, the leaf and the partial sums meet every check. The f and g unit has no flop and misses WC setup by 126.8 ps in two attempts, because its paths get only the 20 % of the cycle that the port budgets leave; in the decoder it lies on register-to-register paths, the narrowest of which has 422.9 ps of slack in `make synth`. The LLR bank misses WC setup in two attempts, at best by 8.9 ps in the first, on the same kind of path from an input port to an output port (`read_stage_i[3]` to `read_data_a_o[55]`, its read multiplexer); the second, with hold repaired at each corner's own tree, missed by 33.8 ps from `read_row_i[1]`, whose fanout buffers take about 190 ps of the path. The path module has no finished layout, and the glue of `plw_list_dec` is timed only by `make synth`. |
+| Hold repair of unit layouts pessimistic at one corner | An SDC latency cannot differ by corner, so `syn/pnr_repair.tcl` times hold at clock pins of the unit's tree and lowers the minimum port delays of each direction by the most that this view is more optimistic than the routed timing at either corner (up to 51.8 ps for the outputs of `plw_cand_gen` in `make pnr`). At the other corner repair therefore adds hold delay that the routed timing does not need. The routed timing of each corner decides. |
+| Decoder laid out only in part | The whole decoder at two list paths (94,582 cells) would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine, so it is laid out as its submodules. The walker, the leaf and the partial sums meet every check. The f and g unit has no flop and misses WC setup by 126.8 ps in two attempts of `make pnr`, because its paths get only the 20 % of the cycle that the port budgets leave; in the decoder it lies on register-to-register paths, the narrowest of which has 422.9 ps of slack in `make synth`. The LLR bank misses WC setup in two attempts, at best by 8.9 ps in the first, on the same kind of path from an input port to an output port (`read_stage_i[3]` to `read_data_a_o[55]`, its read multiplexer); the second, with hold repaired at each corner's own tree, missed by 33.8 ps from `read_row_i[1]`, whose fanout buffers take about 190 ps of the path. The path module has no finished layout, and the glue of `plw_list_dec` is timed only by `make synth`. |
 | Decoder clock tree not measured | The decoder clock gate sits in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks is not measured. |
 | Some register header fields checked against the specification only | The model holds no field layout for `AXI_ERROR`, for the two fields of `CLK_CTRL` or for the widths of the `CFG_ERROR` fields. `make test-model` therefore takes those from the register table of the interface specification, and it checks against them only the writable bits of `CLK_CTRL` and the positions of the `CFG_ERROR` fields that the model holds. |
 | Two mutant proofs rest on stated limits | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction). Without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants). |
