@@ -506,8 +506,9 @@ build/synth/plw_list_dec/done`` (and likewise for the other two), which is the
 unit step of ``make synth``. They were timed at the slow corner against the
 2,713 ps clock before placement, and slack is given in picoseconds. The worst
 path includes the 40 % port budgets of the block constraints, and the
-internal path runs from register to register. The figures are the unit rows of
-the latest ``make synth`` run in the *Plaster-WUS synthesis* document.
+internal path runs from register to register. The figures come from an
+earlier run of that step. The unit rows of the latest ``make synth`` run, on
+the current RTL, are in the *Plaster-WUS synthesis* document (Units).
 
 .. list-table:: Decoder units at the slow corner (``make synth`` unit step)
    :header-rows: 1
@@ -556,8 +557,7 @@ to the permutation event for the CRC check, whose path count is taken from
 those valids in the same cycle. It gets only 20 % of the cycle because it runs
 from a unit input to a unit output, and both ends are registers of other units
 at the top level. The run predates the bank mark ``aborted_i``, which replaced
-an 8-bit compare of the abort tag with the tag of the running trial, and the
-unit has not been synthesized again since that change.
+an 8-bit compare of the abort tag with the tag of the running trial.
 
 Storage
 ~~~~~~~

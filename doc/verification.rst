@@ -1755,7 +1755,7 @@ of the stage in its cache. Because the top-level cases and the random seeds
 are short runs of one binary that write their vectors in 1 to 15 seconds
 each, they were left as they are.
 
-The latest run, of revision ``477d521`` on a clean clone with an empty
+A run of revision ``477d521`` on a clean clone with an empty
 ``HOME``, limited to two cores while two layouts and a synthesis ran on the
 other six, passed with 7,661,175 checks passed and 0 failed in 22.9 minutes
 (1,363 s for the stages, 44 minutes of processor time). The stages took 586 s
