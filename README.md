@@ -52,8 +52,8 @@ controller its wake-up and SCell dormancy decision.
   of a decided window skipped, and the default decision for a window that
   ends undecided.
 - DCI records and occasion summaries as 64-byte AXI4 bursts into a ring, with
-  replay after a write error; wake-up decisions through a four-entry queue to
-  the power controller.
+  replay after a write error.
+- Wake-up decisions to the power controller through a four-entry queue.
 - RAMs over 4,096 bits behind two wrappers, which synthesis maps onto ASAP7
   fakeregfile macros (twelve in the `make synth-top` netlist of the current
   design, and no fakeram) and simulation runs on the models in `rtl/macros`.
@@ -140,7 +140,7 @@ wall-clock and processor time. The CI figures are in the results table below and
 | Rate recovery of an AL16, N = 512 trial, first beat to context valid | within the 600-cycle front budget | 144 cycles | `make test-rate_recover` |
 | Decodes per wake-up occasion, steady pattern | at most 1.3 | 1.125 (27 in 24 occasions) | `make test-top-wake_steady` |
 | Fixed point against a floating-point list decoder at 1% BLER, A = 12 and 140, L = 1, 2, 4, 8, at AL1 and AL2 and at AL16 (repetition) | within 0.25 dB | AL1 and AL2: +0.03 to +0.06 dB, every 95% interval within +0.021 to +0.075 dB; AL16: +0.04 to +0.07 dB, every 95% interval within +0.030 to +0.079 dB | `make stats` |
-| False detection with the full CRC, L = 8, one RNTI | at most 8 × 2^-24 (4.77e-7) per candidate | A = 12, fixed run of 2.4 × 10^8 decodes (seed 2): 114 (4.75e-7, 95% upper bound 5.55e-7); earlier run (seed 1): 15 in 40 million at A = 12, 3 in 7.7 million at A = 140; not shown | `make stats` |
+| False detection with the full CRC, L = 8, one RNTI | at most 8 × 2^-24 (4.77e-7) per candidate | 114 in a run of 2.4 × 10^8 decodes at A = 12 that was fixed before it started (seed 2), or 4.75e-7 with a 95% upper bound of 5.55e-7, so the bound is not shown. An earlier run (seed 1) gave 15 in 40 million at A = 12 and 3 in 7.7 million at A = 140. | `make stats` |
 | False detection, L = 1, 2, 4 and L = 8 with 2 and 8 RNTIs | at most L × RNTIs × 2^-24 | 0.21 to 1.02 of the law, none significantly above it | `make stats` |
 | False detection with 8 of the 24 CRC bits checked, L = 2 and 8 | about L × 2^-8 per candidate | 0.74 to 0.90 of the law, none above it | `make test-stats` |
 | Wake-up mode on AWGN, steady pattern, 20,000 windows per SNR | at most 1.3 decodes per occasion, miss rate as full search | 1.0135 (−4.6 dB, 1.02% missed) and 1.0867 (−5.5 dB, 7.0% missed) decodes per occasion; the same windows missed as full search | `make stats` |
@@ -151,7 +151,7 @@ wall-clock and processor time. The CI figures are in the results table below and
 | Every candidate configured for an occasion decoded or skipped exactly once, with a recorded reason | proved with SymbiYosys | no counterexample in 16 cycles from reset (bounded), up to three candidates per occasion, every kind of occasion reached within the bound | `make formal` |
 | The occasion queue loses and duplicates nothing | proved with SymbiYosys | proved for all time at depths 3 and 4, not at the product depth of 8 | `make formal` |
 | The sorter keeps the L best paths, proved at small L | proved with SymbiYosys | proved by k-induction for L up to 4, in sorters of two, four and eight paths; L = 8 checked in simulation | `make formal` |
-| Each decode finishes within a bound | proved with SymbiYosys | proved for all time for N = 32 to 512 and L = 1 to 8: a schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost; composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved; at N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget; for the 589 legal codes the walker is shown in simulation to issue the model's schedule, whose proved costs sum to at most 1,053 cycles at L = 8, and the worst trial measures 1,068 with CRC holds; stop bound (outcome within 16 cycles of an abort or early stop) bounded at 24 cycles | `make formal`, `make test-list_dec-codes` |
+| Each decode finishes within a bound | proved with SymbiYosys | A schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost, are proved for all time for N = 32 to 512 and L = 1 to 8. Composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved. At N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget. For the 589 legal codes the walker is shown in simulation to issue the model's schedule, whose proved costs sum to at most 1,053 cycles at L = 8, and the worst trial measures 1,068 cycles with CRC holds. The stop bound (outcome within 16 cycles of an abort or early stop) is proved only to 24 cycles from reset. | `make formal`, `make test-list_dec-codes` |
 | 30 one-line RTL faults, half in control logic | every one killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent, 2 waived (M01, M26), none surviving | `make mutants` |
 | CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | limited to two cores, with two layouts on the other six, on a clean clone of revision `26dc071` with an empty HOME: 9.6 minutes for lint, test and elab and 23.4 minutes in all (formal 3.1, mutants 10.5; 7,661,175 checks passed, 0 failed; 46 minutes of processor time) | `.ci/run` |
 | Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 659,397 cells, 80,551 flops, 12 register-file macros, 86,418 µm²; worst setup slack 408.2 ps (APB input to output), register to register 528.5 ps (decoder f or g step); revision `ccc408f` (current RTL), 27 minutes | `make synth-top` |
@@ -183,7 +183,7 @@ confidence bounds, in `doc/statistics.rst` and the synthesis figures in
 | Top-level test on the netlist only at two list paths | `make gl-top` has passed on the two-path netlist (`GL_LIST_MAX=2`), not on the full-size netlist, which has about twice the cells and was not tried. Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing, and Icarus cannot compile the testbench. The run takes the library's models of the combinational cells and cycle models of the three sequential cells, because Verilator turns the timing-check notifier of every library flop into an event trigger and the run with them had not ended after 100 minutes. `make gl-cells` compares the cycle models with the library's models, and unknown values are checked only by `make gl-reset`. |
 | Units without a finished layout | `plw_skip_ctrl` and the decoder's path module (`plw_list_dec_paths`, laid out at two paths) have no finished layout on the current RTL, and their best figures are the unit synthesis rows in `doc/synthesis.rst`. A unit layout took 6 minutes to 3 hours here with two or three threads and up to three layouts at a time, about two thirds of it in the detailed router, which peaked at 14.2 GB for `plw_cand_gen` and 17.4 GB for `plw_rate_recover`. The descrambler at the 40 % utilization of the other units stopped in global routing with congestion too high, so `make pnr` lays it out at 20 %. |
 | Hold repair of unit layouts pessimistic at one corner | An SDC latency cannot differ by corner, so `syn/pnr_repair.tcl` times hold at clock pins of the unit's tree and lowers the minimum port delays of each direction by the most that this view is more optimistic than the routed timing at either corner (up to 51.8 ps for the outputs of `plw_cand_gen` in `make pnr`). At the other corner repair therefore adds hold delay that the routed timing does not need. The routed timing of each corner decides. |
-| Decoder laid out only in part | The whole decoder at two list paths (94,582 cells) would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine, so it is laid out as its submodules. The walker, the leaf and the partial sums meet every check. The f and g unit has no flop and misses WC setup by 126.8 ps in two attempts of `make pnr`, because its paths get only the 20 % of the cycle that the port budgets leave; in the decoder it lies on register-to-register paths, the narrowest of which has 422.9 ps of slack in `make synth`. The LLR bank misses WC setup in two attempts, at best by 8.9 ps in the first, on the same kind of path from an input port to an output port (`read_stage_i[3]` to `read_data_a_o[55]`, its read multiplexer); the second, with hold repaired at each corner's own tree, missed by 33.8 ps from `read_row_i[1]`, whose fanout buffers take about 190 ps of the path. The path module has no finished layout, and the glue of `plw_list_dec` is timed only by `make synth`. |
+| Decoder laid out only in part | The whole decoder at two list paths (94,582 cells) would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine, so it is laid out as its submodules. The walker, the leaf and the partial sums meet every check. The f and g unit has no flop and misses WC setup by 126.8 ps in two attempts of `make pnr`, because its paths get only the 20 % of the cycle that the port budgets leave. In the decoder it lies on register-to-register paths, the narrowest of which has 422.9 ps of slack in `make synth`. The LLR bank misses WC setup in two attempts, at best by 8.9 ps in the first, on the same kind of path from an input port to an output port (`read_stage_i[3]` to `read_data_a_o[55]`, its read multiplexer). The second, with hold repaired at each corner's own tree, missed by 33.8 ps from `read_row_i[1]`, whose fanout buffers take about 190 ps of the path. The path module has no finished layout, and the glue of `plw_list_dec` is timed only by `make synth`. |
 | Decoder clock tree not measured | The decoder clock gate sits in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks is not measured. |
 | Some register header fields checked against the specification only | The model holds no field layout for `AXI_ERROR`, for the two fields of `CLK_CTRL` or for the widths of the `CFG_ERROR` fields. `make test-model` therefore takes those from the register table of the interface specification, and it checks against them only the writable bits of `CLK_CTRL` and the positions of the `CFG_ERROR` fields that the model holds. |
 | Two mutant proofs rest on stated limits | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction). Without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants). |
