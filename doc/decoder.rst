@@ -501,46 +501,12 @@ Outcomes other than ``HIT`` carry zero metric, RNTI index and bits.
 Timing
 ~~~~~~
 
-The three decoder units were synthesized and timed alone by ``make
-build/synth/plw_list_dec/done`` (and likewise for the other two), which is the
-unit step of ``make synth``. They were timed at the slow corner against the
-2,713 ps clock before placement, and slack is given in picoseconds. The worst
-path includes the 40 % port budgets of the block constraints, and the
-internal path runs from register to register. The figures come from an
-earlier run of that step. The unit rows of the latest ``make synth`` run, on
-the current RTL, are in the *Plaster-WUS synthesis* document (Units).
-
-.. list-table:: Decoder units at the slow corner (``make synth`` unit step)
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Flops
-     - Worst slack
-     - Worst path
-     - Internal slack
-     - Internal path
-   * - ``plw_list_dec``
-     - 417,184
-     - 45,381
-     - 107.0
-     - ``sort_survivor_valid_i`` to ``crc_event_o``
-     - 475.7
-     - ``state_q`` to an LLR bank row (f or g step)
-   * - ``plw_pm_sort``
-     - 10,736
-     - 590
-     - 873.2
-     - ``metric_i`` to ``before_q``
-     - 1,702.7
-     - ``before_q`` to ``metric_o``
-   * - ``plw_crc_check``
-     - 20,274
-     - 2,587
-     - 951.8
-     - ``pi_rd_data_i`` to ``entry_index_q``
-     - 1,039.8
-     - ``read_ptr_q`` to ``syndrome_q``
+The decoder units are synthesized and timed alone by the unit step of ``make
+synth`` at the slow corner against the 2,713 ps clock, before placement. Their
+rows are in the *Plaster-WUS synthesis* document (Units). In its run on revision
+``ccc408f`` the f or g step of ``plw_list_dec`` has 422.9 ps of slack, from ``state_q`` to
+an LLR bank row, and the path from ``sort_survivor_valid_i`` to ``crc_event_o``
+has 161.7 ps with the port budgets.
 
 The f or g step is the longest register-to-register path of the decoder. It
 runs from the bank read selects, which are registered when the instruction
@@ -556,8 +522,7 @@ The worst path with port budgets runs from the survivor valids of the sorter
 to the permutation event for the CRC check, whose path count is taken from
 those valids in the same cycle. It gets only 20 % of the cycle because it runs
 from a unit input to a unit output, and both ends are registers of other units
-at the top level. The run predates the bank mark ``aborted_i``, which replaced
-an 8-bit compare of the abort tag with the tag of the running trial.
+at the top level.
 
 Storage
 ~~~~~~~
@@ -572,7 +537,7 @@ same LLRs would fit in about 46 ``fakeregfile_32x46`` macros of 102 µm² each
 about 4,700 µm² by the macro outline. This macro version was not synthesized.
 
 The flops are kept for three reasons. First, the f or g step meets the clock
-with 475.7 ps to spare. Second, a register file returns its read data one
+with 422.9 ps to spare (``make synth``). Second, a register file returns its read data one
 cycle late, and each f or g step below the root would take one cycle more.
 That is about 100 cycles on the worst trial, and about 1,170 of the 1,250
 cycles at L = 8. Third, the macros would add 46 blocks to place next to
