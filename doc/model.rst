@@ -272,14 +272,16 @@ expected value of each name in the header from the model:
   with one piece of its state set to all ones
 * ``CTRL.ABORT_TAG`` and ``CMD_PUSH.PUSH`` from the bits that reach an abort
   or a push
+* the fields of ``CFG_ERROR``, ``AXI_ERROR`` and ``CLK_CTRL`` from the field
+  layout that the block model keeps for them (``REGISTER_FIELDS``)
 * each ``CFG_ERROR`` code from a configuration that fails that one check
 
-The model holds no field layout for ``AXI_ERROR``, for the two fields of
-``CLK_CTRL`` or for the widths of the ``CFG_ERROR`` fields. Those come from
-the register table of the interface specification, and the script checks them
-against the writable bits of ``CLK_CTRL`` and the positions of the
-``CFG_ERROR`` fields in the model. The script also compares each named field,
-register address and check code of the specification with the model.
+The block model builds its reads of those three registers, and its writes of
+``CLK_CTRL``, from that layout. The script reads each of their fields with the
+model state behind it set to all ones and writes each ``CLK_CTRL`` field alone,
+and it fails where the model does not follow its own layout. The script also
+compares each named field, register address and check code of the
+specification with the model.
 
 It then writes a C program that includes the header and prints each expected
 name (with each index of the address macros), compiles it with the system C

@@ -116,6 +116,39 @@ CTRL_AXI_ERROR_CLEAR = 1 << 3
 
 CFG_PENDING = 15
 
+
+@dataclass(frozen=True)
+class RegisterField:
+    """Bits low to low + width - 1 of a register word."""
+
+    low: int
+    width: int
+
+    @property
+    def mask(self):
+        return ((1 << self.width) - 1) << self.low
+
+    def place(self, value):
+        return (int(value) & ((1 << self.width) - 1)) << self.low
+
+    def take(self, word):
+        return (word >> self.low) & ((1 << self.width) - 1)
+
+
+# Field layout of CFG_ERROR, AXI_ERROR and CLK_CTRL
+CFG_ERROR_CODE = RegisterField(0, 5)
+CFG_ERROR_INDEX = RegisterField(8, 4)
+AXI_ERROR_HALTED = RegisterField(0, 1)
+AXI_ERROR_INDEX = RegisterField(16, 16)
+CLK_CTRL_FORCE_CLOCK = RegisterField(0, 1)
+CLK_CTRL_HOLDOFF = RegisterField(8, 8)
+
+REGISTER_FIELDS = {
+    "CFG_ERROR": {"CODE": CFG_ERROR_CODE, "INDEX": CFG_ERROR_INDEX},
+    "AXI_ERROR": {"HALTED": AXI_ERROR_HALTED, "INDEX": AXI_ERROR_INDEX},
+    "CLK_CTRL": {"FORCE_CLOCK": CLK_CTRL_FORCE_CLOCK, "HOLDOFF": CLK_CTRL_HOLDOFF},
+}
+
 STATUS_CODES = {"OK": 0, "CMD_ERROR": 1, "FLUSHED": 2, "ABORTED": 3}
 DISPOSITIONS = {"HIT": 1, "CRC_FAIL": 2, "EARLY_STOP": 3, "DUPLICATE": 4, "INFEASIBLE": 5,
                 "FOUND": 6, "BUDGET": 7, "WINDOW": 8, "ABORTED": 9}
@@ -128,7 +161,7 @@ _CONTROL_MASKS = {
     REG_RING_BASE: 0xFFFFFFC0,
     REG_RING_SIZE: 0xF,
     REG_RING_RD_PTR: 0xFFFF,
-    REG_CLK_CTRL: 0xFF01,
+    REG_CLK_CTRL: CLK_CTRL_FORCE_CLOCK.mask | CLK_CTRL_HOLDOFF.mask,
 }
 _READ_ONLY = {REG_ID, REG_STATUS, REG_CFG_ERROR, REG_LLR_RELEASE, REG_QUEUE_STATUS, REG_RING_WR_PTR,
               REG_AXI_ERROR, REG_CNT_OCCASIONS, REG_CNT_TRIALS, REG_CNT_HITS, REG_CNT_DECISIONS}
@@ -341,7 +374,8 @@ class Block:
         self.ring_size = 0
         self.ring_rd_ptr = 0
         self.ring_records = 0
-        self.clk_ctrl = 0
+        self.force_clock = False
+        self.holdoff = 0
         self.counters = {REG_CNT_OCCASIONS: 0, REG_CNT_TRIALS: 0, REG_CNT_HITS: 0, REG_CNT_DECISIONS: 0}
         self.axi_known = True
         self.axi_halted = False
@@ -400,7 +434,9 @@ class Block:
             self.cmd1 = self._merge(self.cmd1, data, strb, _CONTROL_MASKS[REG_CMD1])
             return ApbResult(False)
         if address == REG_CLK_CTRL:
-            self.clk_ctrl = self._merge(self.clk_ctrl, data, strb, _CONTROL_MASKS[REG_CLK_CTRL])
+            word = self._merge(self._clk_ctrl(), data, strb, _CONTROL_MASKS[REG_CLK_CTRL])
+            self.force_clock = bool(CLK_CTRL_FORCE_CLOCK.take(word))
+            self.holdoff = CLK_CTRL_HOLDOFF.take(word)
             return ApbResult(False)
         if address == REG_RING_RD_PTR:
             self.ring_rd_ptr = self._merge(self.ring_rd_ptr, data, strb, 0xFFFF)
@@ -450,7 +486,8 @@ class Block:
         if address == REG_INT_ENABLE:
             return ApbResult(False, self.int_enable)
         if address == REG_CFG_ERROR:
-            return ApbResult(False, self.cfg_error[0] | self.cfg_error[1] << 8)
+            code, index = self.cfg_error
+            return ApbResult(False, CFG_ERROR_CODE.place(code) | CFG_ERROR_INDEX.place(index))
         if address == REG_LLR_RELEASE:
             return ApbResult(False, (self.release_tag & 0xFF) | (self.release_count & 0xFF) << 8)
         if address == REG_QUEUE_STATUS:
@@ -470,11 +507,15 @@ class Block:
         if address == REG_AXI_ERROR:
             if not self.axi_known:
                 return ApbResult(False, 0, 0)
-            value = int(self.axi_halted) | (self.axi_index & 0xFFFF) << 16
-            return ApbResult(False, value, 0xFFFFFFFF if self.axi_index_known else 0xFFFF)
+            value = AXI_ERROR_HALTED.place(self.axi_halted) | AXI_ERROR_INDEX.place(self.axi_index)
+            predicted = 0xFFFFFFFF if self.axi_index_known else 0xFFFFFFFF & ~AXI_ERROR_INDEX.mask
+            return ApbResult(False, value, predicted)
         if address == REG_CLK_CTRL:
-            return ApbResult(False, self.clk_ctrl)
+            return ApbResult(False, self._clk_ctrl())
         return ApbResult(False, self.counters[address] & 0xFFFFFFFF)
+
+    def _clk_ctrl(self):
+        return CLK_CTRL_FORCE_CLOCK.place(self.force_clock) | CLK_CTRL_HOLDOFF.place(self.holdoff)
 
     def _write_pointer(self):
         slots = 1 << self.ring_size
@@ -530,7 +571,7 @@ class Block:
         """The writer was seen halted on the slot with pointer value index."""
         self.axi_known = True
         self.axi_halted = True
-        self.axi_index = index & 0xFFFF
+        self.axi_index = AXI_ERROR_INDEX.take(AXI_ERROR_INDEX.place(index))
         self.axi_index_known = True
 
     def axi_clear(self):

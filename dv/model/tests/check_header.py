@@ -18,12 +18,15 @@ HEADER = ROOT / "sw" / "plw_regs.h"
 SPEC = ROOT / "doc" / "interface.rst"
 ALL = 0xFFFFFFFF
 
-# Fields whose bits the model does not fix: AXI_ERROR is not modelled, CLK_CTRL is one
-# writable word, and CFG_ERROR holds its code and index as plain numbers. Their expected bits
-# are taken from the interface specification, and the model's writable bits of CLK_CTRL and
-# positions of the CFG_ERROR fields are checked against them.
-SPEC_ONLY = {("AXI_ERROR", "HALTED"), ("AXI_ERROR", "INDEX"), ("CLK_CTRL", "FORCE_CLOCK"),
-             ("CLK_CTRL", "HOLDOFF"), ("CFG_ERROR", "CODE"), ("CFG_ERROR", "INDEX")}
+# Model state behind each field of the model's own layout
+LAYOUT_STATE = {
+    ("CFG_ERROR", "CODE"): ("cfg_error", (ALL, 0)),
+    ("CFG_ERROR", "INDEX"): ("cfg_error", (0, ALL)),
+    ("AXI_ERROR", "HALTED"): ("axi_halted", True),
+    ("AXI_ERROR", "INDEX"): ("axi_index", ALL),
+    ("CLK_CTRL", "FORCE_CLOCK"): ("force_clock", True),
+    ("CLK_CTRL", "HOLDOFF"): ("holdoff", ALL),
+}
 
 
 def low_bit(mask):
@@ -259,6 +262,11 @@ def model_map():
           status_bits(block.REG_RING_WR_PTR, ring_size=15, ring_records=0xFFFF,
                       ring_rd_ptr=0xFFFF))
 
+    # Fields of the model's own layout
+    for register, fields in block.REGISTER_FIELDS.items():
+        for name, layout in fields.items():
+            field(expected, f"PLW_{register}_{name}", layout.mask)
+
     # Configuration check codes, from one failing configuration each
     expected["PLW_CFG_ERR_NONE"] = block.check_config(valid_config())[0]
     expected["PLW_CFG_ERR_PENDING"] = block.CFG_PENDING
@@ -267,6 +275,44 @@ def model_map():
         change(cfg)
         expected[f"PLW_CFG_ERR_{name}"] = block.check_config(cfg)[0]
     return expected, indexed
+
+
+def layout_failures():
+    """Differences between the model's field layout and the model's own reads and writes."""
+    failures = []
+    laid_out = {(register, name) for register, fields in block.REGISTER_FIELDS.items()
+                for name in fields}
+    for register, name in sorted(set(LAYOUT_STATE) - laid_out):
+        failures.append(f"{register}.{name} is not in the model's field layout")
+
+    # Read each field with its state at all ones
+    for register, fields in block.REGISTER_FIELDS.items():
+        address = getattr(block, f"REG_{register}")
+        for name, layout in fields.items():
+            if (register, name) not in LAYOUT_STATE:
+                failures.append(f"no model state named for {register}.{name}")
+                continue
+            attribute, value = LAYOUT_STATE[(register, name)]
+            shown = status_bits(address, **{attribute: value})
+            if shown != layout.mask:
+                failures.append(f"model reads {register}.{name} as {shown:#010x}, its layout "
+                                f"gives {layout.mask:#010x}")
+
+    # Write each CLK_CTRL field alone
+    clock_fields = block.REGISTER_FIELDS["CLK_CTRL"]
+    union = sum(layout.mask for layout in clock_fields.values())
+    if writable_bits(block.REG_CLK_CTRL) != union:
+        failures.append(f"model writes CLK_CTRL bits {writable_bits(block.REG_CLK_CTRL):#010x}, "
+                        f"its fields cover {union:#010x}")
+    state = {name: LAYOUT_STATE.get(("CLK_CTRL", name), (None,))[0] for name in clock_fields}
+    for name, layout in clock_fields.items():
+        model = block.Block()
+        model.apb_write(block.REG_CLK_CTRL, layout.mask)
+        held = {other: int(getattr(model, str(attribute), -1)) for other, attribute in state.items()}
+        wanted = {other: (1 << layout.width) - 1 if other == name else 0 for other in clock_fields}
+        if held != wanted:
+            failures.append(f"a write of CLK_CTRL.{name} alone leaves {held}, not {wanted}")
+    return failures
 
 
 # Interface specification
@@ -362,32 +408,20 @@ def main():
     if len(registers) < 30:
         failures.append(f"only {len(registers)} registers read from the specification")
 
-    # Take the fields the model does not hold from the specification
-    spec_fields = spec_map(registers)
-    for key in SPEC_ONLY:
-        if key not in spec_fields:
-            failures.append(f"specification has no field {key[1]} in {key[0]}")
-            continue
-        field_name, mask = spec_fields[key]
-        field(expected, field_name, mask)
-    for name, value in (("CODE", (block.CFG_PENDING, 0)), ("INDEX", (0, 9))):
-        shown = status_bits(block.REG_CFG_ERROR, cfg_error=value)
-        mask = expected.get(f"PLW_CFG_ERROR_{name}_MASK", 0)
-        if shown & ~mask or low_bit(shown) < low_bit(mask):
-            failures.append(f"model shows CFG_ERROR.{name} {max(value)} as {shown:#x}, outside "
-                            f"{mask:#x}")
-    clk_mask = sum(expected[f"PLW_CLK_CTRL_{n}_MASK"] for n in ("FORCE_CLOCK", "HOLDOFF")
-                   if f"PLW_CLK_CTRL_{n}_MASK" in expected)
-    if clk_mask != writable_bits(block.REG_CLK_CTRL):
-        failures.append(f"CLK_CTRL fields {clk_mask:#x}, model writes "
-                        f"{writable_bits(block.REG_CLK_CTRL):#x}")
+    # Model layout against the model's reads and writes
+    layout = layout_failures()
+    failures += layout
+    count = sum(len(fields) for fields in block.REGISTER_FIELDS.values())
+    print(f"model layout: {count} fields of {len(block.REGISTER_FIELDS)} registers compared with "
+          f"the model's reads and writes, {len(layout)} differences")
 
     # Model against the specification: every named field, and every address
+    spec_fields = spec_map(registers)
     for (register, name), (field_name, mask) in sorted(spec_fields.items()):
         wanted = expected.get(f"{field_name}_MASK")
-        if wanted is None and (register, name) not in SPEC_ONLY:
+        if wanted is None:
             failures.append(f"specification field {register}.{name} ({field_name}) not in the map")
-        elif wanted is not None and wanted != mask:
+        elif wanted != mask:
             failures.append(f"{register}.{name}: specification {mask:#010x}, model {wanted:#010x}")
     for register, (address, _) in sorted(registers.items()):
         terms = re.fullmatch(r"(0x[0-9A-Fa-f]+)((?: \+ \d+[a-z])*)", address)
