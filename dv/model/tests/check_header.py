@@ -308,7 +308,8 @@ def layout_failures():
     for name, layout in clock_fields.items():
         model = block.Block()
         model.apb_write(block.REG_CLK_CTRL, layout.mask)
-        held = {other: int(getattr(model, str(attribute), -1)) for other, attribute in state.items()}
+        held = {other: int(getattr(model, str(attribute), -1))
+                for other, attribute in state.items()}
         wanted = {other: (1 << layout.width) - 1 if other == name else 0 for other in clock_fields}
         if held != wanted:
             failures.append(f"a write of CLK_CTRL.{name} alone leaves {held}, not {wanted}")
