@@ -195,5 +195,9 @@ the known-issues list of the README.
        every earlier wake-up try has returned, discarded ones included
      - ``make test-top-abort_window_discard`` (eight placements of the abort
        in the fetch, rate recovery and decode of the first and second try and
-       behind a full ring); passes. The place where ``WINDOW`` is given shows
-       at no port and is checked through the records that follow it
+       behind a full ring) and ``make test-top-abort_window_late`` (the abort
+       of the command that reuses the tag swept cycle by cycle across the
+       place where it gets ``WINDOW``, behind a discarded first or second
+       try in the front or the decoder); both pass. The place where
+       ``WINDOW`` is given shows at no port, so it is checked through the
+       records that follow it, and the sweep is required to show both sides

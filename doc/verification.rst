@@ -261,6 +261,21 @@ watchdog expiry or assertion.
        candidates, which shows that the budget does not apply, and the last
        window must hit on its first try
      -
+   * - ``abort_window_late``
+     - 348 rounds, each of a wake-up command that ends its window and a
+       command with 2_6 candidates only that reuses its window tag. The first
+       command is aborted while its 2_6 try is out, as in
+       ``abort_window_discard``: the first try in its fetch, in rate recovery,
+       early and late in its decode, and the second try in its fetch and in
+       its decode, each checked with ``abortwork``. The abort of the second
+       command follows 3 cycles to 1,600 cycles later, one offset per round,
+       cycle by cycle across the place where it gets ``WINDOW``. Its summary
+       may show its candidates ``ABORTED``, show them ``WINDOW`` with status
+       ``ABORTED``, or show the abort missed, and every other record,
+       decision and release must be as the model gives. Each sweep must show
+       at least one summary with ``ABORTED`` candidates and one with
+       ``WINDOW`` candidates
+     - R23
    * - ``flush``
      - flush with a commit marker in the queue while the block is stalled
      -
@@ -972,6 +987,9 @@ record words, tags and LLR beat data are hexadecimal, and all other numbers
      - the decoder had work (E = 1) or none (E = 0) in the cycle in which the
        last ``CTRL`` write with ``ABORT`` completed, by the rule of the
        decoder clock without the abort itself. The step fails on a netlist
+   * - ``sideseen N L1 ..``
+     - the records checked so far matched an entry named L1 or any later
+       name of the line (see ``side``) at least N times
    * - ``scan E``
      - drive ``test_enable_i`` to E from the next falling clock edge
    * - ``listmax N``
@@ -1007,6 +1025,9 @@ part of it may be seen. The entries are:
    * - ``altif K V W0 .. W7``
      - as ``alt``, but accepted only when observation K was V (the summary
        of a queue head that may have left the queue before a flush)
+   * - ``side L0 L1 ..``
+     - names for the previous record (L0) and each of its alternatives in
+       order, under which the scoreboard counts the records that match them
    * - ``dec W D V T H``
      - a power decision: wake, dormancy, dormancy valid, window tag, from hit
    * - ``rel T``, ``orel G K T``
@@ -1797,6 +1818,17 @@ These are not checked at the top level:
   either outcome in the rounds between its first and its last, and it tells
   them apart by ``RING_WR_PTR`` 800 cycles after the abort. That read relies
   on the four tries of the second command taking longer than 800 cycles;
+* the cycle in which a command that reuses a window tag gets ``WINDOW``
+  behind a discarded 2_6 try, and the cycle in which its candidate list is
+  built. ``abort_window_late`` therefore accepts any of the three summaries
+  in each round and only requires both sides of the crossing in each sweep.
+  A ``WINDOW`` given before the discarded try has passed therefore still
+  passes as long as one offset of the sweep comes before it, and so does an
+  abort that misses because it came before the list was built. In ``make test-top-abort_window_late`` on the current RTL,
+  the summaries show ``ABORTED`` candidates up to offset 86 with the try in
+  its fetch, 26 in rate recovery and 10 in the decoder, ``WINDOW`` with
+  status ``ABORTED`` for the next 4 offsets, and the abort missed from then
+  on;
 * ``RING_RD_PTR`` written more than the ring size behind ``RING_WR_PTR``;
 * ``OCC_QUEUE_DEPTH`` and ``MAX_CANDIDATES`` other than their defaults,
   because the queue fills of the testbench and the limits of the model assume

@@ -55,6 +55,10 @@ package plw_tb_pkg;
     logic [31:0] alternative_value[int][$];
     logic [31:0] observed[int];
 
+    // Names of a record and its alternatives, and how often each name was matched
+    string record_sides[int][$];
+    int unsigned side_count[string];
+
     // A record or alternative that depends on an observation
     function bit allowed(int key, logic [31:0] value);
       return key < 0 || observed.exists(key) && observed[key] == value;
@@ -138,6 +142,8 @@ package plw_tb_pkg;
     function void check_record(logic [511:0] seen);
       logic [511:0] expected;
       bit match;
+      int choice;
+      string side;
       records_seen++;
       progress();
 
@@ -155,6 +161,7 @@ package plw_tb_pkg;
       expected = exp_record[record_pos];
       match = seen === expected &&
           allowed(exp_record_key[record_pos], exp_record_value[record_pos]);
+      choice = 0;
       if (!match && alternatives.exists(record_pos)) begin
         foreach (alternatives[record_pos][a]) begin
           if (!match && seen === alternatives[record_pos][a] && allowed(
@@ -163,9 +170,18 @@ package plw_tb_pkg;
             $display("[%0d] record %0d (tag %02h) matches alternative %0d", cycle,
                      records_seen - 1, seen[15:8], a + 1);
             match = 1;
+            choice = a + 1;
             expected = seen;
           end
         end
+      end
+
+      // Count the side of a crossing that the record shows
+      if (match && record_sides.exists(record_pos)) begin
+        side = record_sides[record_pos][choice];
+        side_count[side] = side_count.exists(side) ? side_count[side] + 1 : 1;
+        $display("[%0d] record %0d (tag %02h) shows side %s", cycle, records_seen - 1,
+                 seen[15:8], side);
       end
       record_pos++;
       if (!match && alternatives.exists(record_pos - 1)) begin
@@ -227,6 +243,15 @@ package plw_tb_pkg;
             ));
     endfunction
 
+    // Times the records checked so far showed any of the named sides
+    function int unsigned sides_seen(string labels[$]);
+      int unsigned total = 0;
+      foreach (labels[i]) begin
+        if (side_count.exists(labels[i])) total += side_count[labels[i]];
+      end
+      return total;
+    endfunction
+
     // Close the segment at a reset
     function void next_segment();
       if (segment < segment_prefix.size() && !segment_prefix[segment]) begin
@@ -268,6 +293,9 @@ package plw_tb_pkg;
       logic [31:0] value[5];
       int key;
       string words;
+      string label;
+      int last;
+      int names;
 
       seg = -1;
       fd  = $fopen({dir, "/records.txt"}, "r");
@@ -283,6 +311,16 @@ package plw_tb_pkg;
         if (op == "seg") begin
           seg++;
           segment_prefix.push_back(line.substr(4, 9) == "prefix");
+          continue;
+        end else if (op == "side") begin
+          // Name the record just read and then each of its alternatives
+          last = exp_record.size() - 1;
+          if (last < 0) return 0;
+          for (int i = 1; $sscanf(after_fields(line, i), "%s", label) == 1; i++) begin
+            record_sides[last].push_back(label);
+          end
+          names = 1 + (alternatives.exists(last) ? alternatives[last].size() : 0);
+          if (record_sides[last].size() != names) return 0;
           continue;
         end else if (op inside {"rec", "recif", "orec", "alt", "altif"}) begin
           // Read the condition or the fill position, then the words after it

@@ -211,6 +211,8 @@ module plw_tb_top
     logic [31:0] allowed[4];
     real mean;
     bit list_max_stated;
+    string labels[$];
+    string label;
 
     fd = $fopen({dir, "/program.txt"}, "r");
     if (fd == 0) begin
@@ -448,6 +450,20 @@ module plw_tb_top
               board.wake_occasions > 0 &&
                 board.wake_decodes * 1000 <= arg[0] * board.wake_occasions,
               "mean wake-up decodes per occasion");
+        end
+        "sideseen": begin
+          void'($sscanf(line, "sideseen %d", arg[0]));
+          labels.delete();
+          for (int i = 2; $sscanf(board.after_fields(line, i), "%s", label) == 1; i++) begin
+            labels.push_back(label);
+          end
+          arg[1] = board.sides_seen(labels);
+          label = "";
+          foreach (labels[i]) label = {label, " ", labels[i]};
+          $display("[%0d] records on side%s: %0d", cycle, label, arg[1]);
+          check(labels.size() > 0 && arg[1] >= arg[0], $sformatf(
+                "line %0d: %0d records on the named sides, at least %0d expected", line_number,
+                arg[1], arg[0]));
         end
         "mark":  mark_cycle = apb.last_done;
         "at": begin

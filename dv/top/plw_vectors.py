@@ -139,6 +139,8 @@ class Scenario:
         self.fills = []
         self.alternatives = {}
         self.conditions = {}
+        self.sides = {}
+        self.record_sides = {}
         self.model = None
         if model:
             from plw_model_adapter import ModelBlock
@@ -206,6 +208,11 @@ class Scenario:
             raise ValueError("an observation allows one to four values")
         values = list(values) + [values[-1]] * (4 - len(values))
         self.op(f"observe {key} {addr:03x} {mask:08x} " + " ".join(f"{v:08x}" for v in values))
+
+    def side_seen(self, labels, count=1):
+        """The records checked so far matched an entry named by one of labels (see expect_any) at
+        least count times. Put it after a sync that covers those records."""
+        self.op(f"sideseen {count} " + " ".join(labels))
 
     def sync(self):
         """Wait until the outputs of everything pushed so far have been seen."""
@@ -427,6 +434,34 @@ class Scenario:
         self.at(cycle + 2)
         self.observe(2 * key + 1, QUEUE_STATUS, [in_queue, in_queue - 1], mask=0xF)
 
+    def branches(self, tag, points):
+        """Outputs of the model, as take() gives them, for an abort of tag at each
+        (completed, window) point, without changing the model."""
+        import copy
+        block = self.model.block
+        outcomes = []
+        for completed, window in points:
+            memo = {id(block.records): list(block.records), id(block.trials): list(block.trials),
+                    id(block.decisions): list(block.decisions),
+                    id(block.releases): list(block.releases)}
+            trial = copy.deepcopy(self.model, memo)
+            trial.write(CTRL, CTRL_ABORT | (tag & 0xFF) << 8, dut_pslverr=0,
+                        abort_completed=completed, abort_window=window)
+            trial.drain()
+            outcomes.append(trial.take())
+        return outcomes
+
+    def expect_any(self, tag, alternatives, labels):
+        """Let the next summary of tag be any of alternatives (summary words) instead of the
+        model's. labels name the model's summary and then each alternative, and the testbench
+        counts the records that it sees under each name (side_seen)."""
+        if tag in self.alternatives:
+            raise ValueError(f"tag {tag:#x} already has alternative records")
+        if len(labels) != 1 + len(alternatives):
+            raise ValueError(f"{len(labels)} names for {len(alternatives)} alternatives")
+        self.alternatives[tag] = [(words, None, None) for words in alternatives]
+        self.sides[tag] = list(labels)
+
     def abort(self, tag, completed, window=None):
         """CTRL.ABORT of tag after completed decodes of it have returned (None: no effect).
         Set window when the abort comes after the place of the first wake-up try of the
@@ -607,6 +642,9 @@ class Scenario:
             elif tag in self.alternatives and words[0] & 0xFF == 2:
                 segment.records.append((words, None, 0, self.alternatives.pop(tag),
                                         self.conditions.pop(tag, None)))
+                if tag in self.sides:
+                    position = (len(self.segments) - 1, len(segment.records) - 1)
+                    self.record_sides[position] = self.sides.pop(tag)
             else:
                 segment.records.append((words, None, 0, [], None))
         for tag in releases:
@@ -638,9 +676,10 @@ class Scenario:
                     value = int.from_bytes(row.astype(np.int8).tobytes(), "little")
                     f.write(f"{(base + offset) % fetch.BUFFER_BEATS} {value:032x}\n")
         with open(os.path.join(out, "records.txt"), "w") as f:
-            for segment in self.segments:
+            for number, segment in enumerate(self.segments):
                 f.write("seg prefix\n" if segment.prefix else "seg full\n")
-                for words, group, index, alternatives, condition in segment.records:
+                for position, entry in enumerate(segment.records):
+                    words, group, index, alternatives, condition = entry
                     text = " ".join(f"{w & (2**64 - 1):016x}" for w in words)
                     if condition is not None:
                         f.write(f"recif {condition[0]} {condition[1]:08x} {text}\n")
@@ -654,6 +693,12 @@ class Scenario:
                             f.write(f"alt {text}\n")
                         else:
                             f.write(f"altif {key} {value:08x} {text}\n")
+                    labels = self.record_sides.get((number, position))
+                    if labels is not None:
+                        if len(labels) != 1 + len(alternatives):
+                            raise ValueError(f"{len(labels)} sides for a record with "
+                                             f"{len(alternatives)} alternatives")
+                        f.write("side " + " ".join(labels) + "\n")
         with open(os.path.join(out, "decisions.txt"), "w") as f:
             for segment in self.segments:
                 f.write("seg\n")

@@ -1,7 +1,5 @@
 # Abort swept across the cycle of a wake hit
 
-import copy
-
 from plw_vectors import CTRL, CTRL_ABORT, RING_WR_PTR, Command, Scenario, candidates, find
 from wake_modes import PS_RNTI, config
 
@@ -18,21 +16,6 @@ OBSERVE_DELAY = 800
 def command(tag, window, last, base):
     return Command(tag=tag, slot=3, coreset=0, search_space_mask=0b001, llr_base=base,
                    wake_occasion=True, window_tag=window, window_last=last)
-
-
-def branches(sc, tag):
-    """Outputs of the model for an abort of tag after 3 and 4 outcomes and for a late abort."""
-    block = sc.model.block
-    outcomes = []
-    for completed in (3, 4, None):
-        memo = {id(block.records): list(block.records), id(block.trials): list(block.trials),
-                id(block.decisions): list(block.decisions),
-                id(block.releases): list(block.releases)}
-        trial = copy.deepcopy(sc.model, memo)
-        trial.write(CTRL, CTRL_ABORT | tag << 8, dut_pslverr=0, abort_completed=completed)
-        trial.drain()
-        outcomes.append(trial.take())
-    return outcomes
 
 
 def expect_meet(sc, key, tags, observe, outcomes):
@@ -84,7 +67,8 @@ def build():
         sc.mark()
         sc.push(command(tags[1], window, True, 64), images[1])
 
-        outcomes = branches(sc, tags[0])
+        # Run the model for an abort after 3 and 4 outcomes and for a late abort
+        outcomes = sc.branches(tags[0], [(3, None), (4, None), (None, None)])
         written = sc.model.block.ring_records
         observe = {"kept": (written + len(outcomes[1][0])) & 0xFFFF,
                    "discarded": (written + 1) & 0xFFFF}

@@ -1,0 +1,118 @@
+# Abort of a window tag reuser swept across the discarded 2_6 try ahead of it
+
+from abort_window_discard import LEARNED, PS_RNTI, SECOND, Rounds, config
+from plw_vectors import CNT_DECISIONS, CNT_TRIALS, Scenario
+
+# Model points of the second abort: before WINDOW, after WINDOW, and after the summary
+POINTS = [(0, False), (0, True), (None, None)]
+SIDES = ["aborted", "window", "missed"]
+
+
+class Sweep:
+    def __init__(self, key, name, position, delay, busy, offsets, reuse_last):
+        self.key = key
+        self.name = name
+        self.position = position
+        self.delay = delay
+        self.busy = busy
+        self.offsets = offsets
+        self.reuse_last = reuse_last
+
+
+# The first abort lands delay cycles after the first LLR read of the try at position 1 or 2, as
+# in abort_window_discard, and the second one offset cycles after the first. Offset 3 is the
+# first that the abortwork step between them leaves. With the current RTL the last offset that
+# finds no WINDOW is 86 with the try in its fetch, 26 in rate recovery and 10 in the decoder,
+# and the summary of the second command is made 4 cycles after WINDOW. The sweeps of the first
+# try run cycle by cycle to well past that point. Those of the second try, which wait for a
+# whole decode of the first, step through it more coarsely away from the crossing.
+FAR = [200, 400, 800, 1600]
+SWEEPS = [
+    Sweep("fetch", "first try in its fetch", 1, 10, False, list(range(3, 131)) + FAR, True),
+    Sweep("recovery", "first try in rate recovery", 1, 70, False, list(range(3, 71)) + FAR,
+          False),
+    Sweep("decoder", "first try early in the decoder", 1, 500, True, list(range(3, 41)) + FAR,
+          True),
+    Sweep("late", "first try late in the decoder", 1, 900, True, list(range(3, 41)) + FAR,
+          False),
+    Sweep("second_fetch", "second try in its fetch", 2, 10, False,
+          list(range(3, 80, 7)) + list(range(80, 96)) + list(range(100, 131, 10)) + FAR, False),
+    Sweep("second_decoder", "second try in the decoder", 2, 500, True,
+          list(range(3, 19)) + list(range(20, 41, 5)) + FAR, True),
+]
+
+
+def summaries(outcomes, tag):
+    """Summary of tag in each model branch, which must leave every other output alone."""
+    first = outcomes[0]
+    others = [w for w, t in zip(first[0], first[1]) if t != tag]
+    result = []
+    for records, tags, decisions, releases in outcomes:
+        if ([w for w, t in zip(records, tags) if t != tag] != others or decisions != first[2]
+                or releases != first[3]):
+            raise AssertionError(f"abort of {tag:#x}: the branches differ beyond its summary")
+        own = [w for w, t in zip(records, tags) if t == tag]
+        if len(own) != 1:
+            raise AssertionError(f"abort of {tag:#x}: {len(own)} records, one summary expected")
+        result.append(own[0])
+    if len({tuple(words) for words in result}) != len(result):
+        raise AssertionError(f"abort of {tag:#x}: two branches give the same summary")
+    return result
+
+
+def run(sc, rounds, sweep, offset):
+    sc.say(f"second abort {offset} cycles after the abort with the {sweep.name}")
+    trials = sc.model.block.counters[CNT_TRIALS]
+
+    # Send the 2_6 DCI on the try that the abort meets, then reuse the window tag behind it
+    window = rounds.new_window()
+    placement = LEARNED if sweep.position == 1 else SECOND
+    aborted = rounds.push("aborted", window, True, [(PS_RNTI, placement)])
+    reused = rounds.push("reused", window, sweep.reuse_last)
+
+    # Abort the first command while that try is out
+    completed = sweep.position - 1
+    if completed:
+        sc.poll(CNT_TRIALS, trials + completed)
+    sc.poller(False)
+    sc.wait_llr(1)
+    sc.wait(sweep.delay)
+    sc.abort(aborted.tag, completed=completed)
+    sc.mark()
+    sc.abort_work(sweep.busy)
+
+    # Accept every summary of the second command that the model gives for an abort at an
+    # unknown point, and name each by the side it shows
+    outcomes = sc.branches(reused.tag, POINTS)
+    expected = summaries(outcomes, reused.tag)
+    sc.expect_any(reused.tag, expected[1:], [f"{sweep.key}-{side}" for side in SIDES])
+
+    # Abort the second command, with the model on the branch before WINDOW
+    sc.at(offset)
+    sc.abort(reused.tag, completed=POINTS[0][0], window=POINTS[0][1])
+    sc.poller(True)
+    sc.sync()
+    if sc.segments[-1].records[-1][0] != expected[0]:
+        raise AssertionError(f"abort of {reused.tag:#x}: the model left the branch before WINDOW")
+    if sc.model.block.counters[CNT_TRIALS] != trials + completed:
+        raise AssertionError("the model decoded a discarded try")
+    sc.read(CNT_TRIALS)
+    sc.read(CNT_DECISIONS)
+
+
+def build():
+    sc = Scenario("abort_window_late", seed=211)
+    cfg = config()
+    sc.start_committed(cfg, ready_percent=100)
+    rounds = Rounds(sc, cfg)
+
+    sc.say("learn the placement of the 2_6 DCI")
+    rounds.learn()
+    for sweep in SWEEPS:
+        for offset in sweep.offsets:
+            run(sc, rounds, sweep, offset)
+
+        # Require both sides of the crossing in the sweep
+        sc.side_seen([f"{sweep.key}-aborted"])
+        sc.side_seen([f"{sweep.key}-window", f"{sweep.key}-missed"])
+    return sc

@@ -171,7 +171,7 @@ confidence bounds, in `doc/statistics.rst` and the synthesis figures in
 
 | Item | Reason |
 |---|---|
-| Abort of a command whose `WINDOW` waits for a discarded 2_6 try not placed | `abort_window_discard` aborts the last command of a window while its 2_6 try is in the front or in the decoder and checks the command that reuses the window tag behind it. The place where that command gets `WINDOW` shows at no port, however. No case places an abort of that command between the abort of the earlier one and the end of its discarded try, whose length the specification bounds only for a running decode. |
+| Abort of a command whose `WINDOW` waits for a discarded 2_6 try placed only in part | `abort_window_late` sweeps the abort of a command that reuses the window tag, with 2_6 candidates only, cycle by cycle across the place where it gets `WINDOW` behind a discarded first or second try in the front or the decoder. That place shows at no port, so each round accepts any of the summaries that the specification allows, and each sweep is only required to show both sides. No case sweeps this abort behind a try whose outcome a full ring holds, behind normal decodes of the aborted command, or for a reusing command that has normal decodes. |
 | Full-CRC false-detection bound at L = 8 not shown | A run of 2.4 × 10^8 decodes at A = 12, fixed before it started, measured 4.75e-7, which is the law itself (8 × 2^-24 = 4.77e-7). Its 95% upper bound of 5.55e-7 therefore stays above the law, and more decodes will not bring it below. |
 | N = 32 and 64 never occur through the ports | With K of at least 36 and E = 108 × AL, the mother code is 128 or more. Those paths are checked only in the N-selection sweep of the rate-recovery unit, in the direct N = 64 trial of the decoder and in the decoder proofs of `make formal`. |
 | Decode length proved in parts | The schedule length and the cost of each instruction are proved for all time for all N and L. Rate recovery uses only N = 128 to 512, and the proved compositions at N = 32 and 64 (421 and 842 cycles) therefore apply to no legal code. For each of the 589 legal codes, `make test-list_dec-codes` shows in simulation, instruction by instruction, that the walker issues the schedule of the reference model, whose proved costs then sum to at most 1,053 cycles at L = 8 (A = 140, AL8 or AL16). Two parts are not proved. One is the equality of the walker with the model (simulated once per code and list size), and the other is the cycles in which the CRC check holds the decoder (measured at 15 or fewer at L = 8 and 28 at L = 1, with one payload and one RNTI per code). The 1,068 cycles of the worst trial are therefore a measurement. An arbitrary frozen mask at N = 512 still composes to 6,838 cycles, and the stop bound is proved only to 24 cycles from reset. |
