@@ -64,7 +64,8 @@ the design.
        for a set number of cycles to fill the ring
    * - Scoreboard
      - compares each record (eight words), each accepted power decision and
-       each release tag in order with the expected files
+       each release tag in order with the expected files, and counts the
+       records that match each named side of a sweep
    * - Interrupt monitor
      - on each ``INT_STATUS`` read, ``irq_o`` must equal
        ``INT_STATUS & INT_ENABLE`` being non-zero, at the read or one cycle
