@@ -92,7 +92,8 @@ interface are type parameters, with their defaults in ``plw_pkg``.
      - entries of the occasion queue (commands and commit markers)
    * - ``MAX_CANDIDATES``
      - 64
-     - decodes per occasion after duplicate merging
+     - decodes per occasion after duplicate merging. The value is fixed, and
+       any other stops the elaboration of ``plw_top``.
    * - ``LIST_MAX``
      - 8
      - largest list size, 2, 4 or 8. The decoder, the path-metric sorter and

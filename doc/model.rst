@@ -121,6 +121,8 @@ time it needs. You must set ``block.llr_buffer`` (a 1,024 × 16 ``int8`` array)
 before each push, because the model takes a copy of it at the push.
 ``Block(list_max=2)`` models a build of ``plw_top`` with ``LIST_MAX`` = 2, in
 which the commit check also refuses larger list sizes. The default is 8.
+``Block(queue_depth=4)`` models a build with ``OCC_QUEUE_DEPTH`` = 4, whose
+queue refuses a push or commit once it holds four entries. The default is 8.
 After a drain, you read the results from these attributes:
 
 .. list-table::
@@ -239,9 +241,9 @@ following:
   (800 noise-only decodes)
 * a coarse BLER comparison at one point (fixed point at 5.5 dB against
   floating point at 5.25 dB, A = 12, 300 trials each)
-* block scenarios (records, commit order, queue overflow, flush, command
-  errors, abort, wake-up windows, and random configurations in which each DCI
-  placed in the LLR buffer must be found)
+* block scenarios (records, commit order, queue overflow at depths 8 and 4,
+  flush, command errors, abort, wake-up windows, and random configurations in
+  which each DCI placed in the LLR buffer must be found)
 
 The comparison with the floating-point SC decoder skips trials in which an
 internal value of the floating-point decoder exceeds 127, and trials with a

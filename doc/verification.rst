@@ -24,13 +24,14 @@ reused for all cases. For the cases that need a build with fewer list paths
 ``build/top_list2/obj`` sets the testbench parameter ``LIST_MAX`` to 2, which
 the testbench passes to ``plw_top``. A third build into
 ``build/top_params/obj`` sets ``LLR_READ_LATENCY`` to 3,
-``AXI_MAX_OUTSTANDING`` to 2 and ``AXI_ID`` to 5, which the testbench passes
-to ``plw_top`` and which its LLR buffer and AXI slave follow. The cases of
-``TOP_PARAM_CASES`` run on it from the vectors of the first build, with their
-logs in ``build/top_params``, as ``make test-top-params-<case>``. All models drive the
-block on the falling clock edge and sample its outputs just before the next
-rising edge. This handles combinational ready signals and avoids races with
-the design.
+``AXI_MAX_OUTSTANDING`` to 2, ``AXI_ID`` to 5 and ``OCC_QUEUE_DEPTH`` to 4,
+which the testbench passes to ``plw_top`` and which its LLR buffer, AXI slave
+and queue fills follow. The cases of ``TOP_PARAM_CASES`` run on it as
+``make test-top-params-<case>``, from vectors that the model writes for a
+queue of four entries into ``build/top_params/vectors``, with their logs in
+``build/top_params``. All models drive the block on the falling clock edge
+and sample its outputs just before the next rising edge. This handles
+combinational ready signals and avoids races with the design.
 
 .. list-table::
    :header-rows: 1
@@ -497,7 +498,9 @@ watchdog expiry or assertion.
        that the block has behind the waiting command, and seven occasions
        then fill the occasion queue: two with a normal DCI, a budget-limited
        window decided by a hit in its second command, a window decided in its
-       first command and a window closed by the default. A wake-up command
+       first command and a window closed by the default. On the parameter
+       build, three occasions fill it, one with a normal DCI and the two of
+       the budget-limited window. A wake-up command
        with a 2_6 DCI and a normal DCI in its region is pushed into the full
        queue and must get ``PSLVERR``, ``QUEUE_OVERFLOW`` and the interrupt,
        with the block still held where it was. Once ``ready`` is random
@@ -515,14 +518,25 @@ watchdog expiry or assertion.
      -
 
 The cases ``e2e_list1``, ``traffic``, ``cover_dispositions``,
-``reset_access`` and ``wake_modes`` also run on the parameter build, with an
-LLR read latency of 3 cycles, at most two bursts outstanding and AXI ID 5.
-The testbench then checks that every burst carries ID 5 and that no more than
-two are outstanding, and it answers with ID 5. The case ``axi_errors`` is left
-out, because it places its error responses by burst number for four bursts
-outstanding. With two, its second error falls on the rewrite of the first
-failed burst, and the writer rightly halts a second time, which the case does
-not expect.
+``reset_access``, ``wake_modes``, ``commit_order``, ``cover_queue``,
+``flush``, ``wake_stall_overflow`` and ``wake_queue_full`` also run on the
+parameter build, with an LLR read latency of 3 cycles, at most two bursts
+outstanding, AXI ID 5 and an occasion queue of four entries. The testbench
+then checks that every burst carries ID 5 and that no more than two are
+outstanding, and it answers with ID 5. Four of the cases take their queue
+levels from the depth. ``commit_order`` fills the queue to three entries,
+pushes a fourth and then has a push and a commit refused with ``PSLVERR`` and
+``QUEUE_OVERFLOW``. ``cover_queue`` flushes a full queue of four commands,
+``flush`` flushes a full queue that holds a commit marker, and
+``wake_stall_overflow`` queues three occasions behind its stalls before the
+refused push. ``wake_modes`` and ``wake_queue_full`` wait for
+``QUEUE_STATUS.LEVEL`` to reach 0 before a push that could find the queue
+full, so that their pushes fit a queue of four.
+
+The case ``axi_errors`` is left out of the parameter build, because it
+places its error responses by burst number for four bursts outstanding. With
+two, its second error falls on the rewrite of the first failed burst, and the
+writer rightly halts a second time, which the case does not expect.
 
 A case on the known-failing list (``TOP_KNOWN_FAILING`` in
 ``dv/top/test.mk``, with ``params-`` before the name of a case of the
@@ -844,7 +858,7 @@ The random test does not draw these parts of the interface specification:
   ``ring_wrap`` wrap the epoch, the release count and the ring pointers, and
   ``test-report_wr`` wraps the ring pointers at the writer);
 * parameters other than their defaults, which the parameter build sets for
-  five directed cases, and ``test_enable_i`` high.
+  ten directed cases, and ``test_enable_i`` high.
 
 ``make test-top-random`` runs the CI list, seeds 1 to 12, 9030, 20041,
 20047 and 30001, JOBS at a time unless make already runs jobs in parallel.
@@ -888,10 +902,12 @@ Vector format
 -------------
 
 The writer ``dv/top/write_vectors.py`` runs a case from ``dv/tests/cases``
-and writes its directory under ``build/top/<case>``. All files are plain text
-with one item per line. APB addresses, register data, masks, command words,
-record words, tags and LLR beat data are hexadecimal, and all other numbers
-(counts, cycles, percentages, indices and beat addresses) are decimal.
+and writes its directory under ``build/top/<case>``, or under
+``build/top_params/vectors/<case>`` with ``--queue-depth 4`` for the
+parameter build. All files are plain text with one item per line. APB
+addresses, register data, masks, command words, record words, tags and LLR
+beat data are hexadecimal, and all other numbers (counts, cycles,
+percentages, indices and beat addresses) are decimal.
 
 ``program.txt`` holds the operations that the testbench runs in order.
 
@@ -922,9 +938,10 @@ record words, tags and LLR beat data are hexadecimal, and all other numbers
        accepted push is taken as the command that owns it
    * - ``fill G L N T C0 C1``
      - with the ring reader stopped, push the command (C0, C1) until
-       ``QUEUE_STATUS.LEVEL`` reaches L (8 with a refused push when L is 9)
-       and holds for 3,000 cycles, at most N times. Expected entries of group
-       G that belong to pushes not made are dropped, keeping the last T
+       ``QUEUE_STATUS.LEVEL`` reaches L (the queue depth, with a refused
+       push, when L is above the depth) and holds for 3,000 cycles, at most
+       N times. Expected entries of group G that belong to pushes not made
+       are dropped, keeping the last T
    * - ``sync R D L``
      - wait until the first R records, D decisions and L releases of the
        expected files have been seen
@@ -977,6 +994,9 @@ record words, tags and LLR beat data are hexadecimal, and all other numbers
    * - ``listmax N``
      - the model wrote the vectors for a build with ``LIST_MAX`` = N, which
        must be that of the testbench. Each program states it once
+   * - ``queuedepth N``
+     - the model wrote the vectors for a build with ``OCC_QUEUE_DEPTH`` = N,
+       which must be that of the testbench. Each program states it once
    * - ``watchdog N``, ``say text``, ``end``
      - watchdog limit, a progress message, the end of the program
 
@@ -1798,9 +1818,12 @@ These are not checked at the top level:
   them apart by ``RING_WR_PTR`` 800 cycles after the abort. That read relies
   on the four tries of the second command taking longer than 800 cycles;
 * ``RING_RD_PTR`` written more than the ring size behind ``RING_WR_PTR``;
-* ``OCC_QUEUE_DEPTH`` and ``MAX_CANDIDATES`` other than their defaults,
-  because the queue fills of the testbench and the limits of the model assume
-  8 entries and 64 decodes;
+* ``OCC_QUEUE_DEPTH`` other than 8, except in the ten cases of the
+  parameter build, which run at 4. Each depth needs a testbench build of its
+  own, and the random test, which keeps up to six entries in the queue, and
+  the other directed cases run only at 8. Only the proof of the queue module
+  runs a depth that is not a power of two (3);
+* the refusal of a ``MAX_CANDIDATES`` other than 64 at elaboration;
 * an ``INT_STATUS`` bit cleared in the cycle in which its event recurs, and
   two interrupt events in one cycle other than by chance, because the ports
   do not show the cycle of an event;

@@ -1,6 +1,8 @@
 // Top-level cover points
 
-module plw_tb_cover (
+module plw_tb_cover #(
+  parameter int unsigned QUEUE_DEPTH = 8
+) (
   input logic clk,
   input logic rst_n
 );
@@ -306,10 +308,11 @@ module plw_tb_cover (
   always_comb begin
     logic marker;
     marker = 1'b0;
-    for (int unsigned i = 0; i < 8; i++) begin
+    for (int unsigned i = 0; i < QUEUE_DEPTH; i++) begin
       if (32'(i) < 32'(plw_tb_top.u_dut.u_regs.u_queue.level_q)) begin
         marker |= plw_tb_top.u_dut.u_regs.u_queue.entries_q[
-            3'(plw_tb_top.u_dut.u_regs.u_queue.read_pointer_q + 3'(i))].marker;
+            (32'(plw_tb_top.u_dut.u_regs.u_queue.read_pointer_q) + i) %
+            QUEUE_DEPTH].marker;
       end
     end
     if (plw_tb_top.u_dut.u_regs.u_queue.level_q == '0) begin
@@ -370,7 +373,9 @@ module plw_tb_cover (
 
 endmodule
 
-bind plw_tb_top plw_tb_cover u_cover (
+bind plw_tb_top plw_tb_cover #(
+  .QUEUE_DEPTH(OCC_QUEUE_DEPTH)
+) u_cover (
   .clk  (clk),
   .rst_n(rst_n)
 );

@@ -7,11 +7,11 @@ module plw_tb_top
   parameter int unsigned LIST_MAX = plw_pkg::LIST_SIZE_MAX,
   parameter int unsigned LLR_READ_LATENCY = 2,
   parameter int unsigned AXI_MAX_OUTSTANDING = 4,
-  parameter logic [plw_pkg::AXI_ID_BITS-1:0] AXI_ID = '0
+  parameter logic [plw_pkg::AXI_ID_BITS-1:0] AXI_ID = '0,
+  parameter int unsigned OCC_QUEUE_DEPTH = 8
 );
 
   localparam int unsigned HALF_PERIOD = 1356;
-  localparam int unsigned OCC_QUEUE_DEPTH = 8;
   localparam int unsigned FILL_SETTLE = 3000;
 
   logic clk;
@@ -38,13 +38,14 @@ module plw_tb_top
   assign bus_if.rst_ni = rst_n;
 
   // Instantiate the synthesized netlist, which has no parameters, or the RTL. A netlist must
-  // have been synthesized with the LIST_MAX of this build.
+  // have been synthesized with the LIST_MAX and the queue depth of this build.
   plw_top
 `ifndef PLW_GATE_LEVEL
   #(
       .LLR_READ_LATENCY(LLR_READ_LATENCY),
       .AXI_MAX_OUTSTANDING(AXI_MAX_OUTSTANDING),
       .AXI_ID(AXI_ID),
+      .OCC_QUEUE_DEPTH(OCC_QUEUE_DEPTH),
       .LIST_MAX(LIST_MAX)
   )
 `endif
@@ -155,8 +156,8 @@ module plw_tb_top
     sw.reset_state();
   endtask
 
-  // Push one command until the queue holds level entries, or refuses a push (level 9), and
-  // the level stays there for a while: the block may still drain into its own buffers.
+  // Push one command until the queue holds level entries, or refuses a push (a level above the
+  // depth), and the level stays there for a while: the block may still drain into its own buffers.
   task automatic fill_queue(int group, int unsigned level, int unsigned limit, int unsigned tail,
                             logic [31:0] cmd0, logic [31:0] cmd1);
     logic [31:0] rdata;
@@ -211,6 +212,7 @@ module plw_tb_top
     logic [31:0] allowed[4];
     real mean;
     bit list_max_stated;
+    bit queue_depth_stated;
 
     fd = $fopen({dir, "/program.txt"}, "r");
     if (fd == 0) begin
@@ -222,6 +224,7 @@ module plw_tb_top
     mark_cycle  = 0;
     line_number = 0;
     list_max_stated = 0;
+    queue_depth_stated = 0;
     while ($fgets(
         line, fd
     )) begin
@@ -471,6 +474,13 @@ module plw_tb_top
                 "line %0d: vectors for LIST_MAX %0d on a build with LIST_MAX %0d", line_number,
                 arg[0], LIST_MAX));
         end
+        "queuedepth": begin
+          void'($sscanf(line, "queuedepth %d", arg[0]));
+          queue_depth_stated = 1;
+          check(arg[0] == OCC_QUEUE_DEPTH, $sformatf(
+                "line %0d: vectors for queue depth %0d on a build with OCC_QUEUE_DEPTH %0d",
+                line_number, arg[0], OCC_QUEUE_DEPTH));
+        end
         "end":   break;
         default: check(0, $sformatf("line %0d: cannot parse '%s'", line_number, op));
       endcase
@@ -478,6 +488,7 @@ module plw_tb_top
     end
     $fclose(fd);
     check(list_max_stated, "the program does not state its LIST_MAX");
+    check(queue_depth_stated, "the program does not state its queue depth");
   endtask
 
   // Main sequence
@@ -496,7 +507,7 @@ module plw_tb_top
       check(0, "no +vectors=<directory> given");
       finish_test();
     end
-    $display("vectors: %s, LIST_MAX %0d", dir, LIST_MAX);
+    $display("vectors: %s, LIST_MAX %0d, OCC_QUEUE_DEPTH %0d", dir, LIST_MAX, OCC_QUEUE_DEPTH);
 
     board = new();
     apb   = new(bus_if);

@@ -60,8 +60,10 @@ STATUS_ABORTED = 3
 AXI_SLVERR = 2
 AXI_DECERR = 3
 
-# Largest list size of the build that runs the vectors, unless a case sets its own
+# Largest list size and occasion queue depth of the build that runs the vectors, unless a case
+# sets its own list size
 BUILD_LIST_MAX = 8
+BUILD_QUEUE_DEPTH = 8
 
 # Channel model: unit-amplitude BPSK, LLR = 96 x received value, clipped to 8 bits
 LLR_SCALE = 96.0
@@ -131,19 +133,22 @@ class Scenario:
     def __init__(self, name, seed=1, model=True, list_max=None):
         self.name = name
         self.list_max = BUILD_LIST_MAX if list_max is None else list_max
+        self.queue_depth = BUILD_QUEUE_DEPTH
         self.rng = np.random.default_rng(seed)
         self.lines = []
         self.images = {}
         self.segments = [Segment()]
         self.fill_groups = 0
+        self.queued = 0
         self.fills = []
         self.alternatives = {}
         self.conditions = {}
         self.model = None
         if model:
             from plw_model_adapter import ModelBlock
-            self.model = ModelBlock(self.list_max)
+            self.model = ModelBlock(self.list_max, self.queue_depth)
         self.op(f"listmax {self.list_max}")
+        self.op(f"queuedepth {self.queue_depth}")
 
     # Program operations
     def op(self, text):
@@ -209,6 +214,7 @@ class Scenario:
 
     def sync(self):
         """Wait until the outputs of everything pushed so far have been seen."""
+        self.queued = 0
         if self.model:
             self.model.drain()
             self.collect()
@@ -216,6 +222,18 @@ class Scenario:
         decisions = sum(len(s.decisions) for s in self.segments)
         releases = sum(len(s.releases) for s in self.segments)
         self.op(f"sync {records} {decisions} {releases}")
+
+    def settle(self):
+        """Wait until the block has taken every queued entry. Nothing may stall it with
+        entries still queued."""
+        self.poll(QUEUE_STATUS, 0, 0xF)
+        self.queued = 0
+
+    def room(self):
+        """Settle before an entry that could find the queue full, counting every entry queued
+        since the last sync or settle."""
+        if self.queued >= self.queue_depth:
+            self.settle()
 
     def drain(self):
         """Let the model finish everything pushed so far, without waiting in the testbench."""
@@ -302,6 +320,7 @@ class Scenario:
             self.model.reset()
         self.segments[-1].prefix = prefix
         self.segments.append(Segment())
+        self.queued = 0
 
     def first_access(self):
         """The first cycle after the last reset must have held an APB setup phase."""
@@ -319,6 +338,8 @@ class Scenario:
 
     def commit(self, err=0):
         self.write(CTRL, CTRL_COMMIT, err=err)
+        if not err:
+            self.queued += 1
 
     def flush(self, in_queue):
         """CTRL.FLUSH while in_queue commands wait in the queue."""
@@ -456,18 +477,21 @@ class Scenario:
         self.write(CMD0, cmd0, err=0)
         self.write(CMD1, cmd1, err=0)
         self.write(CMD_PUSH, 1, err=0 if err is None else err)
+        if not err:
+            self.queued += 1
 
     def fill(self, cmd, level, limit):
         """Push copies of cmd until QUEUE_STATUS.LEVEL reaches level, or until a push is
-        refused when level is 9; at most limit pushes. The queue must be empty and the
-        pipeline stalled, so the last pushes (level, or 8) stay in the queue.
+        refused when level is above the queue depth; at most limit pushes. The queue must be
+        empty and the pipeline stalled, so the last pushes (level, or the depth) stay in the
+        queue.
 
         The model takes limit pushes; the testbench drops the expected outputs of the
         pushes it did not make. The tag of cmd must be unique in the segment.
         """
         group = self.fill_groups
         self.fill_groups += 1
-        tail = min(level, 8)
+        tail = min(level, self.queue_depth)
         if self.model:
             cmd0, cmd1 = cmd.to_registers()
             self.model.write(CMD0, cmd0)
@@ -475,9 +499,10 @@ class Scenario:
             for _ in range(limit):
                 self.model.write(CMD_PUSH, 1, dut_pslverr=False)
         cmd0, cmd1 = cmd.to_registers()
-        if self.model and level > 8:
+        if self.model and level > self.queue_depth:
             self.model.block.int_status |= INT_QUEUE_OVERFLOW
         self.op(f"fill {group} {level} {limit} {tail} {cmd0:08x} {cmd1:08x}")
+        self.queued = tail
         self.fills.append((group, cmd.tag, limit))
 
     def image(self, cfg, cmd, sends=(), sigma=NOISE_SIGMA):

@@ -36,9 +36,13 @@ TOP_TIME := /usr/bin/time -f "%e s, %M kB peak"
 top-small-bin: $(TOP_SMALL_BIN)
 
 # A third build with other values of the parameters that the integrator sets, on which some
-# cases run again from vectors of their own
-TOP_PARAM_FLAGS := -GLLR_READ_LATENCY=3 -GAXI_MAX_OUTSTANDING=2 -GAXI_ID=5
-TOP_PARAM_CASES := e2e_list1 traffic cover_dispositions reset_access wake_modes
+# cases run again from vectors of their own. The model writes these for the queue depth of the
+# build, so that the cases whose outcome depends on the depth fill and refuse at that depth.
+TOP_PARAM_QUEUE_DEPTH := 4
+TOP_PARAM_FLAGS := -GLLR_READ_LATENCY=3 -GAXI_MAX_OUTSTANDING=2 -GAXI_ID=5 \
+  -GOCC_QUEUE_DEPTH=$(TOP_PARAM_QUEUE_DEPTH)
+TOP_PARAM_CASES := e2e_list1 traffic cover_dispositions reset_access wake_modes commit_order \
+  cover_queue flush wake_stall_overflow wake_queue_full
 TOP_PARAM_TESTS := $(addprefix test-top-params-,$(TOP_PARAM_CASES))
 TOP_PARAM_BUILD := $(BUILD)/top_params
 TOP_PARAM_BIN := $(TOP_PARAM_BUILD)/obj/Vplw_tb_top
@@ -76,17 +80,26 @@ $(TOP_BUILD)/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES) $(VENV)/.done
 	@$(PYTHON) dv/top/write_vectors.py --case $* --out $(TOP_BUILD)/$* || \
 	  { rm -rf $(TOP_BUILD)/$*; echo "0 passed, 1 failed"; exit 1; }
 
+$(TOP_PARAM_BUILD)/vectors/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES) $(VENV)/.done \
+  dv/top/test.mk
+	@echo "== vectors for $*, queue depth $(TOP_PARAM_QUEUE_DEPTH)"
+	rm -rf $(TOP_PARAM_BUILD)/vectors/$*
+	@$(PYTHON) dv/top/write_vectors.py --case $* --queue-depth $(TOP_PARAM_QUEUE_DEPTH) \
+	  --out $(TOP_PARAM_BUILD)/vectors/$* || \
+	  { rm -rf $(TOP_PARAM_BUILD)/vectors/$*; echo "0 passed, 1 failed"; exit 1; }
+
 # Keep the simulator's closing banner in the log only, so the summary line comes last. A run
 # that ends without its summary line (an assertion stop or a crash) counts as one failure, and
 # a run that passed no check fails. A known failing case prints its summary with a prefix
 # instead, so that it is not counted.
 TOP_KNOWN = $(filter $(3)$*,$(TOP_KNOWN_FAILING))
 TOP_HIDE_SUMMARY := -e '/^[0-9]* passed, [0-9]* failed$$/d'
-# Run binary $(1) on the vectors of the case, with its log in folder $(2) and prefix $(3) on its name
+# Run binary $(1) on the vectors of the case in folder $(4), with its log in folder $(2) and
+# prefix $(3) on its name
 define TOP_RUN_CASE
 	@echo "== top-level test $(3)$*"
 	@mkdir -p $(2)/$*
-	@$(1) +vectors=$(TOP_BUILD)/$* $(VSIM_RUN_FLAGS) $(TOP_RUN_FLAGS) 2>&1 | tee $(2)/$*/sim.log | \
+	@$(1) +vectors=$(4)/$* $(VSIM_RUN_FLAGS) $(TOP_RUN_FLAGS) 2>&1 | tee $(2)/$*/sim.log | \
 	  sed -e '/^- /d' $(if $(TOP_KNOWN),$(TOP_HIDE_SUMMARY)); \
 	  status=$${PIPESTATUS[0]}; \
 	  summary=$$(grep -E $(TOP_SUMMARY) $(2)/$*/sim.log | tail -1); \
@@ -100,12 +113,12 @@ define TOP_RUN_CASE
 endef
 
 $(TOP_TESTS): test-top-%: $(TOP_BIN) $(TOP_BUILD)/%/program.txt
-	$(call TOP_RUN_CASE,$(TOP_BIN),$(TOP_BUILD))
+	$(call TOP_RUN_CASE,$(TOP_BIN),$(TOP_BUILD),,$(TOP_BUILD))
 
 $(TOP_SMALL_TESTS): test-top-%: $(TOP_SMALL_BIN) $(TOP_BUILD)/%/program.txt
-	$(call TOP_RUN_CASE,$(TOP_SMALL_BIN),$(TOP_BUILD))
+	$(call TOP_RUN_CASE,$(TOP_SMALL_BIN),$(TOP_BUILD),,$(TOP_BUILD))
 
-$(TOP_PARAM_TESTS): test-top-params-%: $(TOP_PARAM_BIN) $(TOP_BUILD)/%/program.txt
-	$(call TOP_RUN_CASE,$(TOP_PARAM_BIN),$(TOP_PARAM_BUILD),params-)
+$(TOP_PARAM_TESTS): test-top-params-%: $(TOP_PARAM_BIN) $(TOP_PARAM_BUILD)/vectors/%/program.txt
+	$(call TOP_RUN_CASE,$(TOP_PARAM_BIN),$(TOP_PARAM_BUILD),params-,$(TOP_PARAM_BUILD)/vectors)
 
 TOP_TESTS += $(TOP_SMALL_TESTS) $(TOP_PARAM_TESTS)

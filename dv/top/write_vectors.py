@@ -17,10 +17,13 @@ def main():
     parser.add_argument("--seed", type=int, help="seed of a case that draws its scenario")
     parser.add_argument("--list-max", type=int, default=8,
                         help="LIST_MAX of the build, for a case that does not set its own")
+    parser.add_argument("--queue-depth", type=int, default=8,
+                        help="OCC_QUEUE_DEPTH of the build")
     args = parser.parse_args()
 
     import plw_vectors
     plw_vectors.BUILD_LIST_MAX = args.list_max
+    plw_vectors.BUILD_QUEUE_DEPTH = args.queue_depth
 
     cases = os.path.join(HERE, "..", "tests", "cases")
     sys.path.insert(0, cases)
@@ -30,10 +33,10 @@ def main():
     spec.loader.exec_module(module)
 
     if args.seed is None:
-        print(f"building case {args.case}")
+        print(f"building case {args.case} for queue depth {args.queue_depth}")
         scenario = module.build()
     else:
-        print(f"building case {args.case} with seed {args.seed}")
+        print(f"building case {args.case} for queue depth {args.queue_depth} with seed {args.seed}")
         scenario = module.build(seed=args.seed)
     scenario.finish(args.out)
     print(f"vectors written to {args.out}")

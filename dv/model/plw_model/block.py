@@ -4,6 +4,7 @@ Usage from a testbench::
 
     block = Block()                      # state after reset
     block = Block(list_max=2)            # the same for a build with LIST_MAX = 2
+    block = Block(queue_depth=4)         # or with OCC_QUEUE_DEPTH = 4
     block.llr_buffer = image             # (1024, 16) int8, snapshot at each push
     result = block.apb_write(address, data, strb=0xF)
     result = block.apb_read(address)     # result.data, result.mask, result.pslverr
@@ -316,6 +317,8 @@ class Block:
     def __init__(self, queue_depth=OCC_QUEUE_DEPTH, list_max=LIST_MAX):
         if list_max not in (2, 4, 8):
             raise ValueError(f"largest list size {list_max} is not 2, 4 or 8")
+        if not 1 <= queue_depth <= 15:
+            raise ValueError(f"queue depth {queue_depth} does not fit QUEUE_STATUS.LEVEL")
         self.queue_depth = queue_depth
         self.list_max = list_max
         self.llr_buffer = fetch.new_buffer()

@@ -495,6 +495,28 @@ def block_queue_flush_and_errors():
 
 
 @check
+def block_queue_depth():
+    model = block.Block(queue_depth=4)
+    _program(model, _base_config())
+    model.apb_write(block.REG_CTRL, 1)
+    model.drain()
+    results = [_push(model, config.Command(tag=t, search_space_mask=1)) for t in range(4)]
+    expect(model.apb_read(block.REG_QUEUE_STATUS).data == 4, "level 4 at depth 4")
+    expect(model.apb_write(block.REG_CTRL, 1).pslverr, "commit into a full queue of four")
+    results.append(_push(model, config.Command(tag=4, search_space_mask=1)))
+    expect(results == [False] * 4 + [True], f"overflow at depth 4 {results}")
+    expect(model.apb_read(block.REG_INT_STATUS).data >> block.INT_QUEUE_OVERFLOW & 1, "QUEUE_OVERFLOW")
+    model.drain()
+    expect(model.releases == list(range(4)), "four commands released")
+    for depth in (0, 16):
+        try:
+            block.Block(queue_depth=depth)
+        except ValueError:
+            continue
+        expect(False, f"queue depth {depth} taken")
+
+
+@check
 def block_list_max():
     cfg = _base_config()
     model = block.Block(list_max=2)

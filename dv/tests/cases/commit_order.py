@@ -51,14 +51,15 @@ def build():
     sc.write(class_cfg(0), new.to_registers()[class_cfg(0)], err=0)
 
     sc.say("commit into a full queue")
+    depth = sc.queue_depth
     sc.write(RING_SIZE, 1, err=0)
     sc.ring(False)
     error_cmd = Command(tag=0x40, slot=1, coreset=0, search_space_mask=0)
-    sc.fill(error_cmd, level=7, limit=64)
+    sc.fill(error_cmd, level=depth - 1, limit=64)
     sc.wait(3000)
-    sc.read(QUEUE_STATUS, 7, progress=True)
+    sc.read(QUEUE_STATUS, depth - 1, progress=True)
     sc.push(Command(tag=0x50, slot=2, coreset=0, search_space_mask=0), err=0)
-    sc.read(QUEUE_STATUS, 8, progress=True)
+    sc.read(QUEUE_STATUS, depth, progress=True)
     sc.push(Command(tag=0x51, slot=3, coreset=0, search_space_mask=0), err=1)
     sc.configure(late, commit=False, previous=new)
     sc.commit(err=1)

@@ -44,6 +44,7 @@ class Windows:
         self.cfg = cfg
         self.tag = 0x80
         self.slot = 0
+        self.room = False
 
     def occasion(self, window, last, sends=(), mask=0b001, wake=True, base=None, err=None):
         """One command; sends are (RNTI, where) pairs placed on free candidates, and err is
@@ -52,6 +53,8 @@ class Windows:
                       llr_base=base if base is not None else 64 * (self.tag % 8),
                       wake_occasion=wake, window_tag=window, window_last=last)
         image = self.sc.image(self.cfg, cmd, self.sc.pick(self.cfg, cmd, list(sends)))
+        if self.room:
+            self.sc.room()
         self.sc.push(cmd, image, err=err)
         self.tag = (self.tag + 1) & 0xFF
         self.slot = (self.slot + 1) % 20
@@ -64,6 +67,10 @@ def build():
     sc.start_committed(cfg, ready_percent=50)
     w = Windows(sc, cfg)
     placement = dict(ss=0, al=4, m=1)
+
+    # Keep the pushes within the queue depth, because no stall here holds more than three
+    # commands behind it
+    w.room = True
 
     sc.say("placement beyond the budget is learned in the first window")
     w.occasion(1, True, [(PS_RNTI, placement)])
@@ -122,6 +129,7 @@ def build():
     w.occasion(30, True)
     w.occasion(31, True, [(PS_RNTI, dict(ss=0, al=8, m=0))])
     sc.say("a wake-up command with a command error still closes its window")
+    sc.room()
     sc.push(Command(tag=0xE0, slot=25, coreset=0, search_space_mask=0b1, wake_occasion=True,
                     window_tag=40, window_last=True))
     sc.sync()

@@ -25,8 +25,13 @@ def build():
         w.occasion(base + 2, True)
         error(base + 3, False)
         error(base + 4, True)
+        sc.settle()
         sc.say("the default of a window closed by a command error waits for room")
         error(base + 5, True)
+
+        # Push the four commands behind the stall only once it has taken the waiting command,
+        # so that they fit a queue of four
+        sc.settle()
         sc.say("a normal command and the normal decodes of a wake-up command go on")
         w.occasion(base + 5, True, [(C_RNTI, dict(ss=1, al=4))], mask=0b010, wake=False)
         w.occasion(base + 6, False, [(C_RNTI, dict(ss=1, al=4)), (PS_RNTI, dict(ss=0, al=2))],

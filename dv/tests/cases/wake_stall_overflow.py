@@ -6,7 +6,6 @@ from wake_modes import C_RNTI, PS_RNTI, Windows, config
 from wake_stall import (MERGED, NORMAL_DCI, PLACEMENT, check_held, fill_queue,
                         hold_closing_default, hold_first_try, release)
 
-QUEUE_DEPTH = 8
 FILL_LIMIT = 16
 
 # Buffer regions of 64 beats. The commands queued behind a stall lie clear of the regions that
@@ -17,19 +16,24 @@ REFUSED_BASE = 960
 FURTHER_BASE = 0
 
 
-def queue_behind(sc, w, window):
-    """Seven commands of every kind behind the stalled one: normal DCIs, a budget-limited
-    window decided by a hit in its second command, a window decided in its first command,
-    and a window closed by the default."""
+def queue_behind(sc, w, window, count):
+    """The first count of seven commands of every kind behind the stalled one: normal DCIs, a
+    budget-limited window decided by a hit in its second command, a window decided in its first
+    command, and a window closed by the default."""
     bases = iter(range(QUEUED_BASE, REFUSED_BASE, 64))
-    w.occasion(0, False, [(C_RNTI, NORMAL_DCI)], mask=0b010, wake=False, base=next(bases))
-    w.occasion(window, False, base=next(bases))
-    w.occasion(window, True, [(PS_RNTI, PLACEMENT)], base=next(bases))
-    w.occasion(window + 1, False, [(PS_RNTI, PLACEMENT), (C_RNTI, MERGED)], mask=0b101,
-               base=next(bases))
-    w.occasion(window + 1, True, [(PS_RNTI, PLACEMENT)], base=next(bases))
-    w.occasion(window + 2, True, base=next(bases))
-    w.occasion(0, False, [(C_RNTI, dict(ss=1, al=4))], mask=0b010, wake=False, base=next(bases))
+    commands = [
+        (0, False, [(C_RNTI, NORMAL_DCI)], 0b010, False),
+        (window, False, [], 0b001, True),
+        (window, True, [(PS_RNTI, PLACEMENT)], 0b001, True),
+        (window + 1, False, [(PS_RNTI, PLACEMENT), (C_RNTI, MERGED)], 0b101, True),
+        (window + 1, True, [(PS_RNTI, PLACEMENT)], 0b001, True),
+        (window + 2, True, [], 0b001, True),
+        (0, False, [(C_RNTI, dict(ss=1, al=4))], 0b010, False),
+    ]
+    if not 0 < count <= len(commands):
+        raise ValueError(f"{count} commands behind the stall, at most {len(commands)}")
+    for window_tag, last, sends, mask, wake in commands[:count]:
+        w.occasion(window_tag, last, sends, mask=mask, wake=wake, base=next(bases))
     return window + 3
 
 
@@ -44,9 +48,10 @@ def overflow(sc, w, held, filler_tag, window):
     sc.read(QUEUE_STATUS, 1, progress=True)
 
     # Fill the queue with occasions
-    sc.say(f"{QUEUE_DEPTH - 1} occasions fill the occasion queue")
-    refused_window = queue_behind(sc, w, window)
-    sc.read(QUEUE_STATUS, QUEUE_DEPTH, mask=0xF, progress=True)
+    depth = sc.queue_depth
+    sc.say(f"{depth - 1} occasions fill the occasion queue")
+    refused_window = queue_behind(sc, w, window, depth - 1)
+    sc.read(QUEUE_STATUS, depth, mask=0xF, progress=True)
     sc.write(INT_STATUS, 0x7F, err=0)
     sc.read(INT_STATUS, 0, mask=INT_QUEUE_OVERFLOW)
     sc.irq()
@@ -59,7 +64,7 @@ def overflow(sc, w, held, filler_tag, window):
     sc.irq()
     sc.read(CMD0)
     sc.read(CMD1)
-    sc.read(QUEUE_STATUS, QUEUE_DEPTH, mask=0xF, progress=True)
+    sc.read(QUEUE_STATUS, depth, mask=0xF, progress=True)
     sc.say("the block stays where the stall holds it")
     check_held(sc, held)
 
