@@ -89,7 +89,9 @@ interface are type parameters, with their defaults in ``plw_pkg``.
      - bursts in flight without a write response
    * - ``OCC_QUEUE_DEPTH``
      - 8
-     - entries of the occasion queue (commands and commit markers)
+     - entries of the occasion queue (commands and commit markers), 2 to 15
+       so that the level fits ``QUEUE_STATUS.LEVEL``. Any other value stops
+       the elaboration of ``plw_top``.
    * - ``MAX_CANDIDATES``
      - 64
      - decodes per occasion after duplicate merging. The value is fixed, and
