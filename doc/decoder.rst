@@ -490,12 +490,14 @@ of a trial until its outcome is accepted.
 Aborts act on commands, not on tags, because two commands in the block can
 share a tag. Each trial carries the skip-controller bank of its command
 (``occ_bank`` of the trial descriptor). The skip controller holds
-``aborted_i`` high for a bank from the cycle after the abort until the summary
-of that command is made. A running trial whose bank is marked ends in the
-next cycle with ``ABORTED``, and a trial whose bank is marked when it starts
-ends at once with ``ABORTED``. A trial of the other bank runs to its end,
-whatever its tag. Because all trials of a command return their outcomes
-before the summary of the command, a bank that is used again starts unmarked.
+``aborted_i`` high for a bank from the cycle after the abort until the bank is
+freed. The summary of an aborted command can be made before its trials have
+returned, and the bank is then freed once the last of them has returned. A
+running trial whose bank is marked ends in the next cycle with ``ABORTED``,
+and a trial whose bank is marked when it starts ends at once with
+``ABORTED``. A trial of the other bank runs to its end, whatever its tag.
+Because a bank is freed only after every trial of its command has returned,
+a bank that is used again starts unmarked.
 Outcomes other than ``HIT`` carry zero metric, RNTI index and bits.
 
 Timing

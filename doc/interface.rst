@@ -858,6 +858,11 @@ The table gives the outcome where two requests meet.
    * - ring full and a write error
      - the writer waits for both a free slot and the clear, and their order is
        free
+   * - a write error and the clear of an earlier one
+     - a response other than OKAY that arrives while ``HALTED`` is set, up to
+       and including the cycle in which the clear takes effect, leaves
+       ``INDEX`` and ``INT_STATUS.AXI_ERROR`` as they are and does not halt the
+       writer again. Its slot is written again with the others after the clear
    * - two decisions close together
      - both are queued and presented in order
    * - two interrupt events in one cycle
