@@ -783,8 +783,10 @@ been built and its summary has not yet been made. Otherwise, the abort has no
 effect. All candidates of that command without a disposition become
 ``ABORTED``, including decodes in flight, and no DCI record is written for
 them after the abort. A running decode of that command ends within 16 cycles.
-The summary has status ``ABORTED``, the LLR release follows once the reads
-already issued have returned, and the next command starts. An aborted wake-up
+The summary has status ``ABORTED``, and the next command starts. Trials of
+the command that the LLR fetch has already taken are still read, and they are
+discarded in the decoder. The LLR release therefore follows once the reads of
+those trials have returned, not only the reads issued before the abort. An aborted wake-up
 command completes its window as any other command does. If two commands in
 the block carry tag t, the abort goes to the older one, and the younger one is
 decoded and reported as if no abort had been written. This holds when the
