@@ -329,10 +329,15 @@ module plw_crc_check
     $error("QUEUE_DEPTH must be a power of two of at least 2");
   end
 
-  plw_crc_queue_no_overflow :
+  plw_crc_queue_level_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push |-> level_q < (QUEUE_PTR_WIDTH + 1)'(QUEUE_DEPTH) || pop)
+    level_q <= (QUEUE_PTR_WIDTH + 1)'(QUEUE_DEPTH))
   else $error("CRC event queue overflow");
+
+  plw_crc_queue_level_tracks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    level_q[QUEUE_PTR_WIDTH-1:0] == QUEUE_PTR_WIDTH'(write_ptr_q - read_ptr_q))
+  else $error("CRC event queue level does not match its pointers");
 
   plw_crc_queue_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> level_q != '0)

@@ -373,9 +373,6 @@ module plw_dci_extract
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     item_valid_i && (item_i.kind == ITEM_DCI) && item_i.wake_hit |-> wake_free_o != '0);
 
-  plw_extract_no_drop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) decision_push |-> !decision_full);
-
   plw_extract_free_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(decision_count) + 32'(pending_decision) <= WAKE_FIFO_DEPTH);

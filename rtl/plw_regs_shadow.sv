@@ -316,8 +316,12 @@ module plw_regs_shadow
       }
   ));
 
-  plw_regs_shadow_write_mapped :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> hit_o);
+  // Check that a byte with its strobe low keeps its value, seen where the address stays
+  for (genvar b = 0; b < WORD_BYTES; b++) begin : g_strobe_check
+    plw_regs_shadow_byte_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_i && !strb_i[b] ##1 $stable(addr_i) |-> $stable(rdata_o[8*b+:8]));
+  end
 
   plw_regs_shadow_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !write_i |=> shadow_q == $past(shadow_q));

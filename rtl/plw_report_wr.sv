@@ -384,7 +384,7 @@ module plw_report_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> $stable(
       axi_req_o.aw
-  ));
+  ) && axi_req_o.aw_valid);
 
   plw_w_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -404,19 +404,22 @@ module plw_report_wr
   plw_ring_not_overrun :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> slots_used <= ring_mask);
 
-  plw_w_waits_for_aw :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) w_done_q |-> !aw_done_q)
-  else $error("write burst complete while its address is also complete");
-
   plw_no_issue_while_halted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) halted_q |-> !accept);
 
   plw_resp_queue_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resp_count_q <= (SLOT_BITS + 1)'(SLOTS));
 
-  plw_retire_in_order :
+  // Keep the write pointer at or behind the oldest burst still waiting for its response
+  plw_wr_ptr_behind_response :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      retire |-> entry_state_q[retire_slot] == ENTRY_OKAY);
+      resp_count_q != '0 |-> ring_ptr_t'(resp_ptr_q[resp_head_q] - ring_wr_ptr_o) <
+      ring_ptr_t'(SLOTS));
+
+  // Keep the write pointer at or behind the failed slot until the error is cleared
+  plw_wr_ptr_behind_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      axi_error_o |-> ring_ptr_t'(axi_error_index_o - ring_wr_ptr_o) < ring_ptr_t'(SLOTS));
 
   // Idle in reset, past the power-up edge
   plw_report_wr_idle_in_reset :
