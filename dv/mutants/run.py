@@ -55,11 +55,12 @@ def apply(row, root):
         lines = handle.readlines()
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        # Follow a line that moved: the nearest line with the same text
+        # Follow a line that moved only when its text is unique, so that a mutant never lands on
+        # a twin line
         matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
-        if not matches:
+        if len(matches) != 1:
             return False
-        number = min(matches, key=lambda candidate: abs(candidate - number))
+        number = matches[0]
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
@@ -137,7 +138,7 @@ def timed_run(row, args):
 def run_one(row, args):
     root = copy_tree(args, row["id"])
     if not apply(row, root):
-        return row["id"], "line gone", ""
+        return row["id"], "line gone or ambiguous", ""
     link_venv(args, root)
     copy_vectors(args, row["test"], root)
     files = [line.split("#")[0].strip() for list_file in ("plw.f", "plw_macros.f")
@@ -221,7 +222,7 @@ def main():
             ident, verdict, tail, seconds = future.result()
             results[ident] = verdict
             print(f"{ident}: {verdict} ({seconds / 60:.1f} min)", flush=True)
-            if verdict in ("survived", "does not build", "line gone", "timeout"):
+            if verdict in ("survived", "does not build", "line gone or ambiguous", "timeout"):
                 print(tail, flush=True)
 
     killed = sum(1 for verdict in results.values() if verdict == "killed")
