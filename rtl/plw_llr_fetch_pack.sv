@@ -154,9 +154,10 @@ module plw_llr_fetch_pack
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     return_valid_i |-> return_first_i <= return_final_i);
 
+  // Check the fill sum before it is cut to the width of fill_q
   plw_fetch_pack_fill_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(fill_q) < PACK_LLRS);
+    skid_pop |-> 32'(fill_base) + 32'(skid_head.count) < PACK_LLRS);
 
   plw_fetch_pack_beat_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -361,9 +361,10 @@ module plw_llr_fetch_walk
     current_valid_q && !current_q.release_only
         |-> beat_q >= current_q.first_beat && beat_q <= current_q.final_beat);
 
-  plw_fetch_walk_inflight_bound :
+  // Match the counter to the reads in the latency pipeline
+  plw_fetch_walk_inflight_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    32'(inflight_q) <= LLR_READ_LATENCY + 1);
+    32'(inflight_q) == meta_q.sum() with (32'(item.valid)));
 
   plw_fetch_walk_release_quiet :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

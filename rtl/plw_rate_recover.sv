@@ -215,7 +215,7 @@ module plw_rate_recover
     end
   end
 
-  // BANK_INDEX and context ownership
+  // Track bank and context states
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bank_state_q <= {BANK_FREE, BANK_FREE};
@@ -367,6 +367,27 @@ module plw_rate_recover
   plw_rate_recover_engines_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    finish_start |-> !frozen_busy && !pi_busy && !copy_busy);
+
+  // Hold each context until its release
+  plw_rate_recover_ctx_stable_0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ctx_valid_o[0] && !ctx_release_i[0] |=> ctx_valid_o[0] && $stable(
+    ctx_info_o[0]
+  ));
+  plw_rate_recover_ctx_stable_1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ctx_valid_o[1] && !ctx_release_i[1] |=> ctx_valid_o[1] && $stable(
+    ctx_info_o[1]
+  ));
+
+  // Count K information positions in each context mask
+  plw_rate_recover_info_count_0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ctx_valid_o[0] |-> $countones(~ctx_info_o[0].frozen) == 32'(ctx_info_o[0].k));
+  plw_rate_recover_info_count_1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ctx_valid_o[1] |-> $countones(~ctx_info_o[1].frozen) == 32'(ctx_info_o[1].k));
+
   // Idle in reset, past the power-up edge
   plw_rate_recover_idle_in_reset :
   assert property (@(posedge clk_i)

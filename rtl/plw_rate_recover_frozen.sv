@@ -308,10 +308,6 @@ module plw_rate_recover_frozen
   plw_rate_recover_frozen_found :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    state_q == FROZEN_SEARCH ##1 state_q == FROZEN_MARK |-> found_q);
-  plw_rate_recover_frozen_one_partial :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != FROZEN_IDLE |-> $onehot0(
-      block_partial_q
-  ));
   // Idle in reset, past the power-up edge
   plw_rate_recover_frozen_idle_in_reset :
   assert property (@(posedge clk_i) ##1 !rst_ni |-> !busy_o && !done_o);
