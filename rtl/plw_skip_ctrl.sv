@@ -717,9 +717,9 @@ module plw_skip_ctrl
     outcome_fire |-> (outcome_i.occ_tag == bank_occ[head_bank].cmd.tag) &&
                      (outcome_i.cand_idx == head_cand.raw_idx));
 
+  // Keep every decision owed to the extractor within its free entries, so that no decision waits
   plw_skip_decision_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    default_fire || (read_fire && read_wake) |-> wake_free_i > decisions_owed);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(decisions_owed) <= 32'(wake_free_i));
 
   plw_skip_wake_hit_undecided :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wake_hit |-> !window_decided);
