@@ -852,9 +852,10 @@ The table gives the outcome where two requests meet.
        order
    * - flush and a command leaving the queue
      - the leaving command is not flushed
-   * - a push or commit and the head leaving a full queue
-     - the push or the marker is taken, because the entry is free at the end
-       of the cycle
+   * - a push or commit whose APB setup phase meets the head leaving a full
+       queue
+     - the push or the marker is taken, because the block decides the access
+       in its setup phase with the entry already free
    * - abort and the last decode of the command finishing
      - an outcome that reaches the disposition table before the abort, or in
        the same cycle, keeps its disposition, and so do the ``FOUND`` and
