@@ -148,7 +148,7 @@ wall-clock and processor time. The CI figures are in the results table below and
 | False detection with 8 of the 24 CRC bits checked, L = 2 and 8 | about L × 2^-8 per candidate | 0.74 to 0.90 of the law, none above it | `make test-stats` |
 | Wake-up mode on AWGN, steady pattern, 20,000 windows per SNR | at most 1.3 decodes per occasion, miss rate as full search | 1.0135 (−4.6 dB, 1.02% missed) and 1.0867 (−5.5 dB, 7.0% missed) decodes per occasion; the same windows missed as full search | `make stats` |
 | Random top-level test, 16 fixed seeds over the whole configuration space | every record, decision and release as the model | all pass | `make test-top-random` |
-| Random top-level test, 150 more seeds (40001 to 40150) outside CI | every record, decision and release as the model | all pass (about 13 minutes with two jobs on two cores) on revision `477d521` (current RTL) | `make regress SEEDS=150 REGRESS_FIRST=40001` |
+| Random top-level test, 450 more seeds outside CI | every record, decision and release as the model | all pass: seeds 40001 to 40150 on revision `477d521` (about 13 minutes with two jobs on two cores), and seeds 40151 to 40450 on revision `a080201` (48 minutes with two jobs on two cores beside two layouts); the RTL changes since then are assertions only | `make regress SEEDS=150 REGRESS_FIRST=40001`, `make regress SEEDS=300 REGRESS_FIRST=40151` |
 | RTL line and branch coverage (28 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,594 of 1,596), 99.5% of branches (927 of 932) | `make coverage` |
 | Cover-point bins | every bin, or a listed known gap | 143 of 143, no known gap | `make coverage` |
 | Every candidate configured for an occasion decoded or skipped exactly once, with a recorded reason | proved with SymbiYosys | no counterexample in 16 cycles from reset (bounded), up to three candidates per occasion, every kind of occasion reached within the bound | `make formal` |
