@@ -900,8 +900,10 @@ to the draws in the table above. Because this changes every seed, that run
 cannot be repeated from the current tree. On the current generator,
 ``make regress SEEDS=150 REGRESS_FIRST=40001 JOBS=2`` passed on all 150 seeds
 in 24 minutes with two jobs, vectors included. That run used the RTL before
-the valids of the decoder leaf and the sorter got their reset, and it has not
-been repeated on the later RTL.
+the valids of the decoder leaf and the sorter got their reset. The README
+gives a later run of the same seeds on revision ``477d521``, and
+``make regress SEEDS=300 REGRESS_FIRST=40151 JOBS=2`` passed on all 300 seeds
+of revision ``a080201`` in 48 minutes on two cores beside two layouts.
 
 With ``make JOBS=2 test-top-random``, on a testbench already built with
 coverage, the 16 seeds took 2 minutes 45 seconds, vectors included, and 5
