@@ -15,7 +15,9 @@ Running the proofs
 You run all proofs with ``make formal``. The target runs each ``.sby`` file
 and task under ``build/formal``, ``FORMAL_JOBS`` tasks at a time (4 by
 default). It prints a table with one row per property (proof, property,
-engine, depth, run time and result) and ends with ``N passed, N failed``. The
+engine, depth, run time and result) and ends with ``N passed, N failed``.
+Where a task has an SMT model, its rows are the harness properties that the
+model holds, because one harness can select its properties per task. The
 target fails when any proof fails, stays undecided, runs past its time limit
 of ten minutes or cannot run. If ``sby``, ``yosys``, ``yosys-abc``,
 ``yosys-smtbmc``, ``yices-smt2``, ``bitwuzla`` or ``btormc`` is missing, it
@@ -40,11 +42,12 @@ Yosys reads each unit separately from its harness and ignores the assertions
 of the unit, because those use implications that the Yosys front end does not
 accept in a proof. The harness properties are therefore written as immediate
 assertions or as a clocked ``assert property`` of one expression. All
-harnesses start in reset. For their lemmas, the walker and instruction cost
-proofs also read internal registers of their unit (the position of the
-walker, and the state and counters of the decoder). The ``expose`` pass of
-Yosys makes these registers ports of the unit before the harness is read. In
-simulation the harness reads them by hierarchical name.
+harnesses start in reset. For their lemmas, the sorter, walker and
+instruction cost proofs also read internal signals of their unit (the compare
+stage and ranks of the sorter, the position of the walker, and the state and
+counters of the decoder). The ``expose`` pass of Yosys makes these signals
+ports of the unit before the harness is read. In simulation the harness reads
+them by hierarchical name.
 
 Occasion queue
 --------------
@@ -140,25 +143,100 @@ values in all tasks.
    * - Task
      - Sorter built for
      - Run-time list size and candidates
+     - Properties
    * - ``list2``
      - two paths (``LIST_MAX`` = 2), four candidates
      - any list size up to 2, any candidate set
+     - the five above
    * - ``list4``
      - four paths, eight candidates
      - any list size up to 4, any candidate set
+     - the five above
    * - ``product2``
      - eight paths, 16 candidates
      - list size 2, only the first four candidates present
+     - the five above
    * - ``product4``
      - eight paths, 16 candidates
      - list size 4, only the first eight candidates present
+     - the five above
+   * - ``list8``
+     - eight paths, 16 candidates
+     - any list size up to 8, any candidate set
+     - the five above, with the rank facts below assumed
+   * - ``rank_order``
+     - eight paths, 16 candidates
+     - any list size up to 8, any candidate set
+     - ``plw_formal_sort_rank_order``
+   * - ``rank_count``
+     - eight paths, 16 candidates, comparison flags free
+     - any candidate set
+     - ``plw_formal_sort_rank_grows``, ``plw_formal_sort_rank_range``
 
-All tasks use k-induction with k = 4, which is enough because a result
-depends only on the request two cycles earlier. List size 8 at the product
-size is not proved. Its k-induction with k = 6 was stopped undecided in the
-base case after 28 minutes. A bounded run with ``sby`` to depth 5, the first
-depth that holds a complete result, was still unsolved after 5 minutes. List
-size 8 is checked only by the harness simulation and by the decoder tests.
+The first four tasks prove the five properties directly, by k-induction with
+k = 4, which is enough because a result depends only on the request two
+cycles earlier. The same direct proof at list size 8 with 16 candidates
+stays undecided. It was stopped in the base case after 28 minutes, and with
+metrics held below 16 its induction step was still unsolved after 4 minutes
+with either ``bitwuzla`` or ``yices``. The step that the solvers cannot take
+is a count. Sixteen ranks that differ and all lie below 16 must take every
+value from 0 to 15, and SAT solvers find no short proof of such a pigeonhole
+argument. The proof at eight paths is therefore split into the last three
+tasks, which share the harness and select their part with its ``PART``
+parameter.
+
+The rank facts concern the compare stage of the sorter. Its flag
+``before_q[i][j]`` is set when candidate j sorts ahead of candidate i, and
+the rank of candidate i is the number of flags set in row i. The ``expose``
+pass makes the flags, the stage registers and the ranks ports of the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+     - Concurrent twin
+   * - ``plw_formal_sort_rank_order``
+     - each flag is set exactly when candidate j is valid and sorts ahead of
+       candidate i in (metric, candidate index)
+     - ``plw_sort_rank_order``
+   * - ``plw_formal_sort_rank_grows``
+     - among valid candidates, the rank rises along the flags
+     - ``plw_sort_rank_grows``
+   * - ``plw_formal_sort_rank_range``
+     - the rank of a valid candidate is below the number of valid candidates
+     - ``plw_sort_rank_range``
+
+In ``rank_count`` the ``cutpoint`` pass of Yosys cuts the flags from the
+comparators, so that they load free values. The harness assumes only that
+they form a strict total order on the valid candidates and that no flag
+points to an invalid one. The order on (metric, index) pairs is such an
+order, because no two candidates share an index. By
+``plw_formal_sort_rank_order``, every flag pattern that the sorter loads is
+therefore one that ``rank_count`` covers.
+
+``list8`` assumes four facts in every cycle in which the compare stage holds
+a request: the three properties above, and that every rank below the number
+n of valid candidates belongs to a valid candidate. The fourth is not proved
+by a solver. It follows from the rise and range of the ranks, because ranks
+that rise along a total order differ, and n different ranks below n take
+every value. Each assumed fact holds in every reachable state, so assuming it
+removes no behaviour of the sorter, and the five properties proved in
+``list8`` hold for the sorter itself. The simulation build asserts all four
+facts and the total order (``plw_sort_rank_total``, ``plw_sort_rank_onto``).
+
+The rank tasks use k-induction with k = 3 and ``list8`` with k = 4. Each
+task was shown to fail on a copy of the sorter with one change, applied to
+the copy only. A copy that swaps the survivors of ranks 6 and 7 at eight
+paths fails ``plw_formal_sort_order`` in ``list8``. A copy in which equal
+metrics put neither candidate ahead fails ``plw_formal_sort_rank_order``,
+and a copy whose rank leaves out the last candidate fails
+``plw_formal_sort_rank_grows``. In each case the induction step failed
+within 10 seconds, and ``make formal`` would report the task as failed.
+Bounded runs from reset found the three faults at cycles 4, 3 and 3. A fault in the flags or the ranks is found by the rank tasks and not
+by ``list8``, whose assumptions exclude the states such a fault produces. A
+bounded run of ``list8`` on the copy with the equal-metric fault found
+nothing in 5 minutes.
 
 Candidate dispositions
 ----------------------
@@ -459,12 +537,12 @@ at L = 8.
 Results
 -------
 
-The figures below were measured by ``make formal`` with ``FORMAL_JOBS=4`` on
-the shared eight-core machine, at a load average of 3 to 5. The ten tasks
-took 277 seconds in all. That total was set by the decoder task, which ran
-for its whole length. Each time in the table is the wall-clock time of that
-task. An earlier run at a load average of about 14 took 279 seconds,
-with each task within 10 seconds of the times below.
+The figures below were measured by ``make formal JOBS=2 FORMAL_JOBS=2`` on
+the shared eight-core machine, at a load average of about 9. The seventeen
+tasks took 264 seconds in all, and that total was set by the decoder stop
+task. Each time in the table is the wall-clock time of that task. The three
+tasks that prove the sorter at eight paths in parts take 122 seconds of one
+core together.
 
 .. list-table:: Proof results (``make formal``)
    :header-rows: 1
@@ -477,87 +555,92 @@ with each task within 10 seconds of the times below.
    * - occasion queue, depth 3
      - ``abc pdr``
      - unbounded
-     - 13 s
+     - 6 s
      - pass, all seven properties
    * - occasion queue, depth 4
      - ``abc pdr``
      - unbounded
-     - 21 s
+     - 12 s
      - pass, all seven properties
    * - sorter, two paths, L = 1 and 2
      - ``smtbmc bitwuzla``
      - k-induction, k = 4
-     - 2 s
+     - 1 s
      - pass, all five properties
    * - sorter, four paths, L = 1 to 4
      - ``smtbmc bitwuzla``
      - k-induction, k = 4
-     - 27 s
+     - 8 s
      - pass, all five properties
    * - sorter, eight paths, L = 2
      - ``smtbmc bitwuzla``
      - k-induction, k = 4
-     - 6 s
+     - 4 s
      - pass, all five properties
    * - sorter, eight paths, L = 4
      - ``smtbmc bitwuzla``
      - k-induction, k = 4
-     - 19 s
+     - 9 s
      - pass, all five properties
+   * - sorter, eight paths, L = 1 to 8, rank facts assumed
+     - ``smtbmc bitwuzla``
+     - k-induction, k = 4
+     - 93 s
+     - pass, all five properties
+   * - sorter rank order, eight paths
+     - ``smtbmc bitwuzla``
+     - k-induction, k = 3
+     - 6 s
+     - pass
+   * - sorter rank count, eight paths
+     - ``smtbmc bitwuzla``
+     - k-induction, k = 3
+     - 23 s
+     - pass, both properties
    * - candidate dispositions
      - ``abc bmc3``
      - bounded, 16 cycles
-     - 80 s
+     - 28 s
      - no counterexample, all seven properties
    * - candidate dispositions, cover
      - ``btor btormc``
      - 16 cycles
-     - 86 s
-     - all three covers reached, at cycles 11 and 14
+     - 33 s
+     - all three covers reached within the bound
    * - decoder stop
      - ``smtbmc yices``
      - bounded, 24 cycles
-     - 277 s
+     - 154 s
      - no counterexample, all three properties
    * - decoder stop, cover
      - ``smtbmc yices``
      - 24 cycles
-     - 44 s
+     - 8 s
      - both covers reached, at cycles 4 and 5
    * - decoder schedule, N = 32 to 512
      - ``smtbmc yices``
      - k-induction, k = 3
-     - 47 s
+     - 16 s
      - pass, all ten properties
    * - decoder schedule, cover
      - ``smtbmc yices``
      - 16 cycles
-     - 43 s
+     - 11 s
      - cover reached at cycle 14
    * - decoder instruction cost, N = 32 to 512, L = 1 to 8
      - ``smtbmc yices``
      - k-induction, k = 3
-     - 59 s
+     - 24 s
      - pass, all eight properties
    * - decoder instruction cost, cover
      - ``smtbmc yices``
      - 16 cycles
-     - 152 s
+     - 51 s
      - both covers reached, at cycles 9 and 15
 
-The run ends with 49 passed, 0 failed. ``make test-formal-sim`` passes on
-seeds 1 to 3, and each harness, including the decoder harness, checks well
-over 20 transactions.
-
-The four decoder schedule and instruction cost tasks were added later. Their
-rows come from a run of ``make formal`` with ``FORMAL_JOBS=2`` at a load
-average of about 12. That run of all fourteen tasks took 510 seconds and
-ended with 70 passed, 0 failed. The ten older tasks alone took 350 seconds in
-the same conditions, and the new tasks therefore add under three minutes on
-two jobs. The decoder stop task took 357 seconds in that run.
-``make test-formal-sim`` passes on seeds 1 to 3 with the two new harnesses.
-They check over 100 whole walks and over 4,000 instructions per seed, with 67
-or more decodes after the reset in the middle of the run.
+The run ends with 78 passed, 0 failed. ``make test-formal-sim`` passes on
+seeds 1 to 3 with the rank facts asserted, and each harness checks well over
+20 transactions.
 
 What the proofs leave out
 -------------------------
@@ -565,8 +648,10 @@ What the proofs leave out
 The queue proof takes the rules of the register block as assumptions and
 does not prove that ``plw_regs`` keeps them. It runs at depths 3 and 4, not at
 the product depth of 8. The sorter proof covers the sorter alone, not the use
-of its result in the decoder, and list size 8 at the product size is checked
-only in simulation. The disposition proof is bounded to 16 cycles. It uses at
+of its result in the decoder. At eight paths it is proved in three parts, and
+one step of their composition, that ranks which differ and lie below the
+candidate count take every value below it, is argued above and not checked
+by a solver. The disposition proof is bounded to 16 cycles. It uses at
 most three candidates per occasion, two-bit window tags and abort tags, and
 only the wake-up fields that change the issue order. A fault that needs a
 longer run or more candidates is therefore not found. The proof does not

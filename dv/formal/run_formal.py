@@ -16,6 +16,7 @@ HERE = pathlib.Path(__file__).resolve().parent
 PROPERTY = re.compile(r"^\s*(plw_formal_\w+)\s*:\s*\n\s*(assert|cover) property", re.MULTILINE)
 FAILED = re.compile(r"(?:failed assertion|unreached cover statement) (?:\S*\.)?(plw_formal_\w+)")
 DONE = re.compile(r"DONE \((\w+), rc=\d+\)")
+MODEL_PROPERTY = re.compile(r"^; yosys-smt2-(assert|cover) \d+ (?:\S*\.)?(plw_formal_\w+)", re.MULTILINE)
 LONGEST = ("skip_ctrl", "list_dec")
 TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2", "bitwuzla", "btormc"]
 
@@ -47,7 +48,13 @@ def for_task(lines, task):
     return kept
 
 
-def describe(sby, task):
+def workdir_of(out, sby, task):
+    """Give every task its own directory."""
+    # Tasks that share a prefix also share one status database, which parallel runs corrupt
+    return out / (f"{sby.stem}_{task}" if task else sby.stem)
+
+
+def describe(sby, task, workdir):
     """Return the engine, depth and harness properties of one task."""
     parts = sections(sby.read_text())
     options = dict(line.split(None, 1) for line in for_task(parts.get("options", []), task))
@@ -68,14 +75,17 @@ def describe(sby, task):
         path = (sby.parent / name).resolve()
         if path.parent == HERE:
             properties += [p for p, k in PROPERTY.findall(path.read_text()) if k == wanted]
+    # Keep only the properties in the task's model, where the harness selects them per task
+    model = workdir / "model" / "design_smt2.smt2"
+    if model.exists():
+        present = {p for k, p in MODEL_PROPERTY.findall(model.read_text()) if k == wanted}
+        properties = [p for p in properties if p in present]
     return engine, kind, properties
 
 
 def run(sby, task, out, limit):
     """Run one task in its own directory and return its status, log and time."""
-    # Give every task its own directory, because tasks that share a prefix
-    # also share one status database, which parallel runs corrupt.
-    workdir = out / (f"{sby.stem}_{task}" if task else sby.stem)
+    workdir = workdir_of(out, sby, task)
     command = ["sby", "-f", "-d", str(workdir), sby.name]
     if task:
         command.append(task)
@@ -138,7 +148,7 @@ def main():
     rows = []
     for sby, task in jobs:
         result, log, seconds = results[(sby, task)]
-        engine, kind, properties = describe(sby, task)
+        engine, kind, properties = describe(sby, task, workdir_of(args.out, sby, task))
         failed = set(FAILED.findall(log))
         for name in properties:
             if name in failed:
