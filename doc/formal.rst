@@ -95,11 +95,12 @@ for a commit marker.
 A lost entry fails the tracked pop or the level. A duplicated entry moves all
 later entries out of place, and a reordered entry pops at the wrong count. The
 proof uses the property directed reachability engine (``abc pdr``) at queue
-depths of 3 and 4, and it therefore holds for all time. Depth 3 covers the
-pointer wrap of a depth that is not a power of two. The product depth of 8
-also passed when the proof was run alone with ``sby`` at that depth. That run
-took 9 minutes on the shared machine, and depth 8 therefore has no task in
-``make formal``.
+depths of 3, 4 and 8, and it therefore holds for all time. Depth 8 is the
+product depth, and depth 3 covers the pointer wrap of a depth that is not a
+power of two. The depth 8 task was shown to fail on a copy of the queue in
+which a flush leaves the entry in slot 6 unmarked, a slot that the smaller
+depths do not have. Run with ``sby``, it found the tracked pop wrong at
+cycle 10 within 26 seconds.
 
 Path-metric sorter
 ------------------
@@ -173,17 +174,17 @@ values in all tasks.
      - any candidate set
      - ``plw_formal_sort_rank_grows``, ``plw_formal_sort_rank_range``
 
-The first four tasks prove the five properties directly, by k-induction with
-k = 4, which is enough because a result depends only on the request two
-cycles earlier. The same direct proof at list size 8 with 16 candidates
-stays undecided. It was stopped in the base case after 28 minutes, and with
-metrics held below 16 its induction step was still unsolved after 4 minutes
-with either ``bitwuzla`` or ``yices``. The step that the solvers cannot take
-is a count. Sixteen ranks that differ and all lie below 16 must take every
-value from 0 to 15, and SAT solvers find no short proof of such a pigeonhole
-argument. The proof at eight paths is therefore split into the last three
-tasks, which share the harness and select their part with its ``PART``
-parameter.
+The first four tasks prove the five properties directly, by k-induction
+with k = 4, which is enough because a result depends only on the request two
+cycles earlier. The same direct proof at list size 8 with 16 candidates stays
+undecided. Run alone with ``sby``, it was stopped in the base case after 28
+minutes, and with metrics held below 16 its induction step was still unsolved
+after 4 minutes with either ``bitwuzla`` or ``yices``. The step that the
+solvers cannot take is a count. Sixteen ranks that differ and all lie below 16
+must take every value from 0 to 15, and SAT solvers find no short proof of
+such a pigeonhole argument. The proof at eight paths is therefore split into
+the last three tasks, which share the harness and select their part with its
+``PART`` parameter.
 
 The rank facts concern the compare stage of the sorter. Its flag
 ``before_q[i][j]`` is set when candidate j sorts ahead of candidate i, and
@@ -225,18 +226,19 @@ removes no behaviour of the sorter, and the five properties proved in
 ``list8`` hold for the sorter itself. The simulation build asserts all four
 facts and the total order (``plw_sort_rank_total``, ``plw_sort_rank_onto``).
 
-The rank tasks use k-induction with k = 3 and ``list8`` with k = 4. Each
-task was shown to fail on a copy of the sorter with one change, applied to
-the copy only. A copy that swaps the survivors of ranks 6 and 7 at eight
-paths fails ``plw_formal_sort_order`` in ``list8``. A copy in which equal
-metrics put neither candidate ahead fails ``plw_formal_sort_rank_order``,
-and a copy whose rank leaves out the last candidate fails
-``plw_formal_sort_rank_grows``. In each case the induction step failed
-within 10 seconds, and ``make formal`` would report the task as failed.
-Bounded runs from reset found the three faults at cycles 4, 3 and 3. A fault in the flags or the ranks is found by the rank tasks and not
-by ``list8``, whose assumptions exclude the states such a fault produces. A
-bounded run of ``list8`` on the copy with the equal-metric fault found
-nothing in 5 minutes.
+The rank tasks use k-induction with k = 3 and ``list8`` with k = 4. Each task
+was shown to fail on a copy of the sorter with one change, applied to the copy
+only and run with ``sby``. A copy that swaps the survivors of ranks 6 and 7 at
+eight paths fails ``plw_formal_sort_order`` in ``list8``. A copy in which
+equal metrics put neither candidate ahead fails
+``plw_formal_sort_rank_order``, and a copy whose rank leaves out the last
+candidate fails ``plw_formal_sort_rank_grows``. In each case the induction
+step failed within 10 seconds. The proof script of ``make formal``, run on the
+first copy, reported ``list8`` as failed. Bounded runs from reset found the
+three faults at cycles 4, 3 and 3. A fault in the flags or the ranks is found
+by the rank tasks and not by ``list8``, whose assumptions exclude the states
+such a fault produces. A bounded run of ``list8`` on the copy with the
+equal-metric fault found nothing in 5 minutes.
 
 Candidate dispositions
 ----------------------
@@ -538,11 +540,13 @@ Results
 -------
 
 The figures below were measured by ``make formal JOBS=2 FORMAL_JOBS=2`` on
-the shared eight-core machine, at a load average of about 9. The seventeen
-tasks took 264 seconds in all, and that total was set by the decoder stop
-task. Each time in the table is the wall-clock time of that task. The three
-tasks that prove the sorter at eight paths in parts take 122 seconds of one
-core together.
+the shared eight-core machine, at a load average of 4 to 7. The eighteen
+tasks took 353 seconds in all. Each time in the table is the wall-clock time
+of that task. The occasion queue at depth 8 and the three tasks that prove
+the sorter at eight paths in parts take 314 seconds of one core together. An
+earlier run without the queue at depth 8, at a load average of about 9, took
+264 seconds for the other seventeen tasks, with each of them within 15
+seconds of the times below.
 
 .. list-table:: Proof results (``make formal``)
    :header-rows: 1
@@ -560,7 +564,12 @@ core together.
    * - occasion queue, depth 4
      - ``abc pdr``
      - unbounded
-     - 12 s
+     - 10 s
+     - pass, all seven properties
+   * - occasion queue, depth 8
+     - ``abc pdr``
+     - unbounded
+     - 201 s
      - pass, all seven properties
    * - sorter, two paths, L = 1 and 2
      - ``smtbmc bitwuzla``
@@ -575,42 +584,42 @@ core together.
    * - sorter, eight paths, L = 2
      - ``smtbmc bitwuzla``
      - k-induction, k = 4
-     - 4 s
+     - 3 s
      - pass, all five properties
    * - sorter, eight paths, L = 4
      - ``smtbmc bitwuzla``
      - k-induction, k = 4
-     - 9 s
+     - 8 s
      - pass, all five properties
    * - sorter, eight paths, L = 1 to 8, rank facts assumed
      - ``smtbmc bitwuzla``
      - k-induction, k = 4
-     - 93 s
+     - 87 s
      - pass, all five properties
    * - sorter rank order, eight paths
      - ``smtbmc bitwuzla``
      - k-induction, k = 3
-     - 6 s
+     - 5 s
      - pass
    * - sorter rank count, eight paths
      - ``smtbmc bitwuzla``
      - k-induction, k = 3
-     - 23 s
+     - 21 s
      - pass, both properties
    * - candidate dispositions
      - ``abc bmc3``
      - bounded, 16 cycles
-     - 28 s
+     - 26 s
      - no counterexample, all seven properties
    * - candidate dispositions, cover
      - ``btor btormc``
      - 16 cycles
-     - 33 s
+     - 32 s
      - all three covers reached within the bound
    * - decoder stop
      - ``smtbmc yices``
      - bounded, 24 cycles
-     - 154 s
+     - 141 s
      - no counterexample, all three properties
    * - decoder stop, cover
      - ``smtbmc yices``
@@ -620,7 +629,7 @@ core together.
    * - decoder schedule, N = 32 to 512
      - ``smtbmc yices``
      - k-induction, k = 3
-     - 16 s
+     - 17 s
      - pass, all ten properties
    * - decoder schedule, cover
      - ``smtbmc yices``
@@ -630,32 +639,31 @@ core together.
    * - decoder instruction cost, N = 32 to 512, L = 1 to 8
      - ``smtbmc yices``
      - k-induction, k = 3
-     - 24 s
+     - 21 s
      - pass, all eight properties
    * - decoder instruction cost, cover
      - ``smtbmc yices``
      - 16 cycles
-     - 51 s
+     - 43 s
      - both covers reached, at cycles 9 and 15
 
-The run ends with 78 passed, 0 failed. ``make test-formal-sim`` passes on
+The run ends with 85 passed, 0 failed. ``make test-formal-sim`` passes on
 seeds 1 to 3 with the rank facts asserted, and each harness checks well over
 20 transactions.
 
 What the proofs leave out
 -------------------------
 
-The queue proof takes the rules of the register block as assumptions and
-does not prove that ``plw_regs`` keeps them. It runs at depths 3 and 4, not at
-the product depth of 8. The sorter proof covers the sorter alone, not the use
-of its result in the decoder. At eight paths it is proved in three parts, and
-one step of their composition, that ranks which differ and lie below the
-candidate count take every value below it, is argued above and not checked
-by a solver. The disposition proof is bounded to 16 cycles. It uses at
-most three candidates per occasion, two-bit window tags and abort tags, and
-only the wake-up fields that change the issue order. A fault that needs a
-longer run or more candidates is therefore not found. The proof does not
-check the wake-up decision itself or the DCI items.
+The queue proof takes the rules of the register block as assumptions and does
+not prove that ``plw_regs`` keeps them. The sorter proof covers the sorter
+alone, not the use of its result in the decoder. At eight paths it is proved
+in three parts, and one step of their composition, that ranks which differ and
+lie below the candidate count take every value below it, is argued above and
+not checked by a solver. The disposition proof is bounded to 16 cycles. It
+uses at most three candidates per occasion, two-bit window tags and abort
+tags, and only the wake-up fields that change the issue order. A fault that
+needs a longer run or more candidates is therefore not found. The proof does
+not check the wake-up decision itself or the DCI items.
 
 The stop bound of a decode (the outcome within 16 cycles of an abort or an
 early stop) is proved only in a run bounded to 24 cycles from reset with

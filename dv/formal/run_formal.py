@@ -17,7 +17,7 @@ PROPERTY = re.compile(r"^\s*(plw_formal_\w+)\s*:\s*\n\s*(assert|cover) property"
 FAILED = re.compile(r"(?:failed assertion|unreached cover statement) (?:\S*\.)?(plw_formal_\w+)")
 DONE = re.compile(r"DONE \((\w+), rc=\d+\)")
 MODEL_PROPERTY = re.compile(r"^; yosys-smt2-(assert|cover) \d+ (?:\S*\.)?(plw_formal_\w+)", re.MULTILINE)
-LONGEST = ("skip_ctrl", "list_dec")
+LONGEST = ("regs_queue", "skip_ctrl", "list_dec")
 TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2", "bitwuzla", "btormc"]
 
 

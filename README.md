@@ -149,7 +149,7 @@ wall-clock and processor time. The CI figures are in the results table below and
 | RTL line and branch coverage (28 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,594 of 1,596), 99.5% of branches (927 of 932) | `make coverage` |
 | Cover-point bins | every bin, or a listed known gap | 143 of 143, no known gap | `make coverage` |
 | Every candidate configured for an occasion decoded or skipped exactly once, with a recorded reason | proved with SymbiYosys | no counterexample in 16 cycles from reset (bounded), up to three candidates per occasion, every kind of occasion reached within the bound | `make formal` |
-| The occasion queue loses and duplicates nothing | proved with SymbiYosys | proved for all time at depths 3 and 4, not at the product depth of 8 | `make formal` |
+| The occasion queue loses and duplicates nothing | proved with SymbiYosys | proved for all time at depths 3, 4 and 8 (the product depth) | `make formal` |
 | The sorter keeps the L best paths, proved at small L | proved with SymbiYosys | proved by k-induction for L up to 4, in sorters of two, four and eight paths, and for L up to 8 at eight paths in three parts, composed by an argument in the formal proofs document (section Path-metric sorter) | `make formal` |
 | Each decode finishes within a bound | proved with SymbiYosys | proved for all time for N = 32 to 512 and L = 1 to 8: a schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost; composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved; at N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget; for the 589 legal codes the walker is shown in simulation to issue the model's schedule, whose proved costs sum to at most 1,053 cycles at L = 8, and the worst trial measures 1,068 with CRC holds; stop bound (outcome within 16 cycles of an abort or early stop) bounded at 24 cycles | `make formal`, `make test-list_dec-codes` |
 | 30 one-line RTL faults, half in control logic | every one killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent, 2 waived (M01, M26), none surviving | `make mutants` |
@@ -175,7 +175,7 @@ confidence bounds, in `doc/statistics.rst` and the synthesis figures in
 | Full-CRC false-detection bound at L = 8 not shown | A run of 2.4 × 10^8 decodes at A = 12, fixed before it started, measured 4.75e-7, which is the law itself (8 × 2^-24 = 4.77e-7). Its 95% upper bound of 5.55e-7 therefore stays above the law, and more decodes will not bring it below. |
 | N = 32 and 64 never occur through the ports | With K of at least 36 and E = 108 × AL, the mother code is 128 or more. Those paths are checked only in the N-selection sweep of the rate-recovery unit, in the direct N = 64 trial of the decoder and in the decoder proofs of `make formal`. |
 | Decode length proved in parts | The schedule length and the cost of each instruction are proved for all time for all N and L. Rate recovery uses only N = 128 to 512, and the proved compositions at N = 32 and 64 (421 and 842 cycles) therefore apply to no legal code. For each of the 589 legal codes, `make test-list_dec-codes` shows in simulation, instruction by instruction, that the walker issues the schedule of the reference model, whose proved costs then sum to at most 1,053 cycles at L = 8 (A = 140, AL8 or AL16). Two parts are not proved. One is the equality of the walker with the model (simulated once per code and list size), and the other is the cycles in which the CRC check holds the decoder (measured at 15 or fewer at L = 8 and 28 at L = 1, with one payload and one RNTI per code). The 1,068 cycles of the worst trial are therefore a measurement. An arbitrary frozen mask at N = 512 still composes to 6,838 cycles, and the stop bound is proved only to 24 cycles from reset. |
-| Occasion queue proved only at depths 3 and 4, and the L = 8 sorter in parts | Depth 8 of the queue passed alone with `sby` in 9 minutes and is left out of `make formal` to keep its run time down. The L = 8 sorter is proved in three parts, and one step of their composition (ranks that differ and lie below the candidate count take every value below it) is argued by hand, not checked by a solver. |
+| Sorter at L = 8 proved in parts | `make formal` proves the L = 8 sorter in three parts. One step of their composition (ranks that differ and lie below the candidate count take every value below it) is argued by hand in the formal proofs document, section Path-metric sorter, and not checked by a solver. |
 | Mutant equivalence not proved with eqy or mcy | eqy's per-net partitioning of `plw_crc_check` gave up to 1,988 partitions, over an hour. `dv/mutants/equiv.py` therefore runs the equivalence passes of Yosys directly (M16). M28, M29, M30 and M33 are proved by `dv/mutants/nextstate.py`, which compares the next-state logic of the two copies with the SAT solver of Yosys or with ABC. |
 | Puncturing, shortening and the pre-frozen set checked against a second reading only | py3gpp 0.6.0 implements only the repetition case. `make test-model-polar` compares the model on all 589 legal codes with a separate reference written from TS 38.212 sections 5.3.1 and 5.4.1, and `make test-rate_recover` compares the RTL with the model on the same codes. Both readings come from the same text and share the reliability sequence and input interleaver of py3gpp, and no outside implementation of puncturing or shortening has been run against them. |
 | Platform register-file stubs disagree with their LEF | The Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins. The models in `rtl/macros` follow the LEF and Liberty, and they model a same-cycle read and write of one row as returning the old word. If you use a real macro, you must check it for this. |
