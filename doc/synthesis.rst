@@ -983,9 +983,25 @@ controller has changed, so every row is on the current RTL of its unit.
      - 74.0
      - 6.7
      - 1:49
+   * - ``plw_list_dec_paths``
+     - 20,111
+     - 2,284
+     - 50 %
+     - 1,997
+     - −405.5
+     - 74.8
+     - −11,826.1
+     - 68.3
+     - 16.7
+     - 0.0
+     - 0
+     - 0
+     - 78.4
+     - 5.7
+     - 0:40
 
-All units but ``plw_list_dec_bank`` and
-``plw_list_dec_fg`` meet all checks at both corners. All nets are routed, the
+All units but ``plw_list_dec_bank``, ``plw_list_dec_fg`` and
+``plw_list_dec_paths`` meet all checks at both corners. All nets are routed, the
 router reports no DRC violation, and no setup or hold slack is negative, with
 recovery and removal of ``rst_ni`` included. The port clock latency spans 34
 to 163 ps at the fast corner and 65 to 280 ps at the slow corner across these
@@ -1105,7 +1121,17 @@ pnr`` now lays it out at
 The path module ``plw_list_dec_paths`` synthesized to 96,927 cells at eight
 paths, and its layout was stopped in global placement because a unit of that
 size does not fit the machine beside another layout. ``make pnr`` now lays it
-out at ``PNR_LIST_MAX`` paths, which has not run yet.
+out at ``PNR_LIST_MAX`` paths (two by default).
+
+At two paths it misses setup at the slow corner by 405.5 ps in two attempts,
+on revisions ``a080201`` (the row above) and ``b34c4fe``, whose RTL differs
+only in assertions. Both gave the same figures to the tenth of a picosecond
+(the second took 0:32 and 5.4 GB). Every failing endpoint is an output port,
+and the worst path runs from ``split_index_i[1]`` to ``cand_metric_o[39]``
+through about 20 cells in 855 ps, where the port budgets leave about 450 ps.
+Paths into the unit's flops meet setup with 483.3 ps to spare, and every
+other check is met. In the decoder the same logic lies on register-to-register
+paths, the narrowest of which has 422.9 ps of slack in ``make synth``.
 
 Earlier layouts, on the RTL before the unit readies took their reset term
 from state and with the port delays taken from the ideal clock, are
