@@ -159,6 +159,14 @@ with ``AXI_ERROR_CLEAR`` clears ``HALTED`` after the ``FLUSH``, ``COMMIT`` and
 ``ABORT`` of the same write. ``INDEX`` is not predicted after the clear,
 because the specification does not say what it holds then.
 
+A summary that the model makes after ``axi_error_injected()`` sets
+``OCC_DONE`` only once the model knows that ``RING_WR_PTR`` has passed it.
+While the halt is reported, the pointer is predicted at ``INDEX``, and the
+summaries in the slots before it have passed. The clear, or a sync of the
+testbench that has read every record, lets the pointer pass the rest. Until
+then, and after you clear ``OCC_DONE`` while the model cannot tell which of
+these summaries have passed, ``OCC_DONE`` is not predicted.
+
 A few outcomes depend on how far the design has progressed when a write
 arrives. For these, you pass in what the design did, and the model follows it
 where the model state alone cannot decide the case:

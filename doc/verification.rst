@@ -69,8 +69,10 @@ combinational ready signals and avoids races with the design.
        records that match each named side of a sweep
    * - Interrupt monitor
      - on each ``INT_STATUS`` read, ``irq_o`` must equal
-       ``INT_STATUS & INT_ENABLE`` being non-zero, at the read or one cycle
-       later
+       ``INT_STATUS & INT_ENABLE`` being non-zero in the setup phase of the
+       read, in its access phase or one cycle later. The setup phase counts
+       because the block decodes the read there, so its data can be a cycle
+       older than ``irq_o`` in the access phase
    * - Watchdog
      - fails the test when no program step completes and no output arrives
        for a set number of cycles (200,000 unless the case sets another)
@@ -526,6 +528,21 @@ watchdog expiry or assertion.
        command of the window of the refused command must then find it
        undecided and close it with the default
      - R18
+   * - ``interrupt_events``
+     - three interrupt events. With a ring of one slot and the reader
+       stopped, the second of two summaries waits, and ``RING_FULL`` cleared
+       during the wait must read 0 a hundred cycles later with ``irq_o`` low,
+       stay 0 once the reader frees the slot and be set again by the next
+       wait. On a ring of 8 slots with four responses held back, ``SLVERR``
+       on the first of four summaries must leave ``RING_WR_PTR`` at the failed
+       slot and ``OCC_DONE`` clear, although the other three are answered
+       OKAY, until ``AXI_ERROR_CLEAR`` lets the pointer pass them. A commit
+       into a full queue, after ``INT_STATUS`` was cleared, must get
+       ``PSLVERR`` and set ``QUEUE_OVERFLOW`` and ``irq_o`` with
+       ``CFG_ERROR`` kept at the code of an earlier failed check. The model
+       predicts every value except ``RING_FULL``, which the case takes from
+       the rule of the report ring
+     -
    * - ``list_max``
      - on the build with ``LIST_MAX`` = 2: commits of list sizes 4 and 8
        refused with code 1 in ``CFG_ERROR`` and its interrupt, the second
@@ -535,12 +552,13 @@ watchdog expiry or assertion.
 
 The cases ``e2e_list1``, ``traffic``, ``cover_dispositions``,
 ``reset_access``, ``wake_modes``, ``commit_order``, ``cover_queue``,
-``flush``, ``wake_stall_overflow`` and ``wake_queue_full`` also run on the
-parameter build, with an LLR read latency of 3 cycles, at most two bursts
+``flush``, ``wake_stall_overflow``, ``wake_queue_full`` and
+``interrupt_events`` also run on the parameter build, with an LLR read latency of 3 cycles, at most two bursts
 outstanding, AXI ID 5 and an occasion queue of four entries. The testbench
 then checks that every burst carries ID 5 and that no more than two are
 outstanding, and it answers with ID 5. Four of the cases take their queue
-levels from the depth. ``commit_order`` fills the queue to three entries,
+levels from the depth, and ``interrupt_events`` fills the queue to the depth
+before its refused commit. ``commit_order`` fills the queue to three entries,
 pushes a fourth and then has a push and a commit refused with ``PSLVERR`` and
 ``QUEUE_OVERFLOW``. ``cover_queue`` flushes a full queue of four commands,
 ``flush`` flushes a full queue that holds a commit marker, and
@@ -1834,6 +1852,11 @@ These are not checked at the top level:
   because the ports show the pop only through ``QUEUE_STATUS``. For this
   reason ``flush_pop`` accepts either outcome when the head leaves within two
   cycles of the flush;
+* that a push or commit whose setup phase meets the head leaving a full queue
+  is taken. No case places it, for the same reason: a sweep of the push
+  across the pop could show that the outcome changes from refused to taken,
+  but not on which side of the meeting cycle it changes, because the bus
+  that carries the push cannot read ``QUEUE_STATUS`` in the same cycle;
 * the cycle in which the outcome of a wake hit reaches the disposition
   table, which the ports do not show. ``abort_meet`` therefore accepts
   either outcome in the rounds between its first and its last, and it tells
@@ -1851,7 +1874,7 @@ These are not checked at the top level:
   status ``ABORTED`` for the next 4 offsets, and the abort missed from then
   on;
 * ``RING_RD_PTR`` written more than the ring size behind ``RING_WR_PTR``;
-* ``OCC_QUEUE_DEPTH`` other than 8, except in the ten cases of the
+* ``OCC_QUEUE_DEPTH`` other than 8, except in the eleven cases of the
   parameter build, which run at 4. Each depth needs a testbench build of its
   own, and the random test, which keeps up to six entries in the queue, and
   the other directed cases run only at 8. Only the proof of the queue module

@@ -448,6 +448,8 @@ package plw_tb_pkg;
     bit irq_check;
     bit irq_expected;
     bit irq_seen;
+    bit irq_setup;
+    bit irq_setup_seen;
     int unsigned commit_waits_max;
 
     function new(virtual plw_tb_if vif);
@@ -526,6 +528,7 @@ package plw_tb_pkg;
       end else if (item.addr == REG_INT_STATUS) begin
         irq_expected = |(item.rdata & int_enable & 32'h7f);
         irq_seen = vif.irq;
+        irq_setup_seen = irq_setup;
         irq_check = 1'b1;
       end
     endfunction
@@ -565,9 +568,14 @@ package plw_tb_pkg;
         end
         #(SETTLE);
 
+        // Keep irq_o of the setup phase, because the read is decoded there and its data can be
+        // a cycle older than irq_o in the access phase
+        if (setup) irq_setup = vif.irq;
+
         // Interrupt follows INT_STATUS & INT_ENABLE within a cycle
         if (irq_check && !access) begin
-          assure(irq_seen == irq_expected || vif.irq == irq_expected, $sformatf(
+          assure(irq_setup_seen == irq_expected || irq_seen == irq_expected ||
+                 vif.irq == irq_expected, $sformatf(
                  "irq_o %0b does not follow INT_STATUS & INT_ENABLE (%0b)", vif.irq, irq_expected));
           irq_check = 1'b0;
         end

@@ -224,6 +224,7 @@ class Scenario:
         self.queued = 0
         if self.model:
             self.model.drain()
+            self.model.block.written()
             self.collect()
         records = sum(len(s.records) for s in self.segments)
         decisions = sum(len(s.decisions) for s in self.segments)

@@ -5,7 +5,8 @@ TOP_CASES := registers commit_order e2e_list1 traffic list_sizes wake_modes abor
   abort_twice abort_twice_made abort_flushed abort_meet abort_window abort_window_discard abort_window_late flush flush_pop limits largest_occasion two_paths throughput \
   wake_steady wake_steady_noisy wake_history wake_stall cover_dispositions cover_queue cover_payloads \
   clock_gating clock_scan ctrl_bits wake_commit wake_order wake_window epoch_wrap command_checks \
-  ring_wrap axi_errors config_checks wake_queue_full reset_access wake_stall_overflow
+  ring_wrap axi_errors config_checks wake_queue_full reset_access wake_stall_overflow \
+  interrupt_events
 # A known failing case runs every time, prints its summary with a prefix and does not fail
 # the target; each is listed with its reason under known issues in the README. A case of the
 # parameter build is listed as params-NAME.
@@ -42,7 +43,7 @@ TOP_PARAM_QUEUE_DEPTH := 4
 TOP_PARAM_FLAGS := -GLLR_READ_LATENCY=3 -GAXI_MAX_OUTSTANDING=2 -GAXI_ID=5 \
   -GOCC_QUEUE_DEPTH=$(TOP_PARAM_QUEUE_DEPTH)
 TOP_PARAM_CASES := e2e_list1 traffic cover_dispositions reset_access wake_modes commit_order \
-  cover_queue flush wake_stall_overflow wake_queue_full
+  cover_queue flush wake_stall_overflow wake_queue_full interrupt_events
 TOP_PARAM_TESTS := $(addprefix test-top-params-,$(TOP_PARAM_CASES))
 TOP_PARAM_BUILD := $(BUILD)/top_params
 TOP_PARAM_BIN := $(TOP_PARAM_BUILD)/obj/Vplw_tb_top

@@ -59,8 +59,12 @@ responses, so the AXI_ERROR register is predicted only from what the
 testbench tells it: axi_error_injected() makes it unknown until
 axi_error_seen(index) reports the halt on the slot with pointer value
 index, and a CTRL write with AXI_ERROR_CLEAR then clears HALTED (INDEX is
-left unpredicted after the clear). irq() gives the interrupt level from the
-predicted INT_STATUS.
+left unpredicted after the clear). While the writer is seen halted,
+RING_WR_PTR stays at INDEX, and OCC_DONE is set only by the summaries in
+slots before it. Summaries made between an injected error and the halt or
+the next sync set OCC_DONE when the model learns that the pointer has passed
+them (written()), and OCC_DONE is not predicted until then. irq() gives the
+interrupt level from the predicted INT_STATUS.
 """
 
 from dataclasses import dataclass
@@ -384,6 +388,8 @@ class Block:
         self.axi_halted = False
         self.axi_index = 0
         self.axi_index_known = True
+        self.summaries_held = []
+        self.occ_done_known = True
         self.queue = []
         self.history = []
         self.window = _Window()
@@ -425,7 +431,11 @@ class Block:
             self.shadow[address] = self._merge(self.shadow[address], data, strb, SHADOW_MASKS[address])
             return ApbResult(False)
         if address == REG_INT_STATUS:
-            self.int_status &= ~self._merge(0, data, strb, INT_MASK)
+            cleared = self._merge(0, data, strb, INT_MASK)
+            self.int_status &= ~cleared
+            # A held summary may have passed the pointer before this clear or after it
+            if cleared >> INT_OCC_DONE & 1 and self.summaries_held and not self._writer_halted():
+                self.occ_done_known = False
             return ApbResult(False)
         if address == REG_INT_ENABLE:
             self.int_enable = self._merge(self.int_enable, data, strb, INT_MASK)
@@ -485,7 +495,10 @@ class Block:
                      | (self.first_tag & 0xFF) << 16)
             return ApbResult(False, value)
         if address == REG_INT_STATUS:
-            return ApbResult(False, self.int_status, INT_PREDICTED)
+            predicted = INT_PREDICTED
+            if not self._occ_done_predicted():
+                predicted &= ~(1 << INT_OCC_DONE)
+            return ApbResult(False, self.int_status, predicted)
         if address == REG_INT_ENABLE:
             return ApbResult(False, self.int_enable)
         if address == REG_CFG_ERROR:
@@ -521,6 +534,8 @@ class Block:
         return CLK_CTRL_FORCE_CLOCK.place(self.force_clock) | CLK_CTRL_HOLDOFF.place(self.holdoff)
 
     def _write_pointer(self):
+        if self._writer_halted():
+            return self.axi_index
         slots = 1 << self.ring_size
         unread = (self.ring_records - self.ring_rd_ptr) & 0xFFFF
         if unread > slots:
@@ -577,10 +592,32 @@ class Block:
         self.axi_index = AXI_ERROR_INDEX.take(AXI_ERROR_INDEX.place(index))
         self.axi_index_known = True
 
+        # Summaries in slots before the failed one have passed the pointer
+        passed = [p for p in self.summaries_held if 0 < (self.axi_index - p) & 0xFFFF < 0x8000]
+        self.summaries_held = [p for p in self.summaries_held if p not in passed]
+        if passed:
+            self.int_status |= 1 << INT_OCC_DONE
+        else:
+            self.occ_done_known = True
+
     def axi_clear(self):
         if self.axi_known and self.axi_halted:
             self.axi_halted = False
             self.axi_index_known = False
+            self.written()
+
+    def written(self):
+        """The pointer has passed every record made so far (the testbench has read them)."""
+        if self.summaries_held:
+            self.int_status |= 1 << INT_OCC_DONE
+            self.occ_done_known = True
+        self.summaries_held = []
+
+    def _writer_halted(self):
+        return self.axi_known and self.axi_halted
+
+    def _occ_done_predicted(self):
+        return self.occ_done_known and (not self.summaries_held or self._writer_halted())
 
     def flush(self, in_queue=None):
         """Mark the in_queue youngest undrained commands (default all) as flushed."""
@@ -666,7 +703,11 @@ class Block:
         self.ring_records += 1
         if record.kind == "SUMMARY":
             self.counters[REG_CNT_OCCASIONS] += 1
-            self.int_status |= 1 << INT_OCC_DONE
+            if self.axi_known and not self.axi_halted:
+                self.int_status |= 1 << INT_OCC_DONE
+                self.occ_done_known = True
+            else:
+                self.summaries_held.append((self.ring_records - 1) & 0xFFFF)
 
     def _decide(self, decision):
         self.decisions.append(decision)

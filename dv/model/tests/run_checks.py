@@ -811,6 +811,32 @@ def block_random_occasions():
     expect(sent_total >= 20, "too few DCIs sent")
 
 
+@check
+def block_occ_done_behind_halt():
+    model = block.Block()
+    model.apb_write(block.REG_RING_SIZE, 3)
+    _push(model, config.Command(tag=1))
+    model.drain()
+    model.apb_write(block.REG_INT_STATUS, 1 << block.INT_OCC_DONE)
+
+    # Four command errors, the first answered with SLVERR
+    model.axi_error_injected()
+    for tag in (2, 3, 4, 5):
+        _push(model, config.Command(tag=tag))
+    model.drain()
+    read = model.apb_read(block.REG_INT_STATUS)
+    expect(not read.mask >> block.INT_OCC_DONE & 1, "OCC_DONE unknown before the halt is seen")
+    model.axi_error_seen(1)
+    read = model.apb_read(block.REG_INT_STATUS)
+    expect(read.mask >> block.INT_OCC_DONE & 1 and not read.data >> block.INT_OCC_DONE & 1,
+           "OCC_DONE clear while the pointer waits at the failed slot")
+    expect(model.apb_read(block.REG_RING_WR_PTR).data == 1, "pointer at the failed slot")
+    model.apb_write(block.REG_CTRL, block.CTRL_AXI_ERROR_CLEAR)
+    read = model.apb_read(block.REG_INT_STATUS)
+    expect((read.mask & read.data) >> block.INT_OCC_DONE & 1, "OCC_DONE set after the clear")
+    expect(model.apb_read(block.REG_RING_WR_PTR).data == 5, "pointer past every record")
+
+
 def main():
     return run("model", sys.argv[1:])
 
