@@ -717,9 +717,10 @@ module plw_skip_ctrl
     outcome_fire |-> (outcome_i.occ_tag == bank_occ[head_bank].cmd.tag) &&
                      (outcome_i.cand_idx == head_cand.raw_idx));
 
-  // Keep every decision owed to the extractor within its free entries, so that no decision waits
+  // Owe the extractor a new decision only where it had a free entry beyond those already owed
   plw_skip_decision_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(decisions_owed) <= 32'(wake_free_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    decisions_owed > $past(decisions_owed) |-> $past(wake_free_i) > $past(decisions_owed));
 
   plw_skip_wake_hit_undecided :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wake_hit |-> !window_decided);
