@@ -28,8 +28,8 @@ controller its wake-up and SCell dormancy decision.
 - APB4 configuration with shadow registers. What you write takes effect at an
   occasion boundary through a commit marker in the occasion queue. You set
   the depth of the queue with the parameter `OCC_QUEUE_DEPTH` of `plw_top`
-  (default 8). The parameter build of the testbench runs ten top-level cases
-  at depth 4, four of which fill, flush or overflow the queue
+  (default 8). The parameter build of the testbench runs eleven top-level cases
+  at depth 4, five of which fill, flush or overflow the queue
   (`make test-top-params-commit_order`, for example).
 - Up to three CORESETs (interleaved or not, any bundle size, durations 1 to
   3), ten search space sets, four DCI size classes (payloads of 12 to 140
