@@ -246,3 +246,55 @@ bundle. The fetch queues only trials that are not release-only. It passes the
 tag, duration, base and stride of a release-only trial to its walk, and these
 are the same in both copies.
 
+
+Fault probes
+------------
+
+Two probes planted faults of their own, outside ``dv/mutants/mutants.tsv``,
+each in a copy of the RTL tree. These are deliberate test bugs, not product
+changes, and no script in the project repeats them. Each copy ran the
+top-level cases most likely to see its fault and then the rest of
+``TOP_CASES``. A fault counts as found when a case fails on a check, an RTL
+assertion or the cycle watchdog. The first probe (16 faults in the skip
+controller, the wake-up history, the report writer and the occasion queue)
+found 13. The second (12 faults in the decoder, the sorter, the CRC check, the
+DCI extractor, the candidate generator, the LLR fetch and rate recovery) found
+10.
+
+.. list-table:: Faults that no top-level case found
+   :header-rows: 1
+
+   * - Fault
+     - Change
+     - Outcome
+   * - RING_FULL event
+     - the event is set in every cycle of a ring-full wait, not at its start
+     - found since by ``interrupt_events``
+   * - OCC_DONE
+     - set by the OKAY response of a summary while the writer is halted
+     - found since by ``interrupt_events``
+   * - QUEUE_OVERFLOW
+     - not set by a commit refused for a full queue
+     - found since by ``interrupt_events``
+   * - push against a pop
+     - a push in the cycle in which the head leaves a full queue is refused
+     - fires the assertion ``plw_regs_decode_ahead`` only. The ports cannot
+       place a push in that cycle (see *Plaster-WUS verification*,
+       Limitations).
+   * - abort against early stop
+     - a trial whose abort mark and early stop come in the same cycle ends as
+       ``EARLY_STOP`` instead of ``ABORTED``
+     - not found at the top level or by ``make test-list_dec``. The skip
+       controller discards every outcome of a marked bank, so the ports show
+       no difference, but the decoder's own contract is not checked there.
+   * - shortening fill
+     - the first shortened position holds 0 instead of +127
+     - not found at the top level, whose shortened candidates (AL1 and AL2)
+       all decode at high SNR. ``make test-rate_recover`` finds it (137 of
+       613 checks fail).
+
+Some faults were found by one case only. The winner among several paths that
+pass the CRC was found only by ``two_paths``, the sorter's tie rule only by
+``cover_dispositions``, a wake-up flag merged with OR only by the wake-up
+cases and two random seeds, and the early CRC check on parity bits where every
+RNTI of a candidate has a 0 only by random seeds 1 and 3.
