@@ -742,3 +742,20 @@ class Scenario:
         counts = [(len(s.records), len(s.decisions), len(s.releases)) for s in self.segments]
         print(f"{self.name}: {len(self.lines)} operations, {len(self.images)} images, "
               f"expected (records, decisions, releases) per segment {counts}")
+
+
+class CommandErrors:
+    """Command errors (CORESET 0 is disabled after reset), one summary each."""
+
+    def __init__(self, sc):
+        self.sc = sc
+        self.tag = 0
+
+    def push(self, count):
+        for _ in range(count):
+            self.sc.push(Command(tag=self.tag, slot=self.tag % 10))
+            self.tag = (self.tag + 1) & 0xFF
+        self.sc.drain()
+
+    def written(self):
+        return self.sc.model.block.ring_records

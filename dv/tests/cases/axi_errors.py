@@ -2,27 +2,10 @@
 
 from plw_vectors import (AXI_DECERR, AXI_ERROR, AXI_SLVERR, CNT_OCCASIONS, CTRL,
                          CTRL_AXI_ERROR_CLEAR, INT_AXI_ERROR, INT_RING_FULL, INT_STATUS,
-                         RING_WR_PTR, Command, Scenario)
+                         RING_WR_PTR, CommandErrors, Scenario)
 
 RING_SIZE_LOG2 = 3
 SLOTS = 1 << RING_SIZE_LOG2
-
-
-class Errors:
-    """Command errors (CORESET 0 is disabled after reset), one summary each."""
-
-    def __init__(self, sc):
-        self.sc = sc
-        self.tag = 0
-
-    def push(self, count):
-        for _ in range(count):
-            self.sc.push(Command(tag=self.tag, slot=self.tag % 10))
-            self.tag = (self.tag + 1) & 0xFF
-        self.sc.drain()
-
-    def written(self):
-        return self.sc.model.block.ring_records
 
 
 def halted(sc, index, key=None, others=()):
@@ -48,7 +31,7 @@ def build():
     sc = Scenario("axi_errors", seed=201)
     sc.watchdog(300000)
     sc.start(ring_size=RING_SIZE_LOG2)
-    errors = Errors(sc)
+    errors = CommandErrors(sc)
     errors.push(5)
     sc.sync()
 

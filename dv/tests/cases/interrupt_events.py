@@ -3,26 +3,12 @@
 from plw_vectors import (AXI_ERROR, AXI_SLVERR, CFG_ERROR, CTRL, CTRL_AXI_ERROR_CLEAR,
                          CTRL_COMMIT, INT_CFG_ERROR, INT_ENABLE, INT_OCC_DONE, INT_QUEUE_OVERFLOW,
                          INT_RING_FULL, INT_STATUS, QUEUE_STATUS, RING_SIZE, RING_WR_PTR, Command,
-                         Scenario)
+                         CommandErrors, Scenario)
 
 # The model does not predict RING_FULL. By the interface specification (Report ring), the
 # writer sets it when it starts to wait for a free slot, so a clear during the wait holds until
 # the next wait begins.
 RING_FULL_AFTER_CLEAR = 0
-
-
-class Errors:
-    """Command errors (CORESET 0 is disabled after reset), one summary each."""
-
-    def __init__(self, sc):
-        self.sc = sc
-        self.tag = 0
-
-    def push(self, count):
-        for _ in range(count):
-            self.sc.push(Command(tag=self.tag, slot=self.tag % 10))
-            self.tag += 1
-        self.sc.drain()
 
 
 def ring_full_event(sc, errors):
@@ -117,7 +103,7 @@ def commit_into_full_queue(sc):
 def build():
     sc = Scenario("interrupt_events", seed=211)
     sc.watchdog(100000)
-    errors = Errors(sc)
+    errors = CommandErrors(sc)
     ring_full_event(sc, errors)
     occ_done_halted(sc, errors)
     commit_into_full_queue(sc)
