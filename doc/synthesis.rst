@@ -983,6 +983,22 @@ controller has changed, so every row is on the current RTL of its unit.
      - 74.0
      - 6.7
      - 1:49
+   * - ``plw_skip_ctrl``
+     - 71,926
+     - 8,749
+     - 51 %
+     - 2,775
+     - 39.2
+     - 90.0
+     - 0.0
+     - 280.1
+     - −5.7
+     - −17.7
+     - 0
+     - 0
+     - 83.5
+     - 18.2
+     - 0:59
    * - ``plw_list_dec_paths``
      - 20,111
      - 2,284
@@ -1000,8 +1016,8 @@ controller has changed, so every row is on the current RTL of its unit.
      - 5.7
      - 0:40
 
-All units but ``plw_list_dec_bank``, ``plw_list_dec_fg`` and
-``plw_list_dec_paths`` meet all checks at both corners. All nets are routed, the
+All units but ``plw_skip_ctrl``, ``plw_list_dec_bank``, ``plw_list_dec_fg``
+and ``plw_list_dec_paths`` meet all checks at both corners. All nets are routed, the
 router reports no DRC violation, and no setup or hold slack is negative, with
 recovery and removal of ``rst_ni`` included. The port clock latency spans 34
 to 163 ps at the fast corner and 65 to 280 ps at the slow corner across these
@@ -1014,6 +1030,18 @@ leave (see Decoder as submodules). Its second layout gave the same slack to
 the tenth of a picosecond, so the miss stands after two attempts. In the
 decoder the same logic lies on register-to-register paths, the narrowest of
 which has 422.9 ps of slack in ``make synth``.
+
+``plw_skip_ctrl``, with its two register-file macros, misses hold at the fast
+corner by 5.7 ps (17.7 ps in total) in its first attempt, on revision
+``a080201``. The worst path runs from ``issue_idx[1]`` to the read address of a
+macro of ``u_cand_ram``, whose clock pin is reached through 49 ps of wire at
+the end of the tree, after hold repair had been done at clock tree synthesis.
+Every other check is met, with 39.2 ps of setup slack at the slow corner. Its
+detailed router was first stopped by the kernel's OOM killer at 17.9 GB
+beside another layout, 74 minutes into the flow, and the flow was then run
+again from the global route alone with five threads. That second part is the
+0:59 in the table, of which the detailed router took 54 minutes. A second
+attempt has not been made.
 
 ``plw_list_dec_bank`` misses setup at the slow corner in two attempts. Its
 first attempt, in the table, misses by 8.9 ps (108.4 ps total) on its read
