@@ -1191,9 +1191,6 @@ threads, so the run time in the table covers only that run. It converged to no
 violation in five iterations and peaked at 17.4 GB. The fast-corner hold slack
 of 1.8 ps, on the output ``ctx_info_o[764]``, is the thinnest of all layouts.
 
-``plw_skip_ctrl`` and ``plw_list_dec_paths`` have no finished layout on the
-current RTL. Their best figures are the unit synthesis rows above.
-
 Where the run time goes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
