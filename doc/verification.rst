@@ -1824,7 +1824,11 @@ other six, passed with 7,661,175 checks passed and 0 failed in 22.9 minutes
 for lint, tests and elaboration, 1 s for coverage, 156 s for formal and 617 s
 for the mutants, so both aims were met in that run. A last run, of revision
 ``26dc071`` beside two layouts, passed the same 7,661,175 checks in 23.4
-minutes (576 s, 1 s, 184 s and 627 s for the four stages). The previous two-core run,
+minutes (576 s, 1 s, 184 s and 627 s for the four stages). A run of revision
+``c5e40e3``, which added the sorter proof at eight paths, the queue proof at
+depth 8 and the parameter build at queue depth 4, passed 7,670,735 checks in
+31.8 minutes on two cores beside the end of a layout (671 s, 2 s, 478 s and
+740 s), so the half hour was missed by 1.8 minutes. The previous two-core run,
 beside three layouts and a gate-level build, took 63.3 minutes for nearly the
 same tests, with the mutants as the longest stage. On this machine the load
 beside the run therefore decides whether the aims are met.
