@@ -736,9 +736,11 @@ which is pessimistic for every check. The other rows time each corner with
 the latency of that corner. Each row was measured on the revision before the
 commit that added it: ``5dd87ce`` for ``plw_crc_check`` and ``plw_pm_sort``,
 ``bcc7060`` for the walker, the leaf and the partial sums of the decoder,
-``d0354bf`` for ``plw_regs``, and ``450924d`` for the LLR bank, the f and g
-unit and ``plw_dci_extract``. Since those revisions only the RTL of the skip
-controller has changed, so every row is on the current RTL of its unit.
+``d0354bf`` for ``plw_regs``, ``450924d`` for the LLR bank, the f and g
+unit and ``plw_dci_extract``, and ``a080201`` for ``plw_skip_ctrl`` and
+``plw_list_dec_paths``. Since those revisions only the RTL of the skip
+controller and assertions, which synthesis reads with assertions ignored,
+have changed, so every row is on the current RTL of its unit.
 
 .. list-table::
    :header-rows: 1
