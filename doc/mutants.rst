@@ -289,9 +289,9 @@ DCI extractor, the candidate generator, the LLR fetch and rate recovery) found
        no difference, but the decoder's own contract is not checked there.
    * - shortening fill
      - the first shortened position holds 0 instead of +127
-     - not found at the top level, whose shortened candidates (AL1 and AL2)
-       all decode at high SNR. ``make test-rate_recover`` finds it (137 of
-       613 checks fail).
+     - found since by ``shortened_noisy``, in which three record checks and
+       the cycle watchdog fail (4 of 82 checks). ``make test-rate_recover``
+       also finds it (137 of 613 checks fail).
 
 Some faults were found by one case only. The winner among several paths that
 pass the CRC was found only by ``two_paths``, the sorter's tie rule only by

@@ -369,6 +369,15 @@ watchdog expiry or assertion.
    * - ``cover_payloads``
      - every payload size from 12 to 140 bits decoded once at list size 1
      -
+   * - ``shortened_noisy``
+     - two occasions of four AL1 candidates with A = 40 (K = 64, N = 128,
+       E = 108, shortened) at list size 8, decoded at a noise sigma of 0.8
+       and an LLR scale of 16. On two candidates of each occasion the vector
+       writer sends soft bits whose model outcome changes when buffer
+       position E holds 0 instead of +127, so that a wrong shortening fill
+       shows in the records. It stops with an error when 600 noise draws give
+       no such candidate
+     -
    * - ``clock_gating``
      - occasions with idle gaps between them under every ``CLK_CTRL``
        setting: gating off, gating with no hold-off, with a hold-off of 3
