@@ -639,6 +639,10 @@ described under Legal codes. The trials cover:
 * a trial of the other bank with the same tag, which decodes in full also
   when the first bank is marked during it
 * a trial of the first bank after its mark is cleared
+* a noise-only trial that ends in early stop (A = 140 at AL16 with L = 8, and
+  A = 40 at AL2 with L = 1), run a second time with its bank marked from the
+  cycle in which the early stop of the first run rose, which must end as
+  ``ABORTED``
 * a reset in the middle of a trial
 * the worst trial at each list size
 
@@ -646,6 +650,13 @@ The final-list check was shown to fail on two copies of the design, one with
 a sorter and one with a node ranking that breaks ties toward the higher
 index. On each copy, 61 trials at the four-entry queue reported a final list
 that differs from the model, where the outcome check alone caught one trial.
+
+The testbench times the early stop of the unmarked run from the cycle in which
+the trial starts, and it places the mark of the second run by that count. It
+also checks that the decoder sees the mark and the early stop in the same
+cycle, so a change in timing fails the test instead of moving the mark away
+from the early stop. On a copy of the design in which the early stop takes
+priority over the mark, both marked trials end as ``EARLY_STOP`` and fail.
 
 N = 32 cannot carry the smallest K of 36 and is not tested. The same trials
 run a second time with a two-entry CRC queue to make the decoder wait on a

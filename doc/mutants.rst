@@ -284,9 +284,10 @@ DCI extractor, the candidate generator, the LLR fetch and rate recovery) found
    * - abort against early stop
      - a trial whose abort mark and early stop come in the same cycle ends as
        ``EARLY_STOP`` instead of ``ABORTED``
-     - not found at the top level or by ``make test-list_dec``. The skip
-       controller discards every outcome of a marked bank, so the ports show
-       no difference, but the decoder's own contract is not checked there.
+     - not found at the top level, because the skip controller discards
+       every outcome of a marked bank. ``make test-list_dec`` finds it with
+       two trials that mark the bank in the cycle of the early stop (2 of 663
+       checks fail, run at the four-entry CRC queue only).
    * - shortening fill
      - the first shortened position holds 0 instead of +127
      - not found at the top level, whose shortened candidates (AL1 and AL2)

@@ -47,7 +47,7 @@ class Writer:
 
     def trial(self, label, A, E, L, rntis, llr_e=None, llr_n=None, tag=None,
               abort_delay=0, expect_abort=False, mother=None, bank=0, abort_bank=None,
-              retire=True, outcome=None, frozen=None):
+              retire=True, outcome=None, frozen=None, abort_at_stop=False):
         K, N, mode = polar.code_params(A, E)
         if mother is not None:
             N, mode = mother, "direct"
@@ -89,7 +89,8 @@ class Writer:
             abort_bank = bank
         fields = [label, tag, self.count % 128, A, K, N.bit_length() - 1, L.bit_length() - 1,
                   mask] + values + [abort_delay, bank, abort_bank, int(retire),
-                                    RESULT_CODE[result], rnti_idx, metric, selections]
+                                    int(abort_at_stop), RESULT_CODE[result], rnti_idx, metric,
+                                    selections]
         line = " ".join(str(x) for x in fields)
         self.handle.write(f"T {line}\n")
         self.handle.write(f"F {pack(frozen_bits, 1, N_MAX)}\n")
@@ -306,6 +307,22 @@ def mask_trial(writer, rng, label, L):
     return writer.trial(label, A, N, L, rntis, llr_n=llr_n, mother=N, frozen=frozen)
 
 
+def abort_at_stop_trials(writer, rng, L, A, E, rntis):
+    """Noise-only candidate that the model ends early, run once unaborted, which the
+    testbench times, and once more with its bank marked in the cycle of that early stop."""
+    K, N, _ = polar.code_params(A, E)
+    frozen = polar.frozen_mask(K, N, E)
+    for _ in range(50):
+        llr_n = polar.rate_recover(quantize(rng.standard_normal(E) * 1.5), K, N, E)
+        if decoder.decode(llr_n, frozen, K, A, L, rntis).result == "EARLY_STOP":
+            break
+    else:
+        raise RuntimeError(f"no early stop found for A={A} E={E} L={L}")
+    writer.trial(f"stop_timing_l{L}_a{A}", A, E, L, rntis, llr_n=llr_n)
+    writer.trial(f"abort_at_stop_l{L}_a{A}", A, E, L, rntis, llr_n=llr_n, expect_abort=True,
+                 abort_at_stop=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -385,6 +402,10 @@ def main():
                      tag=payload_tag, abort_delay=delay, expect_abort=expect, bank=bank,
                      abort_bank=abort_bank, retire=retire)
     coded_trial(writer, rng, "abort_next_tag", 140, 1728, L, 0.5, single, 0)
+
+    # Abort marks that rise in the cycle of the early stop
+    for L, A, al in ((lists[-1], 140, 16), (lists[0], 40, 2)):
+        abort_at_stop_trials(writer, rng, L, A, 108 * al, several)
     writer.close()
     print(f"wrote {writer.count} trials to {args.out}")
 

@@ -165,6 +165,7 @@ module tb_list_dec #(
     int                 bank;
     int                 abort_bank;
     int                 retire;
+    int                 abort_at_stop;
     int                 result;
     int                 rnti_idx;
     int                 metric;
@@ -238,17 +239,18 @@ module tb_list_dec #(
         end
         code += $fscanf(
             fd,
-            "%d %d %d %d %d %d %d %d",
+            "%d %d %d %d %d %d %d %d %d",
             trial.abort_delay,
             trial.bank,
             trial.abort_bank,
             trial.retire,
+            trial.abort_at_stop,
             trial.result,
             trial.rnti_idx,
             trial.metric,
             trial.selections
         );
-        if (code != 24) begin
+        if (code != 25) begin
           $display("FAIL unparsed trial line in %s", path);
           failed++;
         end
@@ -515,6 +517,42 @@ module tb_list_dec #(
     check(good, $sformatf("%s final list of %0d paths", trial.label, trial.final_count));
   endfunction
 
+  // Time the first early stop of each trial from the cycle in which it starts
+  longint trial_start;
+  bit     stop_seen;
+  int     stop_offset;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      stop_seen   <= 1'b0;
+      stop_offset <= -1;
+    end else if (crc_start === 1'b1) begin
+      trial_start <= cycle;
+      stop_seen   <= 1'b0;
+    end else if (!stop_seen && u_list_dec.running === 1'b1 && crc_early_stop === 1'b1) begin
+      stop_offset <= int'(cycle - trial_start);
+      stop_seen   <= 1'b1;
+    end
+  end
+
+  // Mark the bank so that the mark is first seen with the early stop of the timed run. The
+  // mark is written one edge ahead, because the decoder samples it at the edge that follows.
+  bit stop_abort_armed;
+  int stop_abort_offset;
+  int stop_abort_bank;
+  bit stop_abort_met;
+
+  always @(posedge clk) begin
+    if (stop_abort_armed && rst_n === 1'b1 && busy === 1'b1
+        && cycle - trial_start == longint'(stop_abort_offset - 1)) begin
+      aborted[stop_abort_bank] <= 1'b1;
+    end
+    if (stop_abort_armed && u_list_dec.running === 1'b1 && crc_early_stop === 1'b1
+        && aborted[stop_abort_bank] === 1'b1) begin
+      stop_abort_met <= 1'b1;
+    end
+  end
+
   // Fill the two contexts alternately, as the rate recovery does
   int feed_index;
   int feed_slot;
@@ -578,9 +616,20 @@ module tb_list_dec #(
     bit     good;
     bit     whole;
     int     holds;
+    int     timed_stop;
     index = 0;
+    timed_stop = -1;
     foreach (trials[i]) begin
       trial = trials[i];
+      if (trial.abort_at_stop != 0) begin
+        check(timed_stop > 1, $sformatf("%s follows a timed early stop", trial.label));
+        stop_abort_offset = timed_stop;
+        stop_abort_bank = trial.abort_bank;
+        stop_abort_met = 1'b0;
+        stop_abort_armed = (timed_stop > 1);
+        $display("trial %0d %-28s bank marked with the early stop, %0d cycles after the start", i,
+                 trial.label, timed_stop);
+      end
       while (!(busy === 1'b1)) begin
         @(posedge clk);
       end
@@ -612,6 +661,16 @@ module tb_list_dec #(
       end
       elapsed = int'(cycle - start_cycle) + 1;
       holds = crc_holds;
+      timed_stop = -1;
+      if (plw_result_e'(trial.result) == RES_EARLY_STOP && stop_seen) begin
+        timed_stop = stop_offset;
+      end
+      if (trial.abort_at_stop != 0) begin
+        check(stop_abort_met, $sformatf(
+              "%s abort mark met the early stop %0d cycles after the start", trial.label,
+              stop_abort_offset));
+        stop_abort_armed = 1'b0;
+      end
       whole = plw_result_e'(trial.result) inside {RES_HIT, RES_CRC_FAIL};
       good = (outcome.occ_tag == occ_tag_t'(trial.tag))
              && (outcome.cand_idx == cand_idx_t'(trial.cand))
@@ -685,6 +744,8 @@ module tb_list_dec #(
     ctx_valid = '0;
     ctx_info = '0;
     aborted = '0;
+    stop_abort_armed = 1'b0;
+    stop_abort_met = 1'b0;
     reset_count = 0;
     queue_stalls = 0;
     for (int l = 0; l < 4; l++) begin
