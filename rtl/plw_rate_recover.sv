@@ -368,25 +368,20 @@ module plw_rate_recover
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    finish_start |-> !frozen_busy && !pi_busy && !copy_busy);
 
-  // Hold each context until its release
-  plw_rate_recover_ctx_stable_0 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ctx_valid_o[0] && !ctx_release_i[0] |=> ctx_valid_o[0] && $stable(
-    ctx_info_o[0]
-  ));
-  plw_rate_recover_ctx_stable_1 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ctx_valid_o[1] && !ctx_release_i[1] |=> ctx_valid_o[1] && $stable(
-    ctx_info_o[1]
-  ));
+  for (genvar slot = 0; slot < 2; slot++) begin : g_ctx_checks
+    // Hold each context until its release
+    plw_rate_recover_ctx_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     ctx_valid_o[slot] && !ctx_release_i[slot] |=> ctx_valid_o[slot] && $stable(
+      ctx_info_o[slot]
+    ));
 
-  // Count K information positions in each context mask
-  plw_rate_recover_info_count_0 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ctx_valid_o[0] |-> $countones(~ctx_info_o[0].frozen) == 32'(ctx_info_o[0].k));
-  plw_rate_recover_info_count_1 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ctx_valid_o[1] |-> $countones(~ctx_info_o[1].frozen) == 32'(ctx_info_o[1].k));
+    // Count K information positions in each context mask
+    plw_rate_recover_info_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     ctx_valid_o[slot] |->
+                     $countones(~ctx_info_o[slot].frozen) == 32'(ctx_info_o[slot].k));
+  end
 
   // Idle in reset, past the power-up edge
   plw_rate_recover_idle_in_reset :
