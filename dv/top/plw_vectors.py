@@ -541,14 +541,15 @@ class Scenario:
         self.queued = tail
         self.fills.append((group, cmd.tag, limit))
 
-    def image(self, cfg, cmd, sends=(), sigma=NOISE_SIGMA):
-        """LLR buffer image of one occasion: noise over the CORESET rows, and for each send
-        (raw candidate index, payload bits, RNTI value) its encoded, scrambled soft bits.
+    def image(self, cfg, cmd, sends=(), sigma=NOISE_SIGMA, scale=LLR_SCALE, soft=()):
+        """LLR buffer image of one occasion: noise over the CORESET rows, for each send
+        (raw candidate index, payload bits, RNTI value) its encoded, scrambled soft bits, and
+        for each entry of soft (candidate, soft bits) those soft bits as given.
         """
         cs = cfg.coresets[cmd.coreset]
         beats = cs.duration * cs.row_stride
         buffer = fetch.new_buffer()
-        noise = np.rint(self.rng.normal(0.0, sigma, (beats, 16)) * LLR_SCALE)
+        noise = np.rint(self.rng.normal(0.0, sigma, (beats, 16)) * scale)
         rows = np.arange(cmd.llr_base, cmd.llr_base + beats) % fetch.BUFFER_BEATS
         buffer[rows] = np.clip(noise, -128, 127).astype(np.int8)
         occasion = candidates.generate(cfg, cmd)
@@ -568,7 +569,9 @@ class Scenario:
             c_init = occasion.c_init_ue if cand.ue_scrambling else occasion.c_init_common
             symbols = 1.0 - 2.0 * scramble.scramble_bits(bits, c_init)
             received = symbols + self.rng.normal(0.0, sigma, E)
-            llrs = np.clip(np.rint(received * LLR_SCALE), -128, 127).astype(np.int8)
+            llrs = np.clip(np.rint(received * scale), -128, 127).astype(np.int8)
+            fetch.write_candidate(buffer, cfg, cmd, cand.first_cce, cand.al_log2, llrs)
+        for cand, llrs in soft:
             fetch.write_candidate(buffer, cfg, cmd, cand.first_cce, cand.al_log2, llrs)
         index = len(self.images)
         self.images[index] = (cmd.llr_base, buffer[rows])

@@ -3,9 +3,9 @@
 import numpy as np
 
 from plw_vectors import (Command, Config, CoresetCfg, RntiCfg, Scenario, SearchSpaceCfg,
-                         candidates, fetch, find, polar, scramble)
+                         candidates, find, polar, scramble)
 
-from plw_model import decoder
+from plw_model import decoder, stimulus
 
 C_RNTI = 0x3A5D
 PAYLOAD = 40
@@ -40,15 +40,6 @@ def visible(outcome):
     return (outcome.result, outcome.rnti_idx, outcome.metric, tuple(int(b) for b in outcome.bits))
 
 
-def channel(rng, c_init, K, N, E):
-    """Payload and 8-bit soft bits of one transmission."""
-    payload = rng.integers(0, 2, PAYLOAD)
-    bits = polar.encode(polar.crc_attach(payload, C_RNTI), K, N, E)
-    symbols = 1.0 - 2.0 * scramble.scramble_bits(bits, c_init)
-    received = symbols + rng.normal(0.0, SIGMA, E)
-    return np.clip(np.rint(received * LLR_SCALE), -128, 127).astype(np.int8)
-
-
 def sensitive(cfg, cmd, cand):
     """Soft bits of the first noise draw whose decode changes when buffer position E holds 0."""
     occasion = candidates.generate(cfg, cmd)
@@ -61,7 +52,9 @@ def sensitive(cfg, cmd, cand):
     zeroed = polar.subblock_pattern(N)[E]
     for draw in range(SEARCH_LIMIT):
         rng = np.random.default_rng((NOISE_SEED, cmd.tag, cand.raw_idx, draw))
-        llrs = channel(rng, c_init, K, N, E)
+        payload = rng.integers(0, 2, PAYLOAD)
+        llrs = stimulus.candidate_soft_bits(cfg, occasion, cand, payload, C_RNTI,
+                                            amplitude=LLR_SCALE, noise=SIGMA * LLR_SCALE, rng=rng)
 
         # Decode as the model does, then again with the first shortened position zeroed
         soft = scramble.descramble(llrs, c_init)
@@ -75,21 +68,6 @@ def sensitive(cfg, cmd, cand):
             return llrs, visible(good)
     raise RuntimeError(f"occasion {cmd.tag}, candidate {cand.raw_idx}: no draw in "
                        f"{SEARCH_LIMIT} depends on the shortening fill")
-
-
-def image(sc, cfg, cmd, sends):
-    """Noise over the CORESET with the chosen soft bits on their candidates."""
-    cs = cfg.coresets[cmd.coreset]
-    beats = cs.duration * cs.row_stride
-    buffer = fetch.new_buffer()
-    noise = np.rint(sc.rng.normal(0.0, SIGMA, (beats, 16)) * LLR_SCALE)
-    rows = np.arange(cmd.llr_base, cmd.llr_base + beats) % fetch.BUFFER_BEATS
-    buffer[rows] = np.clip(noise, -128, 127).astype(np.int8)
-    for cand, llrs in sends:
-        fetch.write_candidate(buffer, cfg, cmd, cand.first_cce, cand.al_log2, llrs)
-    index = len(sc.images)
-    sc.images[index] = (cmd.llr_base, buffer[rows])
-    return index
 
 
 def build():
@@ -108,7 +86,7 @@ def build():
             cand = occasion.candidates[find(occasion, ss=0, al=1, m=m, cls=0)]
             llrs, chosen[(tag, cand.raw_idx)] = sensitive(cfg, cmd, cand)
             sends.append((cand, llrs))
-        sc.push(cmd, image(sc, cfg, cmd, sends))
+        sc.push(cmd, sc.image(cfg, cmd, sigma=SIGMA, scale=LLR_SCALE, soft=sends))
     sc.sync()
 
     # Check that the block model reads the chosen soft bits as the search did
