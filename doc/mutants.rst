@@ -139,7 +139,9 @@ time). The rows took 4.7 minutes (M28), 1.2 minutes (M29),
 clean-clone ``.ci/run`` limited to six cores, ``make mutants`` with three jobs
 then took 16.5 minutes and ended with 23 mutants killed, M16, M28, M29, M30
 and M33 proved equivalent and M01 and M26 waived. With one job on two cores
-it took 43.4 minutes with the same result.
+it took 43.4 minutes with the same result. In the two-core ``.ci/run`` of
+revision ``c5e40e3``, with two jobs, it took 12.3 minutes (740 s), and no
+mutant failed.
 
 Surviving lines
 ---------------

@@ -901,7 +901,7 @@ The random test does not draw these parts of the interface specification:
   ``ring_wrap`` wrap the epoch, the release count and the ring pointers, and
   ``test-report_wr`` wraps the ring pointers at the writer);
 * parameters other than their defaults, which the parameter build sets for
-  ten directed cases, and ``test_enable_i`` high.
+  eleven directed cases, and ``test_enable_i`` high.
 
 ``make test-top-random`` runs the CI list, seeds 1 to 12, 9030, 20041,
 20047 and 30001, JOBS at a time unless make already runs jobs in parallel.
@@ -927,8 +927,9 @@ to the draws in the table above. Because this changes every seed, that run
 cannot be repeated from the current tree. On the current generator,
 ``make regress SEEDS=150 REGRESS_FIRST=40001 JOBS=2`` passed on all 150 seeds
 in 24 minutes with two jobs, vectors included. That run used the RTL before
-the valids of the decoder leaf and the sorter got their reset. The README
-gives a later run of the same seeds on revision ``477d521``, and
+the valids of the decoder leaf and the sorter got their reset. A later run
+of the same seeds on revision ``477d521`` passed in about 13 minutes with two
+jobs on two cores, and
 ``make regress SEEDS=300 REGRESS_FIRST=40151 JOBS=2`` passed on all 300 seeds
 of revision ``a080201`` in 48 minutes on two cores beside two layouts.
 
@@ -1836,8 +1837,9 @@ for the mutants, so both aims were met in that run. A last run, of revision
 minutes (576 s, 1 s, 184 s and 627 s for the four stages). A run of revision
 ``c5e40e3``, which added the sorter proof at eight paths, the queue proof at
 depth 8 and the parameter build at queue depth 4, passed 7,670,735 checks in
-31.8 minutes on two cores beside the end of a layout (671 s, 2 s, 478 s and
-740 s), so the half hour was missed by 1.8 minutes. The previous two-core run,
+31.8 minutes on two cores beside the end of a layout and two probe builds
+(671 s, 2 s, 478 s and 740 s, 62 minutes of processor time). The ten-minute
+aim was therefore missed by 1.2 minutes and the half hour by 1.8 minutes. The previous two-core run,
 beside three layouts and a gate-level build, took 63.3 minutes for nearly the
 same tests, with the mutants as the longest stage. On this machine the load
 beside the run therefore decides whether the aims are met.

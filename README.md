@@ -156,14 +156,14 @@ wall-clock and processor time. The CI figures are in the results table below and
 | The sorter keeps the L best paths, proved at small L | proved with SymbiYosys | proved by k-induction for L up to 4, in sorters of two, four and eight paths, and for L up to 8 at eight paths in three parts, composed by an argument in the formal proofs document (section Path-metric sorter) | `make formal` |
 | Each decode finishes within a bound | proved with SymbiYosys | A schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost, are proved for all time for N = 32 to 512 and L = 1 to 8. Composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved. At N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget. For the 589 legal codes the walker is shown in simulation to issue the model's schedule, whose proved costs sum to at most 1,053 cycles at L = 8, and the worst trial measures 1,068 cycles with CRC holds. The stop bound (outcome within 16 cycles of an abort or early stop) is proved only to 24 cycles from reset. | `make formal`, `make test-list_dec-codes` |
 | 30 one-line RTL faults, half in control logic | every one killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent, 2 waived (M01, M26), none surviving | `make mutants` |
-| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | limited to two cores, beside the end of a layout and two probe builds on the other six, on a clean clone of revision `c5e40e3` with an empty HOME: 11.2 minutes for lint, test and elab and 31.8 minutes in all (formal 8.0, mutants 12.3; 7,670,735 checks passed, 0 failed; 62 minutes of processor time). On two cores the ten-minute and half-hour aims are missed by 1.2 and 1.8 minutes, and the two-hour limit for a two-core machine is met | `.ci/run` |
+| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | limited to two cores, beside the end of a layout and two probe builds on the other six, on a clean clone of revision `c5e40e3` with an empty HOME: 11.2 minutes for lint, test and elab and 31.8 minutes in all (formal 8.0, mutants 12.3; 7,670,735 checks passed, 0 failed; 62 minutes of processor time). On two cores the ten-minute and half-hour aims are missed by 1.2 and 1.8 minutes | `.ci/run` |
 | Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 659,397 cells, 80,551 flops, 12 register-file macros, 86,418 µm²; worst setup slack 408.2 ps (APB input to output), register to register 528.5 ps (decoder f or g step); revision `ccc408f` (current RTL), 27 minutes | `make synth-top` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 422.9 ps (decoder state to an LLR bank row), narrowest port path 161.7 ps (decoder, input to output); revision `ccc408f` (current RTL) | `make synth` |
 | Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder as its submodules (`doc/synthesis.rst`, Layout, which names the revision of each row); `plw_report_wr` (19,563 cells, WC setup 110.4 ps, BC hold 13.5 ps), `plw_descramble` (5,932 cells, 181.0 and 17.5 ps), `plw_cand_gen` (58,258 cells, 112.0 and 13.9 ps), `plw_llr_fetch` (36,439 cells, 771.0 and 14.6 ps) and `plw_rate_recover` (64,257 cells with its register-file macros, 427.7 and 1.8 ps), with hold repaired at each corner's own clock tree, and `plw_crc_check` (25,060 cells, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 726.4 and 12.0 ps), `plw_regs` (42,411 cells, 70.6 and 12.6 ps), `plw_dci_extract` (21,607 cells, 0.1 and 16.3 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets in two attempts; `plw_list_dec_bank` (32,831 cells) misses WC setup by 8.9 ps on an input-to-output path at best in two attempts; the path module at two paths (20,111 cells) misses WC setup by 405.5 ps on input-to-output paths in two attempts; `plw_skip_ctrl` (71,926 cells with its two register-file macros) misses BC hold by 5.7 ps in its first attempt | `make pnr` |
 | Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the netlist of revision `ccc408f` (current RTL, 659,397 cells and macros): the eight control ports, the decoder clock enable and 417 internal ready and valid nets, 86,079 checks; build 49 s and 6.8 GB, run 57 s | `make gl-reset` |
 | Whole design at two list paths (`LIST_MAX` = 2), slow corner before placement | 2,713 ps | 320,871 cells, 45,715 flops, 12 macros, 44,612 µm², 13 minutes on a loaded machine; worst setup slack 408.2 ps (APB input to output), register to register 800.0 ps (decoder state to an LLR bank row); revision `ccc408f` (current RTL) | `make synth-top GL_LIST_MAX=2` |
 | Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-path netlist above: 273 internal nets, 56,991 checks; build 32 s and 3.5 GB, run 49 s and 1.3 GB | `make gl-reset GL_LIST_MAX=2` |
-| Top-level test on the netlist | one top-level case bit for bit | `e2e_list1` passes on the two-path netlist of revision `ccc408f` (current RTL) with the current testbench: 26 records and 10 releases, 192 checks, ending at cycle 70,316 as in the RTL; build 33 minutes at 6.2 GB peak, run 12 s; `wake_modes` (356 checks, 10 s) and `registers` (1,461 checks, 1 s) pass on it too; sequential cells from cycle models that `make gl-cells` checks against the library's models | `make gl-top GL_LIST_MAX=2` |
+| Top-level test on the netlist | one top-level case bit for bit | `e2e_list1` passes on the two-path netlist of revision `ccc408f` (current RTL) with the testbench of revision `d7a106a`: 26 records and 10 releases, 192 checks, ending at cycle 70,316 as in the RTL; build 33 minutes at 6.2 GB peak, run 12 s; `wake_modes` (356 checks, 10 s) and `registers` (1,461 checks, 1 s) pass on it too; sequential cells from cycle models that `make gl-cells` checks against the library's models | `make gl-top GL_LIST_MAX=2` |
 
 The decoder figures are bit-exact against the reference model at every list
 size. You will find the statistical figures, with their methods and
