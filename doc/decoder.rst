@@ -531,8 +531,9 @@ Storage
 
 Each path bank (4,088 bits) and each partial-sum slot (511 bits) stays in
 flops, and both are below the 4,096-bit size at which an array must sit behind
-a RAM wrapper. In an earlier synthesis of ``plw_list_dec`` (417,171 cells),
-the 32,704 LLR flops took 11,921 µm² of the 52,443 µm² total, and the generic
+a RAM wrapper. In an earlier unit synthesis of ``plw_list_dec`` by
+``make synth`` (417,171 cells), the 32,704 LLR flops took 11,921 µm² of the
+52,443 µm² total, and the generic
 gates of the banks are 25 % of the 290,897 of the unit before mapping. The
 same LLRs would fit in about 46 ``fakeregfile_32x46`` macros of 102 µm² each
 (the lower and upper halves of eight paths at 1,024 bits per row), which is

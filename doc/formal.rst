@@ -6,8 +6,10 @@ These are entries lost, duplicated or reordered in the occasion queue, a
 wrong survivor in the path-metric sorter, a candidate left without a
 disposition or given two, and a decode that does not stop or runs past its
 bound. Each proof is a SymbiYosys run on a harness in ``dv/formal``, which
-instantiates one unit and adds checker logic around it. All results in this
-document were measured by ``make formal``.
+instantiates one unit and adds checker logic around it. The proof results
+in this document were measured by ``make formal``. The runs on faulty copies
+and the runs that ``make formal`` does not include were made with ``sby``
+directly, as each of them says.
 
 Running the proofs
 ------------------

@@ -124,7 +124,7 @@ comparison reported mismatches at A = 12 and L = 8.
 In ``make stats``, making and decoding a noise-only candidate takes about
 9 µs at L = 1 (A = 12) and about 70 µs (A = 12) or 190 µs (A = 140) at
 L = 8. The model decoder, by comparison, averaged 13 ms per trial over the
-codes of the bit-exact check.
+codes of the bit-exact check of ``make test-stats``.
 
 Channel and soft bits
 ---------------------
