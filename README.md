@@ -70,14 +70,21 @@ controller its wake-up and SCell dormancy decision.
   asserted. This is the one use of the reset as logic that `make elab`
   allows.
 
-You will find the interface, registers and record formats in
-`doc/interface.rst`, the decoder algorithm and its schedule in
-`doc/decoder.rst`, the reference model in `doc/model.rst`, the test plan in
-`doc/verification.rst`, the proofs in `doc/formal.rst`, the mutants in
-`doc/mutants.rst`, the statistical measurements in `doc/statistics.rst`, the
-synthesis and layout results in `doc/synthesis.rst` and the design review in
-`doc/design_review.rst`. The register header for your software is
-`sw/plw_regs.h`. `make test-model` compiles it and compares it with the
+## Documents
+
+| Document | Contents | File |
+|---|---|---|
+| *Plaster-WUS interface specification* | ports, registers, record formats and the behaviour seen at them | `doc/interface.rst` |
+| *Plaster-WUS decoder algorithm* | decoder arithmetic, schedule and microarchitecture | `doc/decoder.rst` |
+| *Plaster-WUS reference model* | the transaction-level model and its sources | `doc/model.rst` |
+| *Plaster-WUS verification* | testbenches, test cases, coverage and CI | `doc/verification.rst` |
+| *Plaster-WUS formal proofs* | the SymbiYosys proofs | `doc/formal.rst` |
+| *Plaster-WUS mutants* | the mutant table and its results | `doc/mutants.rst` |
+| *Plaster-WUS decoder statistics* | error rates, false detections and wake-up statistics | `doc/statistics.rst` |
+| *Plaster-WUS synthesis* | synthesis and layout results | `doc/synthesis.rst` |
+| *Design review* | faults found in the plan and their fixes | `doc/design_review.rst` |
+
+The register header for your software is `sw/plw_regs.h`. `make test-model` compiles it and compares it with the
 model's register map.
 
 ## LLR buffer size
@@ -99,7 +106,8 @@ scrambling sequence and tables from py3gpp 0.6.0. That version has no DCI,
 PDCCH or list-decoding functions, and of polar rate matching it implements
 only the repetition case. The model therefore implements search-space
 hashing, CCE-to-REG mapping, puncturing, shortening, the pre-frozen set and
-the fixed-point decoder from the TS sections (`doc/model.rst`).
+the fixed-point decoder from the TS sections (*Plaster-WUS reference model*,
+Sources of each function).
 `make test-model-polar` compares its N selection, puncturing, shortening and
 pre-frozen set with a second implementation written from TS 38.212. The
 statistical runs use a C copy of the model's decoders, built with the system
@@ -130,7 +138,7 @@ You run the tests with `make lint test elab`. `.ci/run` runs that command
 with one make job per core, then `make coverage`, `make formal` and
 `make mutants` with one proof or mutant per core, and prints each stage's
 wall-clock and processor time. The CI figures are in the results table below and in
-`doc/verification.rst` (Continuous integration).
+*Plaster-WUS verification*, section Continuous integration.
 
 ## Measured results
 
@@ -153,7 +161,7 @@ wall-clock and processor time. The CI figures are in the results table below and
 | Cover-point bins | every bin, or a listed known gap | 143 of 143, no known gap | `make coverage` |
 | Every candidate configured for an occasion decoded or skipped exactly once, with a recorded reason | proved with SymbiYosys | no counterexample in 16 cycles from reset (bounded), up to three candidates per occasion, every kind of occasion reached within the bound | `make formal` |
 | The occasion queue loses and duplicates nothing | proved with SymbiYosys | proved for all time at depths 3, 4 and 8 (the product depth) | `make formal` |
-| The sorter keeps the L best paths, proved at small L | proved with SymbiYosys | proved by k-induction for L up to 4, in sorters of two, four and eight paths, and for L up to 8 at eight paths in three parts, composed by an argument in the formal proofs document (section Path-metric sorter) | `make formal` |
+| The sorter keeps the L best paths, proved at small L | proved with SymbiYosys | proved by k-induction for L up to 4, in sorters of two, four and eight paths, and for L up to 8 at eight paths in three parts, composed by an argument in *Plaster-WUS formal proofs* (section Path-metric sorter) | `make formal` |
 | Each decode finishes within a bound | proved with SymbiYosys | A schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost, are proved for all time for N = 32 to 512 and L = 1 to 8. Composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved. At N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget. For the 589 legal codes the walker is shown in simulation to issue the model's schedule, whose proved costs sum to at most 1,053 cycles at L = 8, and the worst trial measures 1,068 cycles with CRC holds. The stop bound (outcome within 16 cycles of an abort or early stop) is proved only to 24 cycles from reset. | `make formal`, `make test-list_dec-codes` |
 | 30 one-line RTL faults, half in control logic | every one killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent, 2 waived (M01, M26), none surviving | `make mutants` |
 | CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | limited to two cores, beside the end of a layout and two probe builds on the other six, on a clean clone of revision `c5e40e3` with an empty HOME: 11.2 minutes for lint, test and elab and 31.8 minutes in all (formal 8.0, mutants 12.3; 7,670,735 checks passed, 0 failed; 62 minutes of processor time). On two cores the ten-minute and half-hour aims are missed by 1.2 and 1.8 minutes | `.ci/run` |
@@ -167,8 +175,8 @@ wall-clock and processor time. The CI figures are in the results table below and
 
 The decoder figures are bit-exact against the reference model at every list
 size. You will find the statistical figures, with their methods and
-confidence bounds, in `doc/statistics.rst` and the synthesis figures in
-`doc/synthesis.rst`.
+confidence bounds, in *Plaster-WUS decoder statistics* and the synthesis
+figures in *Plaster-WUS synthesis*.
 
 ## Known issues
 
@@ -178,7 +186,7 @@ confidence bounds, in `doc/statistics.rst` and the synthesis figures in
 | Full-CRC false-detection bound at L = 8 not shown | A `make stats` run of 2.4 × 10^8 decodes at A = 12, fixed before it started, measured 4.75e-7, which is the law itself (8 × 2^-24 = 4.77e-7). Its 95% upper bound of 5.55e-7 therefore stays above the law, and more decodes will not bring it below. |
 | N = 32 and 64 never occur through the ports | With K of at least 36 and E = 108 × AL, the mother code is 128 or more. Those paths are checked only in the N-selection sweep of the rate-recovery unit, in the direct N = 64 trial of the decoder and in the decoder proofs of `make formal`. |
 | Decode length proved in parts | The schedule length and the cost of each instruction are proved for all time for all N and L. Rate recovery uses only N = 128 to 512, and the compositions that `make formal` proves at N = 32 and 64 (421 and 842 cycles) therefore apply to no legal code. For each of the 589 legal codes, `make test-list_dec-codes` shows in simulation, instruction by instruction, that the walker issues the schedule of the reference model, whose proved costs then sum to at most 1,053 cycles at L = 8 (A = 140, AL8 or AL16). Two parts are not proved. One is the equality of the walker with the model (simulated once per code and list size), and the other is the cycles in which the CRC check holds the decoder (measured at 15 or fewer at L = 8 and 28 at L = 1, with one payload and one RNTI per code). The 1,068 cycles of the worst trial are therefore a measurement. An arbitrary frozen mask at N = 512 still composes to 6,838 cycles, and the stop bound is proved only to 24 cycles from reset. |
-| Sorter at L = 8 proved in parts | `make formal` proves the L = 8 sorter in three parts. One step of their composition (ranks that differ and lie below the candidate count take every value below it) is argued by hand in the formal proofs document, section Path-metric sorter, and not checked by a solver. |
+| Sorter at L = 8 proved in parts | `make formal` proves the L = 8 sorter in three parts. One step of their composition (ranks that differ and lie below the candidate count take every value below it) is argued by hand in *Plaster-WUS formal proofs*, section Path-metric sorter, and not checked by a solver. |
 | Abort meeting an early stop checked only in the decoder unit test | A planted fault that ends a trial as `EARLY_STOP` when its abort mark and its early stop come in the same cycle is found by `make test-list_dec`, whose two marked trials meet the early stop in that cycle, but by no top-level case, because the skip controller discards every outcome of an aborted command. The trials cover one code at L = 8 and one at L = 1, and only the same cycle. It is a deliberate test bug in a copy (*Plaster-WUS mutants*, Fault probes), as is a shortening fault that `shortened_noisy` and `make test-rate_recover` now find. |
 | Mutant equivalence not proved with eqy or mcy | An eqy run on `plw_crc_check`, which no make target repeats, split it into up to 1,988 partitions by net and took over an hour. `dv/mutants/equiv.py` therefore runs the equivalence passes of Yosys directly (M16). M28, M29, M30 and M33 are proved by `dv/mutants/nextstate.py`, which compares the next-state logic of the two copies with the SAT solver of Yosys or with ABC. |
 | Puncturing, shortening and the pre-frozen set checked against a second reading only | py3gpp 0.6.0 implements only the repetition case. `make test-model-polar` compares the model on all 589 legal codes with a separate reference written from TS 38.212 sections 5.3.1 and 5.4.1, and `make test-rate_recover` compares the RTL with the model on the same codes. Both readings come from the same text and share the reliability sequence and input interleaver of py3gpp, and no outside implementation of puncturing or shortening has been run against them. |
