@@ -57,9 +57,12 @@ controller its wake-up and SCell dormancy decision.
 - DCI records and occasion summaries as 64-byte AXI4 bursts into a ring, with
   replay after a write error.
 - Wake-up decisions to the power controller through a four-entry queue.
-- RAMs over 4,096 bits behind two wrappers, which synthesis maps onto ASAP7
-  fakeregfile macros (twelve in the `make synth-top` netlist of the current
-  design, and no fakeram) and simulation runs on the models in `rtl/macros`.
+- RAMs over 4,096 bits behind the one-read, one-write wrapper
+  `plw_ram_1r1w`, which synthesis maps onto ASAP7 fakeregfile macros (twelve
+  in the `make synth-top` netlist of the current design) and simulation runs
+  on the models in `rtl/macros`. The one-port wrapper `plw_ram_1p` for
+  fakeram macros is in the file list, but no unit uses it, so no test runs
+  it.
 - A decoder clock gate, which is the library's integrated clock-gate cell in
   synthesis and a latch-and-AND model in simulation. It is open while the
   decoder has work and for `CLK_CTRL.HOLDOFF` idle cycles after. If you set
