@@ -37,7 +37,7 @@ check in the copy. The check is one of these:
        the original's next-state logic
    * - ``nextstate:<module>:<relation>``
      - equivalent when the same holds except for the registers that the
-       relation module names, and the relation is inductive; with
+       relation module names, and the relation is inductive. With
        ``:abc`` appended, ABC decides it on two-valued logic
 
 A build error and a wall-clock time-out are never counted as a kill. The run

@@ -1870,7 +1870,7 @@ These are not checked at the top level:
   reason ``flush_pop`` accepts either outcome when the head leaves within two
   cycles of the flush;
 * that a push or commit whose setup phase meets the head leaving a full queue
-  is taken. No case places it, for the same reason: a sweep of the push
+  is taken. No case places it, for the same reason. A sweep of the push
   across the pop could show that the outcome changes from refused to taken,
   but not on which side of the meeting cycle it changes, because the bus
   that carries the push cannot read ``QUEUE_STATUS`` in the same cycle;

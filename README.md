@@ -87,8 +87,8 @@ controller its wake-up and SCell dormancy decision.
 | *Plaster-WUS synthesis* | synthesis and layout results | `doc/synthesis.rst` |
 | *Design review* | faults found in the plan and their fixes | `doc/design_review.rst` |
 
-The register header for your software is `sw/plw_regs.h`. `make test-model` compiles it and compares it with the
-model's register map.
+The register header for your software is `sw/plw_regs.h`. `make test-model`
+compiles it and compares it with the model's register map.
 
 ## LLR buffer size
 
@@ -116,13 +116,11 @@ pre-frozen set with a second implementation written from TS 38.212. The
 statistical runs use a C copy of the model's decoders, built with the system
 C compiler and checked bit for bit against the model in CI.
 
-The tools that you need come with the machine image: Verilator 5.052, slang,
-Yosys with `read_slang`, SymbiYosys, Icarus Verilog, OpenSTA and the OpenROAD
-flow on ASAP7, and Python 3.11. Python packages are pinned in
-`dv/requirements.txt` (NumPy, SciPy, py3gpp 0.6.0), and `make venv` installs
-them into `build/venv`.
-`.ci/run` installs gcc, make, coreutils, ccache and python3-venv with apt
-where they are missing.
+You need Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Icarus
+Verilog, OpenSTA, the OpenROAD flow on ASAP7 and Python 3.11. Python packages
+are pinned in `dv/requirements.txt` (NumPy, SciPy, py3gpp 0.6.0), and
+`make venv` installs them into `build/venv`. `.ci/run` installs gcc, make,
+coreutils, ccache and python3-venv with apt where they are missing.
 
 | Command | What it does |
 |---|---|
@@ -148,18 +146,18 @@ wall-clock and processor time. The CI figures are in the results table below and
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | 32 worst-case decodes (A = 140, AL16, L = 8), from the push to the 32nd OKAY response | at most 46,080 cycles | 34,536 cycles | `make test-top-throughput` |
-| Worst trial in the decoder over every legal code (589 codes: A = 12 to 140 at every aggregation level where K ≤ E, N = 128 to 512), context hand-over to outcome, CRC holds included | at most 1,250 cycles at L = 8 | 1,068 cycles at L = 8 (A = 140 at AL8 or AL16, N = 512: model bound 1,053 plus 15 CRC holds); 760, 825 and 944 at L = 1, 2 and 4 for the same code; 760, 825, 947 and 1,073 with the testbench's two-entry CRC queue | `make test-list_dec-codes` |
+| Worst trial in the decoder over every legal code (589 codes: A = 12 to 140 at every aggregation level where K ≤ E, N = 128 to 512), context hand-over to outcome, CRC holds included | at most 1,250 cycles at L = 8 | 1,068 cycles at L = 8 (A = 140 at AL8 or AL16, N = 512), which is the model bound of 1,053 plus 15 CRC holds. 760, 825 and 944 cycles at L = 1, 2 and 4 for the same code. 760, 825, 947 and 1,073 cycles with the testbench's two-entry CRC queue | `make test-list_dec-codes` |
 | Candidate list of an occasion of 64 decodes, from the pop to the first candidate and to the occasion information after the last one | at most 400 cycles | 90 and 155 cycles with 64 candidates, 122 and 219 cycles with 96 | `make test-cand_gen` |
 | LLR fetch of the worst AL16 candidate, trial to last beat | within the 600-cycle front budget | 126 read beats, 176 cycles | `make test-llr_fetch` |
 | Rate recovery of an AL16, N = 512 trial, first beat to context valid | within the 600-cycle front budget | 144 cycles | `make test-rate_recover` |
 | Decodes per wake-up occasion, steady pattern | at most 1.3 | 1.125 (27 in 24 occasions) | `make test-top-wake_steady` |
-| Fixed point against a floating-point list decoder at 1% BLER, A = 12 and 140, L = 1, 2, 4, 8, at AL1 and AL2 and at AL16 (repetition) | within 0.25 dB | AL1 and AL2: +0.03 to +0.06 dB, every 95% interval within +0.021 to +0.075 dB; AL16: +0.04 to +0.07 dB, every 95% interval within +0.030 to +0.079 dB | `make stats` |
+| Fixed point against a floating-point list decoder at 1% BLER, A = 12 and 140, L = 1, 2, 4, 8, at AL1 and AL2 and at AL16 (repetition) | within 0.25 dB | +0.03 to +0.06 dB at AL1 and AL2, every 95% interval within +0.021 to +0.075 dB. +0.04 to +0.07 dB at AL16, every 95% interval within +0.030 to +0.079 dB | `make stats` |
 | False detection with the full CRC, L = 8, one RNTI | at most 8 × 2^-24 (4.77e-7) per candidate | 114 in a run of 2.4 × 10^8 decodes at A = 12 that was fixed before it started (seed 2), or 4.75e-7 with a 95% upper bound of 5.55e-7, so the bound is not shown. An earlier run (seed 1) gave 15 in 40 million at A = 12 and 3 in 7.7 million at A = 140. | `make stats` |
 | False detection, L = 1, 2, 4 and L = 8 with 2 and 8 RNTIs | at most L × RNTIs × 2^-24 | 0.21 to 1.02 of the law, none significantly above it | `make stats` |
 | False detection with 8 of the 24 CRC bits checked, L = 2 and 8 | about L × 2^-8 per candidate | 0.74 to 0.90 of the law, none above it | `make test-stats` |
-| Wake-up mode on AWGN, steady pattern, 20,000 windows per SNR | at most 1.3 decodes per occasion, miss rate as full search | 1.0135 (−4.6 dB, 1.02% missed) and 1.0867 (−5.5 dB, 7.0% missed) decodes per occasion; the same windows missed as full search | `make stats` |
+| Wake-up mode on AWGN, steady pattern, 20,000 windows per SNR | at most 1.3 decodes per occasion, miss rate as full search | 1.0135 (−4.6 dB, 1.02% missed) and 1.0867 (−5.5 dB, 7.0% missed) decodes per occasion, with the same windows missed as in full search | `make stats` |
 | Random top-level test, 16 fixed seeds over the whole configuration space | every record, decision and release as the model | all pass | `make test-top-random` |
-| Random top-level test, 450 more seeds outside CI | every record, decision and release as the model | all pass: seeds 40001 to 40150 on revision `477d521` (about 13 minutes with two jobs on two cores), and seeds 40151 to 40450 on revision `a080201` (48 minutes with two jobs on two cores beside two layouts); the RTL changes since then are assertions only | `make regress SEEDS=150 REGRESS_FIRST=40001`, `make regress SEEDS=300 REGRESS_FIRST=40151` |
+| Random top-level test, 450 more seeds outside CI | every record, decision and release as the model | all pass: seeds 40001 to 40150 on revision `477d521` (about 13 minutes with two jobs on two cores), and seeds 40151 to 40450 on revision `a080201` (48 minutes with two jobs on two cores beside two layouts). The RTL has changed only in assertions since then | `make regress SEEDS=150 REGRESS_FIRST=40001`, `make regress SEEDS=300 REGRESS_FIRST=40151` |
 | RTL line and branch coverage (28 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,594 of 1,596), 99.5% of branches (927 of 932) | `make coverage` |
 | Cover-point bins | every bin, or a listed known gap | 143 of 143, no known gap | `make coverage` |
 | Every candidate configured for an occasion decoded or skipped exactly once, with a recorded reason | proved with SymbiYosys | no counterexample in 16 cycles from reset (bounded), up to three candidates per occasion, every kind of occasion reached within the bound | `make formal` |
@@ -167,14 +165,14 @@ wall-clock and processor time. The CI figures are in the results table below and
 | The sorter keeps the L best paths, proved at small L | proved with SymbiYosys | proved by k-induction for L up to 4, in sorters of two, four and eight paths, and for L up to 8 at eight paths in three parts, composed by an argument in *Plaster-WUS formal proofs* (section Path-metric sorter) | `make formal` |
 | Each decode finishes within a bound | proved with SymbiYosys | A schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost, are proved for all time for N = 32 to 512 and L = 1 to 8. Composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved. At N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget. For the 589 legal codes the walker is shown in simulation to issue the model's schedule, whose proved costs sum to at most 1,053 cycles at L = 8, and the worst trial measures 1,068 cycles with CRC holds. The stop bound (outcome within 16 cycles of an abort or early stop) is proved only to 24 cycles from reset. | `make formal`, `make test-list_dec-codes` |
 | 30 one-line RTL faults, half in control logic | every one killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent, 2 waived (M01, M26), none surviving | `make mutants` |
-| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | limited to two cores, beside the end of a layout and two probe builds on the other six, on a clean clone of revision `c5e40e3` with an empty HOME: 11.2 minutes for lint, test and elab and 31.8 minutes in all (formal 8.0, mutants 12.3; 7,670,735 checks passed, 0 failed; 62 minutes of processor time). On two cores the ten-minute and half-hour aims are missed by 1.2 and 1.8 minutes | `.ci/run` |
-| Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 659,397 cells, 80,551 flops, 12 register-file macros, 86,418 µm²; worst setup slack 408.2 ps (APB input to output), register to register 528.5 ps (decoder f or g step); revision `ccc408f` (current RTL), 27 minutes | `make synth-top` |
-| Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 422.9 ps (decoder state to an LLR bank row), narrowest port path 161.7 ps (decoder, input to output); revision `ccc408f` (current RTL) | `make synth` |
+| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | 11.2 minutes for lint, test and elab and 31.8 minutes in all (formal 8.0, mutants 12.3), with 7,670,735 checks passed, 0 failed and 62 minutes of processor time. The run was limited to two cores, beside the end of a layout and two probe builds on the other six, on a clean clone of revision `c5e40e3` with an empty HOME. On two cores the ten-minute and half-hour aims are missed by 1.2 and 1.8 minutes | `.ci/run` |
+| Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 659,397 cells, 80,551 flops, 12 register-file macros and 86,418 µm². Worst setup slack 408.2 ps (APB input to output), register to register 528.5 ps (decoder f or g step). Revision `ccc408f` (current RTL), 27 minutes | `make synth-top` |
+| Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 422.9 ps (decoder state to an LLR bank row), narrowest port path 161.7 ps (decoder, input to output). Revision `ccc408f` (current RTL) | `make synth` |
 | Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder as its submodules (`doc/synthesis.rst`, Layout, which names the revision of each row); `plw_report_wr` (19,563 cells, WC setup 110.4 ps, BC hold 13.5 ps), `plw_descramble` (5,932 cells, 181.0 and 17.5 ps), `plw_cand_gen` (58,258 cells, 112.0 and 13.9 ps), `plw_llr_fetch` (36,439 cells, 771.0 and 14.6 ps) and `plw_rate_recover` (64,257 cells with its register-file macros, 427.7 and 1.8 ps), with hold repaired at each corner's own clock tree, and `plw_crc_check` (25,060 cells, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 726.4 and 12.0 ps), `plw_regs` (42,411 cells, 70.6 and 12.6 ps), `plw_dci_extract` (21,607 cells, 0.1 and 16.3 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets in two attempts; `plw_list_dec_bank` (32,831 cells) misses WC setup by 8.9 ps on an input-to-output path at best in two attempts; the path module at two paths (20,111 cells) misses WC setup by 405.5 ps on input-to-output paths in two attempts; `plw_skip_ctrl` (71,926 cells with its two register-file macros) misses BC hold by 5.7 ps in its first attempt | `make pnr` |
-| Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the netlist of revision `ccc408f` (current RTL, 659,397 cells and macros): the eight control ports, the decoder clock enable and 417 internal ready and valid nets, 86,079 checks; build 49 s and 6.8 GB, run 57 s | `make gl-reset` |
-| Whole design at two list paths (`LIST_MAX` = 2), slow corner before placement | 2,713 ps | 320,871 cells, 45,715 flops, 12 macros, 44,612 µm², 13 minutes on a loaded machine; worst setup slack 408.2 ps (APB input to output), register to register 800.0 ps (decoder state to an LLR bank row); revision `ccc408f` (current RTL) | `make synth-top GL_LIST_MAX=2` |
-| Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-path netlist above: 273 internal nets, 56,991 checks; build 32 s and 3.5 GB, run 49 s and 1.3 GB | `make gl-reset GL_LIST_MAX=2` |
-| Top-level test on the netlist | one top-level case bit for bit | `e2e_list1` passes on the two-path netlist of revision `ccc408f` (current RTL) with the testbench of revision `d7a106a`: 26 records and 10 releases, 192 checks, ending at cycle 70,316 as in the RTL; build 33 minutes at 6.2 GB peak, run 12 s; `wake_modes` (356 checks, 10 s) and `registers` (1,461 checks, 1 s) pass on it too; sequential cells from cycle models that `make gl-cells` checks against the library's models | `make gl-top GL_LIST_MAX=2` |
+| Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the netlist of revision `ccc408f` (current RTL, 659,397 cells and macros) for the eight control ports, the decoder clock enable and 417 internal ready and valid nets, with 86,079 checks. Build 49 s and 6.8 GB, run 57 s | `make gl-reset` |
+| Whole design at two list paths (`LIST_MAX` = 2), slow corner before placement | 2,713 ps | 320,871 cells, 45,715 flops, 12 macros and 44,612 µm², in 13 minutes on a loaded machine. Worst setup slack 408.2 ps (APB input to output), register to register 800.0 ps (decoder state to an LLR bank row). Revision `ccc408f` (current RTL) | `make synth-top GL_LIST_MAX=2` |
+| Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-path netlist above, with 273 internal nets and 56,991 checks. Build 32 s and 3.5 GB, run 49 s and 1.3 GB | `make gl-reset GL_LIST_MAX=2` |
+| Top-level test on the netlist | one top-level case bit for bit | `e2e_list1` passes on the two-path netlist of revision `ccc408f` (current RTL) with the testbench of revision `d7a106a`, with 26 records, 10 releases and 192 checks, and ends at cycle 70,316 as in the RTL. Build 33 minutes at 6.2 GB peak, run 12 s. `wake_modes` (356 checks, 10 s) and `registers` (1,461 checks, 1 s) pass on it too. The sequential cells come from cycle models that `make gl-cells` checks against the library's models | `make gl-top GL_LIST_MAX=2` |
 
 The decoder figures are bit-exact against the reference model at every list
 size. You will find the statistical figures, with their methods and
