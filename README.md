@@ -188,7 +188,7 @@ figures in *Plaster-WUS synthesis*.
 | N = 32 and 64 never occur through the ports | With K of at least 36 and E = 108 × AL, the mother code is 128 or more. Those paths are checked only in the N-selection sweep of the rate-recovery unit, in the direct N = 64 trial of the decoder and in the decoder proofs of `make formal`. |
 | Decode length proved in parts | The schedule length and the cost of each instruction are proved for all time for all N and L. Rate recovery uses only N = 128 to 512, and the compositions that `make formal` proves at N = 32 and 64 (421 and 842 cycles) therefore apply to no legal code. For each of the 589 legal codes, `make test-list_dec-codes` shows in simulation, instruction by instruction, that the walker issues the schedule of the reference model, whose proved costs then sum to at most 1,053 cycles at L = 8 (A = 140, AL8 or AL16). Two parts are not proved. One is the equality of the walker with the model (simulated once per code and list size), and the other is the cycles in which the CRC check holds the decoder (measured at 15 or fewer at L = 8 and 28 at L = 1, with one payload and one RNTI per code). The 1,068 cycles of the worst trial are therefore a measurement. An arbitrary frozen mask at N = 512 still composes to 6,838 cycles, and the stop bound is proved only to 24 cycles from reset. |
 | Sorter at L = 8 proved in parts | `make formal` proves the L = 8 sorter in three parts. One step of their composition (ranks that differ and lie below the candidate count take every value below it) is argued by hand in *Plaster-WUS formal proofs*, section Path-metric sorter, and not checked by a solver. |
-| Abort meeting an early stop checked only in the decoder unit test | A planted fault that ends a trial as `EARLY_STOP` when its abort mark and its early stop come in the same cycle is found by `make test-list_dec`, whose two marked trials meet the early stop in that cycle, but by no top-level case, because the skip controller discards every outcome of an aborted command. The trials cover one code at L = 8 and one at L = 1, and only the same cycle. It is a deliberate test bug in a copy (*Plaster-WUS mutants*, Fault probes), as is a shortening fault that `shortened_noisy` and `make test-rate_recover` now find. |
+| Abort meeting an early stop checked only in the decoder unit test | A planted fault that ends a trial as `EARLY_STOP` when its abort mark and its early stop come in the same cycle is found by `make test-list_dec`, whose two marked trials meet the early stop in that cycle, but by no top-level case, because the skip controller discards every outcome of an aborted command. The trials cover one code at L = 8 and one at L = 1, and only the same cycle. It is a deliberate test bug in a copy (*Plaster-WUS mutants*, Fault probes). |
 | Mutant equivalence not proved with eqy or mcy | An eqy run on `plw_crc_check`, which no make target repeats, split it into up to 1,988 partitions by net and took over an hour. `dv/mutants/equiv.py` therefore runs the equivalence passes of Yosys directly (M16). M28, M29, M30 and M33 are proved by `dv/mutants/nextstate.py`, which compares the next-state logic of the two copies with the SAT solver of Yosys or with ABC. |
 | Puncturing, shortening and the pre-frozen set checked against a second reading only | py3gpp 0.6.0 implements only the repetition case. `make test-model-polar` compares the model on all 589 legal codes with a separate reference written from TS 38.212 sections 5.3.1 and 5.4.1, and `make test-rate_recover` compares the RTL with the model on the same codes. Both readings come from the same text and share the reliability sequence and input interleaver of py3gpp, and no outside implementation of puncturing or shortening has been run against them. |
 | Platform register-file stubs disagree with their LEF | The Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins. The models in `rtl/macros` follow the LEF and Liberty, and they model a same-cycle read and write of one row as returning the old word. If you use a real macro, you must check it for this. |
