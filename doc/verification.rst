@@ -1105,7 +1105,7 @@ can pass such options through a make target with ``TOP_RUN_FLAGS``, for
 example ``make test-top-traffic TOP_RUN_FLAGS=+apb_trace=1``.
 
 LLR fetch unit test
-~~~~~~~~~~~~~~~~~~~
+-------------------
 
 ``make test-llr_fetch`` runs ``plw_llr_fetch`` alone. The writer
 ``dv/unit/llr_fetch/gen_vectors.py`` takes the address (beat and lane) of every
@@ -1207,7 +1207,7 @@ at ``JOBS=2`` on a machine shared with other builds, most of it in the
 Verilator build.
 
 Report writer unit test
-~~~~~~~~~~~~~~~~~~~~~~~
+-----------------------
 
 ``make test-report_wr`` runs ``plw_report_wr`` alone against an AXI4 slave
 with random ``AWREADY`` and ``WREADY``, write responses after a random delay,
@@ -1733,8 +1733,8 @@ at the product queue depth, which also runs the sweep of every legal code
 (over four minutes at ``-O0`` against about 40 seconds at ``-Os``). The mutant
 builds are described in the document *Plaster-WUS mutants*.
 
-The requirements aim at ten minutes for lint, tests and elaboration and half
-an hour for the whole run. The figures below come from clean clones run
+CI aims at ten minutes for lint, tests and elaboration and at half an hour
+for the whole run. The figures below come from clean clones run
 with an empty ``HOME`` and limited with ``taskset`` to two of the eight
 cores of the shared machine, while layouts and other builds ran on the
 rest. Because wall-clock times on that machine vary by tens of percent between
