@@ -138,8 +138,8 @@ coreutils, ccache and python3-venv with apt where they are missing.
 You run the tests with `make lint test elab`. `.ci/run` runs that command
 with one make job per core, then `make coverage`, `make formal` and
 `make mutants` with one proof or mutant per core, and prints each stage's
-wall-clock and processor time. The CI figures are in the results table below and in
-*Plaster-WUS verification*, section Continuous integration.
+wall-clock and processor time. The CI figures are in the results table below
+and in *Plaster-WUS verification*, section Continuous integration.
 
 ## Measured results
 
