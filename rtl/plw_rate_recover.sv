@@ -348,10 +348,6 @@ module plw_rate_recover
   ));
   plw_rate_recover_no_release_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni) trial_valid_i |-> !trial_i.release_only);
-  plw_rate_recover_release_valid_0 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_release_i[0] |-> ctx_valid_o[0]);
-  plw_rate_recover_release_valid_1 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_release_i[1] |-> ctx_valid_o[1]);
   plw_rate_recover_llr_read_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ctx_llr_rd_en_i |-> ctx_valid_o[ctx_llr_rd_sel_i]);
@@ -369,6 +365,11 @@ module plw_rate_recover
                    finish_start |-> !frozen_busy && !pi_busy && !copy_busy);
 
   for (genvar slot = 0; slot < 2; slot++) begin : g_ctx_checks
+    // Release only a valid context
+    plw_rate_recover_release_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     ctx_release_i[slot] |-> ctx_valid_o[slot]);
+
     // Hold each context until its release
     plw_rate_recover_ctx_stable :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
