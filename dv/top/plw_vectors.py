@@ -1,5 +1,6 @@
 # Top-level test scenario and vector files
 
+import copy
 import os
 import sys
 
@@ -360,7 +361,6 @@ class Scenario:
         try of the command, where WINDOW is given. The other records of the command must not
         depend on the abort point. Only the oldest command with the tag gets alternatives, so
         a younger one that shares it must come out the same whatever the abort point."""
-        import copy
         outcomes = []
         block = self.model.block
         for completed in ([None] if missed else []) + list(range(65)):
@@ -410,7 +410,6 @@ class Scenario:
         queued after the flush (level in_queue after), and taken as usual when it had left
         before the flush (level in_queue - 1 before); in between both outcomes are allowed.
         The other commands must be flushed either way."""
-        import copy
         block = self.model.block
         if any(entry.marker for entry in block.queue):
             raise ValueError("flush_at_pop needs a queue without commit markers")
@@ -459,7 +458,6 @@ class Scenario:
     def branches(self, tag, points):
         """Outputs of the model, as take() gives them, for an abort of tag at each
         (completed, window) point, without changing the model."""
-        import copy
         block = self.model.block
         outcomes = []
         for completed, window in points:
