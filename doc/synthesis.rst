@@ -1042,17 +1042,24 @@ Every other check is met, with 39.2 ps of setup slack at the slow corner. Its
 detailed router was first stopped by the kernel's OOM killer at 17.9 GB
 beside another layout, 74 minutes into the flow, and the flow was then run
 again from the global route alone with five threads. That second part is the
-0:59 in the table, of which the detailed router took 54 minutes. A second
-attempt has not been made.
+0:59 in the table, of which the detailed router took 54 minutes.
+
+The second attempt, on revision ``7986405``, repaired hold to a margin of
+40 ps instead of 20 ps, to cover the routed wire to the macro clock pins. At
+clock tree synthesis repair found 8,128 endpoints below that margin, inserted
+754 hold buffers, grew the cell area by 34.5 % and stopped 16.0 ps short of
+the margin (RSZ-0064). Global routing then failed with congestion after 32
+minutes of the flow (GRT-0116, 542 overflows against none in the first
+attempt). The miss therefore stands after two attempts with the figures of
+the first, and ``make pnr`` keeps the 20 ps margin for every unit.
 
 ``plw_list_dec_bank`` misses setup at the slow corner in two attempts. Its
 first attempt, in the table, misses by 8.9 ps (108.4 ps total) on its read
 multiplexer, from ``read_stage_i[3]`` to ``read_data_a_o[55]``. This is a path
 from an input port to an output port, which gets the 20 % of the cycle that
 the two 40 % port budgets leave, less the span of the unit's tree and the
-uncertainty. That layout was stopped in detailed routing when an earlier
-session ended (37 minutes into the route) and was run again from the global
-route, so its run time covers only that second run. The flow's steps add up to
+uncertainty. That layout was stopped from outside in detailed routing
+(37 minutes into the route) and was run again from the global route, so its run time covers only that second run. The flow's steps add up to
 10,746 s (2:59). The second attempt, on revision ``f5ab84a`` with the two-step
 repair, routed 29,940 cells with 7,876 hold insertions, no DRC violation and
 20.9 ps of hold slack at the fast corner, and missed setup at the slow corner
@@ -1065,9 +1072,9 @@ flops of the decoder and the f and g unit, which ``make synth`` times with
 at least 422.9 ps of slack.
 
 ``plw_dci_extract`` meets every check at 20 % utilization, with 0.1 ps of
-setup slack at the slow corner. Its layout was also stopped in detailed
-routing by the end of a session, after 4 minutes of routing, and was run again
-from the global route. The flow's steps add up to 7,972 s (2:12).
+setup slack at the slow corner. Its layout was also stopped from outside in detailed
+routing, after 4 minutes of routing, and was run again from the global
+route. The flow's steps add up to 7,972 s (2:12).
 
 Timed with the wider range of the repair step, the layout of
 ``plw_list_dec_psum`` showed −4.4 ps of setup slack at the slow corner and

@@ -27,12 +27,6 @@ PNR_PARAMS_plw_descramble = CORE_UTILIZATION=20
 # timing repair overflowed (GRT-0232) with about 19,500 cells on a core sized for 11,700
 PNR_PARAMS_plw_dci_extract = CORE_UTILIZATION=20
 
-# Repair the skip controller's hold to 40 ps instead of 20, because the clock pins of its two
-# register-file macros are reached through about 50 ps of routed wire that the estimated wires
-# of the repair do not see: at 20 ps its first layout missed fast-corner hold by 5.7 ps at a
-# macro's read address. A larger margin only adds delay; every check stays as it is.
-PNR_PARAMS_plw_skip_ctrl = HOLD_SLACK_MARGIN=40
-
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(PNR_DIR)/$*) DESIGN_NAME=$* $(PNR_PARAMS_$*) $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES))
 PNR_RESULTS = $(PNR_DIR)/$*/results/asap7/plw/base
