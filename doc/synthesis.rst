@@ -80,7 +80,7 @@ Whole-design synthesis
 ``syn/config.mk`` gives the flow the files of ``rtl/plw.f``, the slang
 front end, ``SYNTH_ARGS = -noabc`` (the flow runs its own ABC mapping after
 the generic synthesis), an empty adder map and the macro LEF and Liberty files
-of each shape that the RAM wrappers can select (``syn/macros.mk``). The flow
+of each shape that the RAM wrapper can select (``syn/macros.mk``). The flow
 reads the macros as black boxes from their Liberty, and their simulation
 models therefore do not reach synthesis. It also defines ``PLW_ASAP7_ICG``,
 which selects the library clock gate in ``plw_clock_gate``. The flow runs with
@@ -118,18 +118,20 @@ timed after placement.
 RAM macros
 ----------
 
-The wrappers ``plw_ram_1p`` (one port, no write mask) and ``plw_ram_1r1w``
-(one read and one write port) keep their ports and timing. Read data is
-registered and valid in the cycle after the read enable, and a read of the row
-written in the same cycle returns the old word. An array of 4,096 bits or
-fewer stays in flops. A larger one is tiled from one macro shape, in width and
-in depth, with the shape chosen by ``plw_ram_pkg`` from the array's ``DEPTH``
-and ``WIDTH`` as the one of least total macro area (LEF footprint times tile
-count). ``plw_ram_1p`` takes ``fakeram7`` shapes and ``plw_ram_1r1w`` takes
-``fakeregfile`` shapes. A depth tile is selected by the upper address bits,
-and the read data of the tile that was read is selected by a register of those
-bits. Unused columns of the last tile are written with zeros, and the
-``fakeregfile`` write mask is tied to all ones.
+Every RAM of the block sits behind the wrapper ``plw_ram_1r1w``, which has
+one read and one write port and keeps its ports and timing whatever it maps
+to. Read data is registered and valid in the cycle after the read enable, and
+a read of the row written in the same cycle returns the old word. An array of
+4,096 bits or fewer stays in flops. A larger one is tiled from one
+``fakeregfile`` shape, in width and in depth, with the shape chosen by
+``plw_ram_pkg`` from the array's ``DEPTH`` and ``WIDTH`` as the one of least
+total macro area (LEF footprint times tile count). A depth tile is selected by
+the upper address bits, and the read data of the tile that was read is
+selected by a register of those bits. Unused columns of the last tile are
+written with zeros, and the write mask is tied to all ones.
+
+The platform's one-port ``fakeram7`` macros are not used, because the block
+has no one-port RAM wrapper.
 
 The current instances map as follows. Waste is the macro capacity that holds
 no data.
@@ -174,7 +176,7 @@ third of their rows is unused.
 
 The platform's Verilog stubs of ``fakeregfile_64x64`` and
 ``fakeregfile_128x64`` list the pins of a one-port RAM, which do not match
-their LEF and Liberty. The models and the wrappers use the pins of the LEF and
+their LEF and Liberty. The models and the wrapper use the pins of the LEF and
 Liberty (``rdata_out``, ``raddr_in``, ``ren_in``, ``wdata_in``, ``waddr_in``,
 ``wen_in``, ``wmask_in``, ``rclk``, ``wclk``), which are also those of the
 ``fakeregfile_32x46`` stub.
@@ -188,16 +190,13 @@ Verilator lint, each Verilator build that contains a RAM wrapper, the
 ``make elab`` read and the skip controller proof read them after
 ``rtl/plw.f``. The models behave as follows:
 
-* A ``fakeram7`` model does one access per cycle. Its read data is valid only
-  in the cycle after a read. After a write or a cycle without an access it
-  is unknown, and Verilator turns it into a random value. A reader that
-  expects the word to be held, or that loses a read to a write in the same
-  cycle, therefore sees wrong data.
-* A ``fakeregfile`` model writes the bits selected by the mask and reads on the
-  same edge. A read of the row written at the same edge returns the old word,
-  as the platform's behavioural model of the macro does. Its read data is
-  unknown after a cycle without a read.
-* Both assert that the enables and the addresses in use are known.
+* A model writes the bits selected by the mask and reads on the same edge.
+* A read of the row written at the same edge returns the old word, as the
+  platform's behavioural model of the macro does.
+* Read data is unknown after a cycle without a read, and Verilator turns it
+  into a random value. A reader that expects the word to be held therefore
+  sees wrong data.
+* The model asserts that the enables and the addresses in use are known.
 
 The Liberty files give no rule for a read and a write of the same
 ``fakeregfile`` row at one edge. The models follow the platform's model there

@@ -5,9 +5,7 @@ rtl/plw_rate_recover_pkg.sv
 rtl/plw_sync.sv
 rtl/plw_clock_gate.sv
 rtl/plw_ram_pkg.sv
-rtl/plw_ram_1p_macro.sv
 rtl/plw_ram_1r1w_macro.sv
-rtl/plw_ram_1p.sv
 rtl/plw_ram_1r1w.sv
 rtl/plw_regs_shadow.sv
 rtl/plw_regs_check.sv

@@ -1,5 +1,3 @@
-# ASAP7 macro shapes that the RAM wrappers can select
+# ASAP7 macro shapes that the RAM wrapper can select
 
-PLW_MACROS := fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_256x32 fakeram7_128x64 \
-  fakeram7_256x34 fakeram7_64x256 fakeram7_256x256 fakeram7_2048x39 \
-  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+PLW_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64

@@ -5,7 +5,7 @@ import argparse
 import re
 import sys
 
-# Figures of the ASAP7 fakeram macros, in ps and fF
+# Figures of the ASAP7 fakeregfile macros, in ps and fF
 CLOCK_TO_OUTPUT = 218
 SETUP = 50
 HOLD = 13

@@ -92,17 +92,17 @@ proc_clean
 opt_expr -keepdc
 
 # Replace every RAM wrapper instance with a numbered black box
-tee -q -o $out/ram_modules.txt select -list-mod plw_ram_1p* plw_ram_1r1w*
+tee -q -o $out/ram_modules.txt select -list-mod plw_ram_1r1w*
 set index 0
 set handle [open $out/ram_modules.txt r]
 set ram_modules [split [string trim [read $handle]] "\n"]
 close $handle
 foreach module $ram_modules {
   set module [string trim $module]
-  if {![regexp {^(plw_ram_1p|plw_ram_1r1w)\$} $module -> kind]} {
+  if {![regexp {^plw_ram_1r1w\$} $module]} {
     continue
   }
-  set macro "${kind}_macro_$index"
+  set macro "plw_ram_1r1w_macro_$index"
   puts "== $unit: black box $module as $macro"
   yosys rename $module $macro
   chtype -map $module $macro

@@ -60,9 +60,7 @@ controller its wake-up and SCell dormancy decision.
 - RAMs over 4,096 bits behind the one-read, one-write wrapper
   `plw_ram_1r1w`, which synthesis maps onto ASAP7 fakeregfile macros (twelve
   in the `make synth-top` netlist of the current design) and simulation runs
-  on the models in `rtl/macros`. The one-port wrapper `plw_ram_1p` for
-  fakeram macros is in the file list, but no unit uses it, so no test runs
-  it.
+  on the models in `rtl/macros`.
 - A decoder clock gate, which is the library's integrated clock-gate cell in
   synthesis and a latch-and-AND model in simulation. It is open while the
   decoder has work and for `CLK_CTRL.HOLDOFF` idle cycles after. If you set
