@@ -130,9 +130,6 @@ the upper address bits, and the read data of the tile that was read is
 selected by a register of those bits. Unused columns of the last tile are
 written with zeros, and the write mask is tied to all ones.
 
-The platform's one-port ``fakeram7`` macros are not used, because the block
-has no one-port RAM wrapper.
-
 The current instances map as follows. Waste is the macro capacity that holds
 no data.
 
@@ -592,8 +589,8 @@ The flow synthesizes each unit with the settings of the whole design,
 hierarchy included. The core is sized for 40 % utilization and placed at a
 density of 0.55. The RAM macros of ``plw_skip_ctrl`` and ``plw_rate_recover``
 are placed by the flow's macro placer with a halo of 2 µm, and their LEF and
-Liberty come from ``syn/macros.mk``. The ``fakeram7`` and ``fakeregfile``
-shapes have no GDS, and the flow is therefore told to accept them empty.
+Liberty come from ``syn/macros.mk``. The ``fakeregfile`` shapes have no
+GDS, and the flow is therefore told to accept them empty.
 Synthesis maps to the slow-corner (WC) libraries. The later steps read the
 Liberty files of both corners, macros included, which lets timing repair also
 see the fast corner (BC).
