@@ -250,7 +250,7 @@ are the same in both copies.
 Fault probes
 ------------
 
-Two probes planted faults of their own, outside ``dv/mutants/mutants.tsv``,
+Three probes planted faults of their own, outside ``dv/mutants/mutants.tsv``,
 each in a copy of the RTL tree. These are deliberate test bugs, not product
 changes, and no script in the project repeats them. Each copy ran the
 top-level cases most likely to see its fault and then the rest of
@@ -260,6 +260,37 @@ controller, the wake-up history, the report writer and the occasion queue)
 found 13. The second (12 faults in the decoder, the sorter, the CRC check, the
 DCI extractor, the candidate generator, the LLR fetch and rate recovery) found
 10.
+
+The third probe planted 20 faults where the first two had planted few. They
+were in the descrambler (the −128 clip, the jump over the warm-up, the bit
+order within a beat), the candidate generator (the common scrambling
+initializer, the fold of the hashing product, the CCE wrap, the duplicate
+key), the bundle map of the LLR fetch (the shift index reduction, the bundle
+shape), rate recovery (the saturation floor, the first repeated row), the DCI
+extractor and its item (the dormancy mask, the class of the wake position),
+the commit checks (two interleaver checks, the shift index check), the report
+writer (the slot address, the write strobes) and the wake-up history (the
+eviction of the oldest entry, the match of cleared entries). The top-level
+cases found 17. Five of them stopped on an RTL assertion before a record
+differed. These were the missing −128 clip
+(``plw_rate_recover_accum_llr_range``), the shift index left at the bundle
+count when it is a multiple of it (``plw_fetch_map_shift_reduced``), a bundle
+of 2 REGs at duration 1 marked as one PRB
+(``plw_rate_recover_accum_beat_last``), the hash fold that takes equal halves
+as a borrow (``plw_hash_range``) and the CCE wrap that keeps a start equal to
+the span (``plw_cce_first_range``).
+
+Two of these change no record in any case. The reduced shift of exactly the
+bundle count still wraps once in the interleaver sum, so every bundle lands
+where it should. The halves of the hashing product are equal only for a
+C-RNTI of 0, because 65,537 is prime, and no case decodes a UE-specific set
+with a C-RNTI of 0. ``traffic`` fires the assertion with a command pushed
+before the first commit. The two bundle map faults and the duration 3
+interleaver check were found first by ``cover_dispositions``, and the wrong
+class of the wake position by ``ctrl_bits``, after the cases aimed at them had
+passed. ``registers`` now also commits the CORESET that the faulty interleaver
+check refused, and 11 of its 1,487 checks fail on that copy. The last three
+rows of the table are the faults of the third probe that no case found.
 
 .. list-table:: Faults that no top-level case found
    :header-rows: 1
@@ -293,6 +324,21 @@ DCI extractor, the candidate generator, the LLR fetch and rate recovery) found
      - found since by ``shortened_noisy``, in which three record checks and
        the cycle watchdog fail (4 of 82 checks). ``make test-rate_recover``
        also finds it (137 of 613 checks fail).
+   * - common scrambling
+     - a common set scrambles with the cell ID also on a CORESET that has a
+       scrambling ID of its own
+     - found since by ``common_scrambling`` (4 of 82 checks fail), and
+       by 11 of the 16 seeds of ``make test-top-random``
+   * - ring slot address
+     - the slot offset is ORed into ``RING_BASE`` instead of added to it
+     - found since by ``ring_offset``, whose base is not a multiple of the
+       ring size (15 of 134 checks fail), and by all 16 seeds of
+       ``make test-top-random``
+   * - shift index check
+     - the limit of 274 is also applied to a CORESET that is not interleaved
+     - found since by ``registers``, which commits a non-interleaved CORESET
+       with ``SHIFT_INDEX`` = 300 (9 of 1,487 checks fail). No seed of
+       ``make test-top-random`` finds it
 
 Some faults were found by one case only. The winner among several paths that
 pass the CRC was found only by ``two_paths``, the sorter's tie rule only by

@@ -154,9 +154,11 @@ watchdog expiry or assertion.
      - reset value and read-back of every register, byte strobes, ``PSLVERR``
        on unmapped addresses and read-only registers, every configuration
        check code and index with its interrupt, passing commits at the limits
-       of the checks, a push in the first cycle after reset, ``INT_STATUS``
-       write-one-to-clear with ``irq_o``, ``RING_BASE`` and ``RING_SIZE``
-       refused while the writer is busy
+       of the checks, of a non-interleaved CORESET with ``SHIFT_INDEX`` 300
+       and of an interleaved CORESET of 4 groups at duration 3 with bundle
+       size 3 and interleaver size 6, a push in the first cycle after reset,
+       ``INT_STATUS`` write-one-to-clear with ``irq_o``, ``RING_BASE`` and
+       ``RING_SIZE`` refused while the writer is busy
      -
    * - ``commit_order``
      - commands pushed before and after a commit decoded with the old and new
@@ -551,6 +553,17 @@ watchdog expiry or assertion.
        ``CFG_ERROR`` kept at the code of an earlier failed check. The model
        predicts every value except ``RING_FULL``, which the case takes from
        the rule of the report ring
+     -
+   * - ``common_scrambling``
+     - common and UE-specific sets on two CORESETs that have scrambling IDs
+       of their own, one of them the cell ID plus 1,024, with DCIs on common
+       candidates of both, so that a common set must scramble with
+       ``SCRAMBLING_ID`` and n_RNTI = 0
+     -
+   * - ``ring_offset``
+     - a ring of 8 slots whose ``RING_BASE`` is 64-byte aligned but not a
+       multiple of the ring size, so that each slot address needs a carry
+       into the base, and 18 records that wrap it twice
      -
    * - ``list_max``
      - on the build with ``LIST_MAX`` = 2: commits of list sizes 4 and 8

@@ -109,6 +109,10 @@ def passing_variants():
         setattr(c.search_spaces[0], "wake_up", True),
         setattr(c.size_classes[0], "wake_position", 34),
         setattr(c.size_classes[0], "dormancy_bits", 5))
+    yield "4 groups at duration 3, bundle 3, interleaver 6", lambda c: c.coresets.__setitem__(
+        1, interleaved(4, 3, 3, 6, 5))
+    yield "shift index 300 on a non-interleaved CORESET", lambda c: c.coresets.__setitem__(
+        1, CoresetCfg(enable=True, num_groups=4, duration=2, bundle_size=6, shift_index=300))
     yield "disabled CORESET with bad fields", lambda c: c.coresets.__setitem__(
         2, CoresetCfg(enable=False, num_groups=0, duration=0, bundle_size=1))
     yield "set with RNTI entries 0 and 3", lambda c: setattr(c.search_spaces[0], "rnti_mask", 0b1001)
