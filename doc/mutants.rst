@@ -285,14 +285,19 @@ the span (``plw_cce_first_range``).
 Two of these change no record in any case. The reduced shift of exactly the
 bundle count still wraps once in the interleaver sum, so every bundle lands
 where it should. The halves of the hashing product are equal only for a
-C-RNTI of 0, because 65,537 is prime, and no case decodes a UE-specific set
+C-RNTI of 0, because 65,537 is prime, and no case decoded a UE-specific set
 with a C-RNTI of 0. ``traffic`` fires the assertion with a command pushed
-before the first commit. The two bundle map faults and the duration 3
+before the first commit. The new case ``crnti_zero`` decodes UE-specific
+candidates of two CORESETs at a C-RNTI of 0. On the copy with this fault it
+stops on ``plw_hash_range``, and on a copy that also lacks that assertion
+and ``plw_mod_value_range`` two of its record checks and the cycle watchdog
+fail (3 of 80 checks). The two bundle map faults and the duration 3
 interleaver check were found first by ``cover_dispositions``, and the wrong
 class of the wake position by ``ctrl_bits``, after the cases aimed at them had
 passed. ``registers`` now also commits the CORESET that the faulty interleaver
 check refused, and 11 of its 1,487 checks fail on that copy. The last three
-rows of the table are the faults of the third probe that no case found.
+rows of the table are the faults of the third probe that no case found, and
+the shift index reduction is still seen only by its assertion.
 
 .. list-table:: Faults that no top-level case found
    :header-rows: 1

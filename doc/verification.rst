@@ -560,6 +560,11 @@ watchdog expiry or assertion.
        candidates of both, so that a common set must scramble with
        ``SCRAMBLING_ID`` and n_RNTI = 0
      -
+   * - ``crnti_zero``
+     - UE-specific candidates of a CORESET that is not interleaved and of an
+       interleaved one at a C-RNTI of 0, so that Y is 0 in every slot and the
+       fold of the hashing product meets equal halves
+     -
    * - ``ring_offset``
      - a ring of 8 slots whose ``RING_BASE`` is 64-byte aligned but not a
        multiple of the ring size, so that each slot address needs a carry

@@ -7,7 +7,7 @@ TOP_CASES := registers commit_order e2e_list1 traffic list_sizes wake_modes abor
   shortened_noisy \
   clock_gating clock_scan ctrl_bits wake_commit wake_order wake_window epoch_wrap command_checks \
   ring_wrap axi_errors config_checks wake_queue_full reset_access wake_stall_overflow \
-  interrupt_events common_scrambling ring_offset
+  interrupt_events common_scrambling ring_offset crnti_zero
 # A known failing case runs every time, prints its summary with a prefix and does not fail
 # the target; each is listed with its reason under known issues in the README. A case of the
 # parameter build is listed as params-NAME.

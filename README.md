@@ -197,4 +197,4 @@ figures in *Plaster-WUS synthesis*.
 | Decoder laid out only in part | The whole decoder at two list paths (94,582 cells in the synthesis step of `make pnr UNIT=plw_list_dec`) would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine, so it is laid out as its submodules. The walker, the leaf and the partial sums meet every check. The f and g unit has no flop and misses WC setup by 126.8 ps in two attempts of `make pnr`, because its paths get only the 20 % of the cycle that the port budgets leave. In the decoder it lies on register-to-register paths, the narrowest of which has 422.9 ps of slack in `make synth`. The LLR bank misses WC setup in two attempts, at best by 8.9 ps in the first, on the same kind of path from an input port to an output port (`read_stage_i[3]` to `read_data_a_o[55]`, its read multiplexer). The second, with hold repaired at each corner's own tree, missed by 33.8 ps from `read_row_i[1]`, whose fanout buffers take about 190 ps of the path. The path module at two paths misses WC setup by 405.5 ps in two attempts with the same figures, on paths from an input port to an output port (`split_index_i[1]` to `cand_metric_o[39]`, about 855 ps of cells where the port budgets leave about 450 ps), and meets every other check. The glue of `plw_list_dec` is timed only by `make synth`. |
 | Decoder clock tree not measured | The decoder clock gate sits in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks is not measured. |
 | Two mutant proofs rest on stated limits | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction). Without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants). |
-| Two probe faults seen only by RTL assertions | Of the third fault probe (*Plaster-WUS mutants*, Fault probes), a shift index reduction that leaves a multiple of the bundle count at the count changes no bundle position, and a hash fold that takes equal halves as a borrow changes Y only for a C-RNTI of 0, which no case decodes with a UE-specific set. The top-level cases find both only through `plw_fetch_map_shift_reduced` and `plw_hash_range`, so a run without the RTL assertions would not. Both are deliberate test bugs in copies. |
+| A probe fault seen only by an RTL assertion | Of the third fault probe (*Plaster-WUS mutants*, Fault probes), a shift index reduction that leaves a multiple of the bundle count at the count changes no bundle position, because the interleaver sum still wraps it once. The top-level cases find it only through the assertion `plw_fetch_map_shift_reduced`, so a run without the RTL assertions would not. It is a deliberate test bug in a copy. |
