@@ -187,6 +187,11 @@ class Scenario:
             err = 0
         if data is None or err is None:
             raise ValueError(f"read {addr:03x} needs an expected value")
+
+        # Refuse a read that compares no bit, which would pass whatever the design returns
+        if not err and not mask & 0xFFFFFFFF:
+            raise ValueError(f"read {addr:03x} checks no bit: the model cannot predict it "
+                             "here, so give the value with progress=True")
         self.op(f"read {addr:03x} {data & 0xFFFFFFFF:08x} {mask & 0xFFFFFFFF:08x} {int(err)}")
 
     def poll(self, addr, data, mask=0xFFFFFFFF, cycles=100000):

@@ -64,7 +64,7 @@ def build():
     sc.configure(late, commit=False, previous=new)
     sc.commit(err=1)
     sc.read(CFG_ERROR, 0)
-    sc.read(STATUS, 0x0200, mask=0xFF01)
+    sc.read(STATUS, 0x0200, mask=0xFF01, progress=True)
     sc.read(INT_STATUS, INT_QUEUE_OVERFLOW, mask=INT_QUEUE_OVERFLOW | INT_CFG_ERROR,
             progress=True)
     sc.write(INT_STATUS, 0x7F, err=0)
@@ -77,7 +77,7 @@ def build():
     sc.wait(3000)
     sc.read(QUEUE_STATUS, 2, progress=True)
     sc.commit(err=0)
-    sc.read(STATUS, 0x0201, mask=0xFF01)
+    sc.read(STATUS, 0x0201, mask=0xFF01, progress=True)
     sc.commit(err=1)
     sc.read(CFG_ERROR, CFG_ERR_PENDING, mask=0xF1F)
     sc.read(INT_STATUS, INT_CFG_ERROR, mask=INT_CFG_ERROR, progress=True)

@@ -257,7 +257,7 @@ def build():
     sc.write(RING_SIZE, 3, err=1)
     sc.read(RING_BASE, 0, err=0)
     sc.read(RING_SIZE, 0, err=0)
-    sc.read(RING_WR_PTR, 1, err=0)
+    sc.read(RING_WR_PTR, 1, progress=True)
     sc.ring(True)
     sc.poller(True)
     sc.sync()
