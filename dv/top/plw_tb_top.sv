@@ -554,6 +554,10 @@ module plw_tb_top
 
     run_program(dir);
 
+    // Poll to the end even where the program stopped the poller, so that a record or release
+    // past the last sync still meets the scoreboard
+    sw.polling = 1'b1;
+
     // Let late extra outputs show up before the final count
     while (board.pending() != 0) @(posedge clk);
     repeat (2000) @(posedge clk);
