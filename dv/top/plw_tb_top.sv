@@ -192,6 +192,12 @@ module plw_tb_top
     board.drop_group(group, accepted, tail, limit);
   endtask
 
+  // Fail a program line whose operands do not all parse, because the step would reuse stale ones
+  function automatic void operands(int parsed, int wanted, int unsigned line_number);
+    assure(parsed == wanted, $sformatf("line %0d: %0d of %0d operands parsed", line_number, parsed,
+                                       wanted));
+  endfunction
+
   // Program interpreter
   task automatic run_program(string dir);
     int fd;
@@ -236,11 +242,11 @@ module plw_tb_top
       case (op)
         "say":   $display("[%0d] %s", cycle, line.substr(4, line.len() - 2));
         "write": begin
-          void'($sscanf(line, "write %h %h %h %d", addr, data, mask, arg[0]));
+          operands($sscanf(line, "write %h %h %h %d", addr, data, mask, arg[0]), 4, line_number);
           apb.write(addr[11:0], data, mask[3:0], arg[0][0]);
         end
         "read": begin
-          void'($sscanf(line, "read %h %h %h %d", addr, data, mask, arg[0]));
+          operands($sscanf(line, "read %h %h %h %d", addr, data, mask, arg[0]), 4, line_number);
           apb.read(addr[11:0], rdata, slverr);
           check(slverr == arg[0][0], $sformatf(
                 "line %0d: read %03h PSLVERR %0b expected %0b", line_number, addr, slverr, arg[0][0]
@@ -257,7 +263,7 @@ module plw_tb_top
           end
         end
         "observe": begin
-          void'($sscanf(
+          operands($sscanf(
               line,
               "observe %d %h %h %h %h %h %h",
               arg[0],
@@ -267,7 +273,7 @@ module plw_tb_top
               allowed[1],
               allowed[2],
               allowed[3]
-          ));
+          ), 7, line_number);
           apb.read(addr[11:0], rdata, slverr);
           check(!slverr, $sformatf("line %0d: read %03h PSLVERR", line_number, addr));
           arg[1] = 0;
@@ -289,7 +295,7 @@ module plw_tb_top
           $display("[%0d] observation %0d: %03h = %08h", cycle, arg[0], addr, rdata & mask);
         end
         "poll": begin
-          void'($sscanf(line, "poll %h %h %h %d", addr, data, mask, arg[0]));
+          operands($sscanf(line, "poll %h %h %h %d", addr, data, mask, arg[0]), 4, line_number);
           poll_start = cycle;
           forever begin
             apb.read(addr[11:0], rdata, slverr);
@@ -306,21 +312,21 @@ module plw_tb_top
                 ));
         end
         "wait": begin
-          void'($sscanf(line, "wait %d", arg[0]));
+          operands($sscanf(line, "wait %d", arg[0]), 1, line_number);
           repeat (arg[0]) @(posedge clk);
         end
         "load": begin
-          void'($sscanf(line, "load %d", arg[0]));
+          operands($sscanf(line, "load %d", arg[0]), 1, line_number);
           demod.load(arg[0], apb.pushes);
         end
         "reset": begin
-          void'($sscanf(line, "reset %d", arg[0]));
+          operands($sscanf(line, "reset %d", arg[0]), 1, line_number);
           sw.polling = 0;
           apply_reset(arg[0]);
           board.next_segment();
         end
         "resetsetup": begin
-          void'($sscanf(line, "resetsetup %d %d", arg[0], arg[1]));
+          operands($sscanf(line, "resetsetup %d %d", arg[0], arg[1]), 2, line_number);
           check(arg[1] <= arg[0] + 1, $sformatf(
                 "line %0d: the access must start before the reset ends", line_number));
           sw.polling = 0;
@@ -335,58 +341,59 @@ module plw_tb_top
                 "line %0d: no APB setup phase in the first cycle after reset", line_number));
         end
         "fill": begin
-          void'($sscanf(
+          operands($sscanf(
               line, "fill %d %d %d %d %h %h", arg[0], arg[1], arg[2], arg[3], data, mask
-          ));
+          ), 6, line_number);
           fill_queue(arg[0], arg[1], arg[2], arg[3], data, mask);
         end
         "ring": begin
-          void'($sscanf(line, "ring %d", arg[0]));
+          operands($sscanf(line, "ring %d", arg[0]), 1, line_number);
           sw.reading = arg[0][0];
         end
         "ringpause": begin
-          void'($sscanf(line, "ringpause %d", arg[0]));
+          operands($sscanf(line, "ringpause %d", arg[0]), 1, line_number);
           sw.resume_cycle = cycle + arg[0];
         end
         "poller": begin
-          void'($sscanf(line, "poller %d", arg[0]));
+          operands($sscanf(line, "poller %d", arg[0]), 1, line_number);
           sw.polling = arg[0][0];
           while (!sw.polling && sw.busy) @(posedge clk);
         end
         "axi": begin
-          void'($sscanf(line, "axi %d %d %d %d", arg[0], arg[1], arg[2], arg[3]));
+          operands($sscanf(line, "axi %d %d %d %d", arg[0], arg[1], arg[2], arg[3]), 4,
+                   line_number);
           axi.aw_stall = arg[0];
           axi.w_stall  = arg[1];
           axi.b_stall  = arg[2];
           axi.b_gather = arg[3];
         end
         "axierr": begin
-          void'($sscanf(line, "axierr %d %d", arg[0], arg[1]));
+          operands($sscanf(line, "axierr %d %d", arg[0], arg[1]), 2, line_number);
           axi.error_resp[axi.bursts+arg[0]] = arg[1];
         end
         "pwr": begin
-          void'($sscanf(line, "pwr %d %d", arg[0], arg[1]));
+          operands($sscanf(line, "pwr %d %d", arg[0], arg[1]), 2, line_number);
           power.mode = arg[0];
           power.ready_percent = arg[1];
         end
         "sync": begin
-          void'($sscanf(line, "sync %d %d %d", arg[0], arg[1], arg[2]));
+          operands($sscanf(line, "sync %d %d %d", arg[0], arg[1], arg[2]), 3, line_number);
           while (!board.reached(arg[0], arg[1], arg[2])) @(posedge clk);
         end
         "irq": begin
-          void'($sscanf(line, "irq %d", arg[0]));
+          operands($sscanf(line, "irq %d", arg[0]), 1, line_number);
           @(negedge clk);
           #(SETTLE);
           check(bus_if.irq === arg[0][0], $sformatf(
                 "line %0d: irq_o %b expected %0d", line_number, bus_if.irq, arg[0]));
         end
         "waitllr": begin
-          void'($sscanf(line, "waitllr %d", arg[0]));
+          operands($sscanf(line, "waitllr %d", arg[0]), 1, line_number);
           start_reads = demod.reads;
           while (demod.reads < start_reads + arg[0]) @(posedge clk);
         end
         "waitrec": begin
-          void'($sscanf(line, "waitrec %d", arg[0]));
+          operands($sscanf(line, "waitrec %d", arg[0]), 1, line_number);
           while (board.records_seen < arg[0]) @(posedge clk);
         end
         "tstart": begin
@@ -394,7 +401,7 @@ module plw_tb_top
           start_okay  = axi.okay_count;
         end
         "tstop": begin
-          void'($sscanf(line, "tstop %d %d", arg[0], arg[1]));
+          operands($sscanf(line, "tstop %d %d", arg[0], arg[1]), 2, line_number);
           while (axi.okay_count < start_okay + arg[0]) @(posedge clk);
           $display("[%0d] throughput: %0d records accepted %0d cycles after the push (target %0d)",
                    cycle, arg[0], axi.okay_cycle[start_okay+arg[0]-1] - start_cycle, arg[1]);
@@ -402,7 +409,7 @@ module plw_tb_top
         end
         "gate": begin
           arg = '{default: 0};
-          void'($sscanf(
+          operands($sscanf(
               line,
               "gate %d %d %d %d %d %d %d %d %d",
               arg[0],
@@ -414,7 +421,7 @@ module plw_tb_top
               arg[6],
               arg[7],
               arg[8]
-          ));
+          ), 9, line_number);
 `ifdef PLW_GATE_LEVEL
           check(1'b0, "gate step, which needs the clock gate probes of the RTL");
 `else
@@ -423,7 +430,7 @@ module plw_tb_top
 `endif
         end
         "abortwork": begin
-          void'($sscanf(line, "abortwork %d", arg[0]));
+          operands($sscanf(line, "abortwork %d", arg[0]), 1, line_number);
 `ifdef PLW_GATE_LEVEL
           check(1'b0, "abortwork step, which needs the decoder probes of the RTL");
 `else
@@ -433,7 +440,7 @@ module plw_tb_top
 `endif
         end
         "scan": begin
-          void'($sscanf(line, "scan %d", arg[0]));
+          operands($sscanf(line, "scan %d", arg[0]), 1, line_number);
           @(negedge clk);
           test_enable = arg[0][0];
           if (test_enable) scan_used = 1'b1;
@@ -444,7 +451,7 @@ module plw_tb_top
           board.wake_decodes   = 0;
         end
         "wakemean": begin
-          void'($sscanf(line, "wakemean %d", arg[0]));
+          operands($sscanf(line, "wakemean %d", arg[0]), 1, line_number);
           mean = real'(board.wake_decodes) / real'(board.wake_occasions > 0 ?
                                                    board.wake_occasions : 1);
           $display("[%0d] wake-up decodes per occasion: %0d / %0d = %0.3f (target %0.3f)", cycle,
@@ -455,7 +462,7 @@ module plw_tb_top
               "mean wake-up decodes per occasion");
         end
         "sideseen": begin
-          void'($sscanf(line, "sideseen %d", arg[0]));
+          operands($sscanf(line, "sideseen %d", arg[0]), 1, line_number);
           labels.delete();
           for (int i = 2; $sscanf(board.after_fields(line, i), "%s", label) == 1; i++) begin
             labels.push_back(label);
@@ -470,7 +477,7 @@ module plw_tb_top
         end
         "mark":  mark_cycle = apb.last_done;
         "at": begin
-          void'($sscanf(line, "at %d", arg[0]));
+          operands($sscanf(line, "at %d", arg[0]), 1, line_number);
           apb.next_at = mark_cycle + arg[0];
 
           // Only the program may use the bus, or a poll would take the placed cycle
@@ -480,18 +487,18 @@ module plw_tb_top
                 "line %0d: cycle %0d after the mark has passed", line_number, arg[0]));
         end
         "watchdog": begin
-          void'($sscanf(line, "watchdog %d", arg[0]));
+          operands($sscanf(line, "watchdog %d", arg[0]), 1, line_number);
           watchdog_limit = arg[0];
         end
         "listmax": begin
-          void'($sscanf(line, "listmax %d", arg[0]));
+          operands($sscanf(line, "listmax %d", arg[0]), 1, line_number);
           list_max_stated = 1;
           check(arg[0] == LIST_MAX, $sformatf(
                 "line %0d: vectors for LIST_MAX %0d on a build with LIST_MAX %0d", line_number,
                 arg[0], LIST_MAX));
         end
         "queuedepth": begin
-          void'($sscanf(line, "queuedepth %d", arg[0]));
+          operands($sscanf(line, "queuedepth %d", arg[0]), 1, line_number);
           queue_depth_stated = 1;
           check(arg[0] == OCC_QUEUE_DEPTH, $sformatf(
                 "line %0d: vectors for queue depth %0d on a build with OCC_QUEUE_DEPTH %0d",
