@@ -325,15 +325,15 @@ package plw_tb_pkg;
         end else if (op inside {"rec", "recif", "orec", "alt", "altif"}) begin
           // Read the condition or the fill position, then the words after it
           if (op inside {"recif", "altif"}) begin
-            void'($sscanf(line, "%s %d %h", op, key, value[0]));
+            if ($sscanf(line, "%s %d %h", op, key, value[0]) != 3) return 0;
             words = after_fields(line, 3);
           end else if (op == "orec") begin
-            void'($sscanf(line, "%s %d %d", op, group, index));
+            if ($sscanf(line, "%s %d %d", op, group, index) != 3) return 0;
             words = after_fields(line, 3);
           end else begin
             words = after_fields(line, 1);
           end
-          void'($sscanf(
+          if ($sscanf(
               words,
               "%h %h %h %h %h %h %h %h",
               word[0],
@@ -344,7 +344,9 @@ package plw_tb_pkg;
               word[5],
               word[6],
               word[7]
-          ));
+          ) != RECORD_BEATS) begin
+            return 0;
+          end
           if (op inside {"alt", "altif"}) begin
             alternatives[exp_record.size()-1].push_back(
                 {word[7], word[6], word[5], word[4], word[3], word[2], word[1], word[0]});
@@ -375,9 +377,11 @@ package plw_tb_pkg;
         if (op == "seg") begin
           seg++;
         end else if (op == "dec") begin
-          void'($sscanf(
-              line, "dec %h %h %h %h %h", value[0], value[1], value[2], value[3], value[4]
-          ));
+          if ($sscanf(
+                  line, "dec %h %h %h %h %h", value[0], value[1], value[2], value[3], value[4]
+              ) != 5) begin
+            return 0;
+          end
           exp_decision.push_back(
               {value[0][0], value[1][4:0], value[2][0], value[3][7:0], value[4][0]});
           exp_decision_segment.push_back(seg);
@@ -400,9 +404,9 @@ package plw_tb_pkg;
           seg++;
           continue;
         end else if (op == "rel") begin
-          void'($sscanf(line, "rel %h", value[0]));
+          if ($sscanf(line, "rel %h", value[0]) != 1) return 0;
         end else if (op == "orel") begin
-          void'($sscanf(line, "orel %d %d %h", group, index, value[0]));
+          if ($sscanf(line, "orel %d %d %h", group, index, value[0]) != 3) return 0;
         end else begin
           return 0;
         end
@@ -683,6 +687,8 @@ package plw_tb_pkg;
       int address;
       logic [127:0] data;
       llr_image image;
+      string word;
+      int rows = 0;
       fd = $fopen({dir, "/images.txt"}, "r");
       if (fd == 0) return 0;
       while ($fgets(
@@ -696,13 +702,19 @@ package plw_tb_pkg;
           image.release_index = -1;
           image.data = new[beats];
           images[id] = image;
-        end else if ($sscanf(line, "%d %h", address, data) == 2) begin
+        end else if (image != null && $sscanf(line, "%d %h", address, data) == 2 &&
+                     address >= image.base && address < image.base + image.beats) begin
           image.data[address-image.base] = data;
+          rows++;
+        end else if ($sscanf(line, "%s", word) == 1) begin
+          $display("unparsed image line: %s", line);
+          return 0;
         end
       end
       $fclose(fd);
+      foreach (images[i]) rows -= images[i].beats;
       $display("loaded %0d LLR buffer images", images.size());
-      return 1;
+      return rows == 0;
     endfunction
 
     function bit overlaps(llr_image a, llr_image b);

@@ -540,7 +540,7 @@ module plw_tb_top
     power = new(bus_if, board);
     sw = new(apb, axi, demod, board);
     if (!board.load(dir) || !demod.load_images(dir)) begin
-      check(0, "expected files missing");
+      check(0, "expected files missing or unparsed");
       finish_test();
     end
 
