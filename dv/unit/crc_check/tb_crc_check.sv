@@ -191,10 +191,20 @@ module tb_crc_check;
       end
       event_valid = 1'b1;
       event_data  = trial.events[e];
+      waited = 0;
       do begin
         accepted = event_ready;
         @(negedge clk);
-      end while (!accepted);
+        waited++;
+      end while (!accepted && waited <= RESULT_WATCHDOG);
+
+      // Stop on a decision that is never taken, so that a stuck handshake fails the run
+      if (!accepted) begin
+        check(0, $sformatf("%s: decision %0d not taken within %0d cycles", trial.label, e,
+                           RESULT_WATCHDOG));
+        $display("%0d passed, %0d failed", passed, failed);
+        $finish;
+      end
       event_valid = 1'b0;
       event_data  = '0;
     end
