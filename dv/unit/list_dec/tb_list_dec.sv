@@ -630,8 +630,17 @@ module tb_list_dec #(
         $display("trial %0d %-28s bank marked with the early stop, %0d cycles after the start", i,
                  trial.label, timed_stop);
       end
+
+      // Stop a run whose decoder never starts the trial
+      elapsed = 0;
       while (!(busy === 1'b1)) begin
         @(posedge clk);
+        elapsed++;
+        if (elapsed > TRIAL_WATCHDOG) begin
+          $display("FAIL %s: not started within %0d cycles", trial.label, TRIAL_WATCHDOG);
+          $display("%0d passed, %0d failed", passed, failed + 1);
+          $finish;
+        end
       end
       start_cycle = cycle;
       abort_cycle = -1;
@@ -715,8 +724,15 @@ module tb_list_dec #(
         check(elapsed <= WORST_BUDGET, $sformatf(
               "%s took %0d cycles, budget %0d", trial.label, elapsed, WORST_BUDGET));
       end
+      elapsed = 0;
       while (!(outcome_valid === 1'b1 && outcome_ready === 1'b1)) begin
         @(posedge clk);
+        elapsed++;
+        if (elapsed > TRIAL_WATCHDOG) begin
+          $display("FAIL %s: outcome not taken within %0d cycles", trial.label, TRIAL_WATCHDOG);
+          $display("%0d passed, %0d failed", passed, failed + 1);
+          $finish;
+        end
       end
       if (trial.retire != 0) begin
         aborted <= '0;
