@@ -208,6 +208,7 @@ module tb_list_dec #(
     int     field;
     bit     has_sched;
     bit     has_final;
+    int     tables;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("FAIL cannot open %s", path);
@@ -256,6 +257,7 @@ module tb_list_dec #(
         end
         has_sched = 1'b0;
         has_final = 1'b0;
+        tables = 0;
         trial.final_count = 0;
       end else if (kind == "Q") begin
         code = $fscanf(fd, "%d", trial.final_count);
@@ -287,20 +289,33 @@ module tb_list_dec #(
           failed++;
         end
         has_sched = 1'b1;
-      end else if (kind == "F") begin
-        code = $fscanf(fd, "%h", trial.frozen);
-      end else if (kind == "P") begin
-        code = $fscanf(fd, "%h", trial.pi);
-      end else if (kind == "L") begin
-        code = $fscanf(fd, "%h", trial.llr);
+      end else if (kind inside {"F", "P", "L"}) begin
+        case (kind)
+          "F": code = $fscanf(fd, "%h", trial.frozen);
+          "P": code = $fscanf(fd, "%h", trial.pi);
+          default: code = $fscanf(fd, "%h", trial.llr);
+        endcase
+        if (code != 1) begin
+          $display("FAIL unparsed %s line of %s", kind, trial.label);
+          failed++;
+        end
+        tables++;
       end else if (kind == "B") begin
         code = $fscanf(fd, "%h", trial.bits);
+        if (code != 1) begin
+          $display("FAIL unparsed B line of %s", trial.label);
+          failed++;
+        end
         if (!has_sched) begin
           $display("FAIL %s has no schedule", trial.label);
           failed++;
         end
         if (!has_final) begin
           $display("FAIL %s has no final list", trial.label);
+          failed++;
+        end
+        if (tables != 3) begin
+          $display("FAIL %s has %0d of its frozen, interleaver and LLR lines", trial.label, tables);
           failed++;
         end
         trials.push_back(trial);
