@@ -810,6 +810,7 @@ package plw_tb_pkg;
   // AXI4 write slave with stalls and injected error responses
   class axi_slave;
     virtual plw_tb_if vif;
+    apb_driver apb;
     int unsigned max_outstanding;
     logic [AXI_ID_BITS-1:0] id;
     logic [63:0] mem[longint unsigned];
@@ -833,9 +834,10 @@ package plw_tb_pkg;
     longint unsigned b_time[$];
     bit b_active;
 
-    function new(virtual plw_tb_if vif, int unsigned max_outstanding,
+    function new(virtual plw_tb_if vif, apb_driver apb, int unsigned max_outstanding,
                  logic [AXI_ID_BITS-1:0] id);
       this.vif = vif;
+      this.apb = apb;
       this.max_outstanding = max_outstanding;
       this.id = id;
       aw_stall = 0;
@@ -914,6 +916,10 @@ package plw_tb_pkg;
         #(SETTLE);
 
         if (vif.axi_req.aw_valid && vif.axi_rsp.aw_ready) begin
+          // Every burst must land in a slot of the ring that software has set up
+          assure(32'(vif.axi_req.aw.addr - apb.ring_base) < 32'(64) << apb.ring_size[3:0],
+                 $sformatf("burst %0d to %08h, outside the ring of %0d slots at %08h", bursts,
+                           vif.axi_req.aw.addr, 1 << apb.ring_size[3:0], apb.ring_base));
           aw_addr.push_back(vif.axi_req.aw.addr);
           aw_number.push_back(bursts);
           bursts++;

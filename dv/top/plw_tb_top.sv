@@ -536,7 +536,7 @@ module plw_tb_top
     apb   = new(bus_if);
     if (!$value$plusargs("apb_trace=%d", apb.trace)) apb.trace = 0;
     demod = new(bus_if, LLR_READ_LATENCY);
-    axi = new(bus_if, AXI_MAX_OUTSTANDING, AXI_ID);
+    axi = new(bus_if, apb, AXI_MAX_OUTSTANDING, AXI_ID);
     power = new(bus_if, board);
     sw = new(apb, axi, demod, board);
     if (!board.load(dir) || !demod.load_images(dir)) begin
