@@ -213,6 +213,13 @@ module plw_tb_clock_gate
                                           int unsigned scan_alone, int unsigned scan_changes);
     $display("[%0d] clock gate: %0d cycles open, %s", cycle, segment.open_cycles,
              describe(segment));
+
+    // Only restart the count when no minimum is given, because a check of zeros cannot fail
+    if ((closings | expiries | reopens | forced | changes | scan_idle | scan_busy | scan_alone |
+         scan_changes) == 0) begin
+      segment = '{default: 0};
+      return;
+    end
     check(
         segment.closings >= closings && segment.expiries >= expiries &&
             segment.reopens >= reopens && segment.forced_cycles >= forced &&
