@@ -55,6 +55,9 @@ module tb_cand_gen_arith;
   longint unsigned value_failures;
   bit span_bad[256];
   bit cce_bad[256];
+  longint unsigned order_failures;
+  mod_tag_t mod_queue[$];
+  cce_side_t cce_queue[$];
   longint unsigned failed;
   int shown;
 
@@ -142,10 +145,21 @@ module tb_cand_gen_arith;
     forever #1 clk = ~clk;
   end
 
+  // Keep the operands sent, because the results are checked against the operands that the
+  // pipelines carry along, and those must be the ones sent, in order
+  always @(posedge clk) begin
+    if (rst_n && mod_in_valid) mod_queue.push_back(mod_in);
+    if (rst_n && cce_in_valid) cce_queue.push_back(cce_in);
+  end
+
   // Check the remainder pipeline
   always @(posedge clk) begin
     if (rst_n && mod_out_valid) begin
       int unsigned want;
+      if (mod_queue.size() == 0 || mod_out != mod_queue.pop_front()) begin
+        order_failures++;
+        void'(check(1'b0, "remainder operands against those sent", mod_out.value, -1));
+      end
       want = int'(mod_out.value) % int'(mod_out.divisor);
       if (int'(mod_remainder) != want) begin
         void'(check(
@@ -163,6 +177,10 @@ module tb_cand_gen_arith;
       int unsigned level;
       int unsigned span;
       int unsigned want;
+      if (cce_queue.size() == 0 || cce_out != cce_queue.pop_front()) begin
+        order_failures++;
+        void'(check(1'b0, "first CCE operands against those sent", cce_out.offset, -1));
+      end
       level = 1 << cce_out.level;
       span = int'(cce_out.num_cces) / level;
       want = level * ((int'(cce_out.offset) + int'(cce_out.index) * int'(cce_out.num_cces)
@@ -328,6 +346,7 @@ module tb_cand_gen_arith;
     hash_slot = '0;
     hash_c_rnti = '0;
     hash_num_cces = '0;
+    order_failures = 0;
     rst_n = 1'b0;
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
@@ -340,6 +359,8 @@ module tb_cand_gen_arith;
     repeat (10) @(negedge clk);
     tally(check(mod_checked == mod_sent, "remainder results", mod_checked, mod_sent));
     tally(check(cce_checked == cce_sent, "first CCE results", cce_checked, cce_sent));
+    tally(check(order_failures == 0 && mod_queue.size() == 0 && cce_queue.size() == 0,
+                "results in the order sent", order_failures, 0));
     for (int unsigned n = 1; n <= MAX_CCES; n++) begin
       tally(!span_bad[n]);
       tally(!cce_bad[n]);
