@@ -61,8 +61,10 @@ class Writer:
         if tag is None:
             self.tag = (self.tag + 1) % 256
             tag = self.tag
-        # Selections and the final list are compared only for trials that run to the end
+        # Selections and the final list are compared only for trials that run to the end, which
+        # includes a trial whose abort marks the other bank
         selections = -1
+        runs_to_end = abort_delay == 0 or abort_delay > 0 and abort_bank not in (None, bank)
         final = []
         if expect_abort:
             result, rnti_idx, metric, bits = "ABORTED", 0, 0, np.zeros(K, dtype=int)
@@ -70,7 +72,7 @@ class Writer:
             if outcome is None:
                 outcome = decoder.decode(llr_n, frozen, K, A, L, rntis)
             result = outcome.result
-            if result != "EARLY_STOP" and abort_delay == 0:
+            if result != "EARLY_STOP" and runs_to_end:
                 selections = outcome.selections
                 final = list(zip(outcome.final_metrics, outcome.final_bits))
             if result == "HIT":
