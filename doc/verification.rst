@@ -56,13 +56,17 @@ combinational ready signals and avoids races with the design.
    * - AXI slave
      - memory with random stalls on AW, W and B, B responses held back until
        a chosen number are outstanding, and ``SLVERR`` or ``DECERR`` on chosen
-       bursts. A failed burst writes a poison pattern into its slot
+       bursts. A failed burst writes a poison pattern into its slot. A burst
+       whose address lies outside the ring that ``RING_BASE`` and
+       ``RING_SIZE`` set up fails
    * - Power controller
      - random ``ready``, always ready, or ``ready`` held low
    * - Software
      - polls ``LLR_RELEASE`` and ``RING_WR_PTR``, reads new records from the
        AXI memory, checks them and advances ``RING_RD_PTR``. Reading can stop
-       for a set number of cycles to fill the ring
+       for a set number of cycles to fill the ring. After the last step of the
+       program, polling goes on to the end of the case, also where the program
+       stopped it
    * - Scoreboard
      - compares each record (eight words), each accepted power decision and
        each release tag in order with the expected files, and counts the
@@ -1029,7 +1033,8 @@ percentages, indices and beat addresses) are decimal.
        changed during a hold-off at least H times, and ``test_enable_i`` was
        high in at least I idle and B busy cycles, holding the gate open
        alone in at least S of them, and changed at least T times while the
-       decoder had work
+       decoder had work. A step whose minimums are all zero only restarts the
+       counts
    * - ``abortwork E``
      - the decoder had work (E = 1) or none (E = 0) in the cycle in which the
        last ``CTRL`` write with ``ABORT`` completed, by the rule of the
@@ -1047,6 +1052,10 @@ percentages, indices and beat addresses) are decimal.
        which must be that of the testbench. Each program states it once
    * - ``watchdog N``, ``say text``, ``end``
      - watchdog limit, a progress message, the end of the program
+
+The writer refuses a ``read`` whose mask ends up empty, because it would
+check nothing. Where the model cannot predict a register, the case gives the
+value itself.
 
 ``images.txt`` holds each image as a line ``image I B N`` (index, first beat,
 number of beats) followed by N lines ``address data``, where data is the
@@ -1082,6 +1091,9 @@ part of it may be seen. The entries are:
      - a power decision: wake, dormancy, dormancy valid, window tag, from hit
    * - ``rel T``, ``orel G K T``
      - an LLR release tag, plain or of a fill group
+
+A line of any of these files, or of ``program.txt``, that does not parse in
+full fails the case, and so does an image with a beat missing.
 
 Running the tests
 -----------------
@@ -1268,7 +1280,8 @@ the generator rises one edge after a reset ends. A queue entry offered in the
 first cycle after a reset must therefore be taken by the second cycle. A second
 bench checks the remainder of every value from 0 to 65,536 by every CCE count
 from 1 to 135, the first CCE of every candidate position, and 1,440 hashing
-cases from the model. Each seed holds one occasion of 64 candidates and one of
+cases from the model. Each result must carry the operands sent, in the order
+they were sent. Each seed holds one occasion of 64 candidates and one of
 96 candidates, both with 64 decodes, sent without backpressure, and the test
 fails when either takes more than 400 cycles from the pop to its first
 candidate or to its occasion information.
