@@ -208,6 +208,7 @@ module tb_list_dec #(
     int     field;
     bit     has_sched;
     bit     has_final;
+    int     tables;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("FAIL cannot open %s", path);
@@ -256,6 +257,7 @@ module tb_list_dec #(
         end
         has_sched = 1'b0;
         has_final = 1'b0;
+        tables = 0;
         trial.final_count = 0;
       end else if (kind == "Q") begin
         code = $fscanf(fd, "%d", trial.final_count);
@@ -287,20 +289,33 @@ module tb_list_dec #(
           failed++;
         end
         has_sched = 1'b1;
-      end else if (kind == "F") begin
-        code = $fscanf(fd, "%h", trial.frozen);
-      end else if (kind == "P") begin
-        code = $fscanf(fd, "%h", trial.pi);
-      end else if (kind == "L") begin
-        code = $fscanf(fd, "%h", trial.llr);
+      end else if (kind inside {"F", "P", "L"}) begin
+        case (kind)
+          "F": code = $fscanf(fd, "%h", trial.frozen);
+          "P": code = $fscanf(fd, "%h", trial.pi);
+          default: code = $fscanf(fd, "%h", trial.llr);
+        endcase
+        if (code != 1) begin
+          $display("FAIL unparsed %s line of %s", kind, trial.label);
+          failed++;
+        end
+        tables++;
       end else if (kind == "B") begin
         code = $fscanf(fd, "%h", trial.bits);
+        if (code != 1) begin
+          $display("FAIL unparsed B line of %s", trial.label);
+          failed++;
+        end
         if (!has_sched) begin
           $display("FAIL %s has no schedule", trial.label);
           failed++;
         end
         if (!has_final) begin
           $display("FAIL %s has no final list", trial.label);
+          failed++;
+        end
+        if (tables != 3) begin
+          $display("FAIL %s has %0d of its frozen, interleaver and LLR lines", trial.label, tables);
           failed++;
         end
         trials.push_back(trial);
@@ -630,8 +645,17 @@ module tb_list_dec #(
         $display("trial %0d %-28s bank marked with the early stop, %0d cycles after the start", i,
                  trial.label, timed_stop);
       end
+
+      // Stop a run whose decoder never starts the trial
+      elapsed = 0;
       while (!(busy === 1'b1)) begin
         @(posedge clk);
+        elapsed++;
+        if (elapsed > TRIAL_WATCHDOG) begin
+          $display("FAIL %s: not started within %0d cycles", trial.label, TRIAL_WATCHDOG);
+          $display("%0d passed, %0d failed", passed, failed + 1);
+          $finish;
+        end
       end
       start_cycle = cycle;
       abort_cycle = -1;
@@ -715,8 +739,15 @@ module tb_list_dec #(
         check(elapsed <= WORST_BUDGET, $sformatf(
               "%s took %0d cycles, budget %0d", trial.label, elapsed, WORST_BUDGET));
       end
+      elapsed = 0;
       while (!(outcome_valid === 1'b1 && outcome_ready === 1'b1)) begin
         @(posedge clk);
+        elapsed++;
+        if (elapsed > TRIAL_WATCHDOG) begin
+          $display("FAIL %s: outcome not taken within %0d cycles", trial.label, TRIAL_WATCHDOG);
+          $display("%0d passed, %0d failed", passed, failed + 1);
+          $finish;
+        end
       end
       if (trial.retire != 0) begin
         aborted <= '0;
