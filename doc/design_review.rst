@@ -195,9 +195,13 @@ the known-issues list of the README.
        every earlier wake-up try has returned, discarded ones included
      - ``make test-top-abort_window_discard`` (eight placements of the abort
        in the fetch, rate recovery and decode of the first and second try and
-       behind a full ring) and ``make test-top-abort_window_late`` (the abort
+       behind a full ring), ``make test-top-abort_window_late`` (the abort
        of the command that reuses the tag swept cycle by cycle across the
        place where it gets ``WINDOW``, behind a discarded first or second
-       try in the front or the decoder); both pass. The place where
-       ``WINDOW`` is given shows at no port, so it is checked through the
+       try in the front or the decoder), ``make test-top-abort_window_behind``
+       (the same sweep behind a try whose outcome a full ring holds and
+       behind normal decodes of the aborted command) and
+       ``make test-top-abort_window_reuse`` (a reusing command with normal
+       decodes, its summaries narrowed by ``CNT_TRIALS``); all four pass.
+       The place where ``WINDOW`` is given shows at no port, so it is checked through the
        records that follow it, and the sweep is required to show both sides

@@ -280,6 +280,35 @@ watchdog expiry or assertion.
        at least one summary with ``ABORTED`` candidates and one with
        ``WINDOW`` candidates
      - R23
+   * - ``abort_window_behind``
+     - 166 rounds of the two commands of ``abort_window_late`` in three more
+       sweeps. In the first, a one-slot ring that nobody reads holds the
+       outcome of the first try, a hit, when the first command is aborted,
+       and the reader starts again after the abort. In the second, the first
+       command also has two normal decodes, one of them a hit, and is aborted
+       in the decode of its first try, 300 cycles after the second normal
+       outcome. In the third, it is aborted 100 cycles after the first normal
+       outcome, while the try waits in the front. The abort of the second
+       command follows 3 to 1,600 cycles later, one offset per round. Behind
+       the ring it is placed by a wait with the reader running, and it can
+       land a few cycles late when a ring read holds the bus. Each round
+       accepts the three summaries of ``abort_window_late``, and each sweep
+       must show both sides
+     - R23
+   * - ``abort_window_reuse``
+     - 214 rounds in two sweeps, each round from reset, in which the command
+       that reuses the window tag also has two normal decodes of noise. The
+       first command is aborted with its first try in its fetch or early in
+       its decode, and the abort of the second follows 5 to 1,780 cycles
+       later. ``CNT_TRIALS`` is read 2 cycles before and 4 cycles after that
+       abort. A summary whose normal decodes show k outcomes is accepted only
+       where one of the two reads shows k. A summary with ``ABORTED`` 2_6
+       candidates needs a normal outcome still to come, and a missed abort
+       needs both outcomes returned or none, because the summary is made
+       after the last outcome and the list may not be built before the first.
+       Each sweep must show at least one summary with ``ABORTED`` 2_6
+       candidates and one with ``WINDOW`` candidates or a missed abort
+     - R23
    * - ``flush``
      - flush with a commit marker in the queue while the block is stalled
      -
@@ -580,6 +609,39 @@ The case ``axi_errors`` is left out of the parameter build, because it
 places its error responses by burst number for four bursts outstanding. With
 two, its second error falls on the rewrite of the first failed burst, and the
 writer rightly halts a second time, which the case does not expect.
+
+To show that the sweeps of ``abort_window_behind`` and
+``abort_window_reuse`` can fail, three deliberate test faults were applied one
+at a time to copies of the tree, and each sweep was run alone on each copy
+with ``make test-top-abort_window_behind`` or
+``make test-top-abort_window_reuse``.
+None of them is in the repository. The testbench stops at 20 failed checks.
+
+.. list-table:: Deliberate test faults in copies of the abort sweeps
+   :header-rows: 1
+
+   * - Fault
+     - Change
+     - Outcome
+   * - ``WINDOW`` after an abort
+     - the model gives ``WINDOW`` only to the first 2_6 candidate of a
+       command aborted after the place of its first try
+     - every sweep fails on the rounds past the crossing (19 records behind
+       the ring, 4 in each sweep behind normal decodes, 20 in each sweep of
+       ``abort_window_reuse``)
+   * - ``ABORTED`` before ``WINDOW``
+     - the model gives ``WINDOW`` to the later 2_6 candidates of a command
+       aborted before that place
+     - every sweep fails on the rounds before the crossing (15, 8 and 8
+       records and the side check in ``abort_window_behind``, 20 and 11
+       records and the side check in ``abort_window_reuse``)
+   * - abort shown as missed
+     - from offset 100 on, the second abort of ``abort_window_reuse`` goes to
+       a tag that no command carries, as a block that takes every abort
+       after ``WINDOW`` as missed would show
+     - both sweeps fail (20 checks each), the first at offset 725 with one
+       normal outcome returned. With the ``CNT_TRIALS`` conditions removed,
+       both pass
 
 A case on the known-failing list (``TOP_KNOWN_FAILING`` in
 ``dv/top/test.mk``, with ``params-`` before the name of a case of the
@@ -1879,15 +1941,32 @@ These are not checked at the top level:
   on the four tries of the second command taking longer than 800 cycles;
 * the cycle in which a command that reuses a window tag gets ``WINDOW``
   behind a discarded 2_6 try, and the cycle in which its candidate list is
-  built. ``abort_window_late`` therefore accepts any of the three summaries
-  in each round and only requires both sides of the crossing in each sweep.
-  A ``WINDOW`` given before the discarded try has passed therefore still
-  passes as long as one offset of the sweep comes before it, and so does an
-  abort that misses because it came before the list was built. In ``make test-top-abort_window_late`` on the current RTL,
-  the summaries show ``ABORTED`` candidates up to offset 86 with the try in
-  its fetch, 26 in rate recovery and 10 in the decoder, ``WINDOW`` with
-  status ``ABORTED`` for the next 4 offsets, and the abort missed from then
+  built. ``abort_window_late`` and ``abort_window_behind`` therefore accept
+  any of the three summaries in each round and only require both sides of
+  the crossing in each sweep. A ``WINDOW`` given before the discarded try has
+  passed therefore still passes as long as one offset of the sweep comes
+  before it, and so does an abort after ``WINDOW`` that shows as missed. In
+  ``make test-top-abort_window_late`` on the current RTL, the summaries show
+  ``ABORTED`` candidates up to offset 86 with the try in its fetch, 26 in
+  rate recovery and 10 in the decoder, ``WINDOW`` with status ``ABORTED``
+  for the next 4 offsets, and the abort missed from then on. In
+  ``make test-top-abort_window_behind`` they show ``ABORTED`` candidates up
+  to offset 17 behind the ring and 10 in both sweeps behind normal decodes,
+  ``WINDOW`` for the next 19 and 4 offsets, and the abort missed from then
   on;
+* in ``abort_window_reuse``, the place of ``WINDOW`` itself. The case narrows
+  the summaries by ``CNT_TRIALS`` only, so it finds an abort that shows as
+  missed while one of the two normal outcomes has returned, and ``ABORTED``
+  2_6 candidates after both. While none has returned it still accepts each
+  of the three summaries, and on the current RTL the crossing lies there
+  (``ABORTED`` candidates up to offset 86 with the try in its fetch and 15 in
+  the decoder, and the abort missed at offsets 5 and 6 in the fetch, which can
+  only come before the list was built). Of the 214 rounds of
+  ``make test-top-abort_window_reuse``, 126 fall there, 46 between the two
+  outcomes, 42 after both and 1 across the first. The case also takes
+  ``CNT_TRIALS`` to count an outcome no earlier than 2 cycles before and no
+  later than 4 cycles after it reaches the disposition table, which the
+  specification does not state;
 * ``RING_RD_PTR`` written more than the ring size behind ``RING_WR_PTR``;
 * ``OCC_QUEUE_DEPTH`` other than 8, except in the eleven cases of the
   parameter build, which run at 4. Each depth needs a testbench build of its

@@ -484,6 +484,18 @@ class Scenario:
         self.alternatives[tag] = [(words, None, None) for words in alternatives]
         self.sides[tag] = list(labels)
 
+    def expect_observed(self, tag, condition, alternatives, labels):
+        """As expect_any, with each summary allowed only where an observation read a value:
+        condition is the (key, value) of the model's summary, alternatives are (summary words,
+        key, value), and one summary can be listed under several conditions."""
+        if tag in self.alternatives:
+            raise ValueError(f"tag {tag:#x} already has alternative records")
+        if len(labels) != 1 + len(alternatives):
+            raise ValueError(f"{len(labels)} names for {len(alternatives)} alternatives")
+        self.conditions[tag] = condition
+        self.alternatives[tag] = list(alternatives)
+        self.sides[tag] = list(labels)
+
     def abort(self, tag, completed, window=None):
         """CTRL.ABORT of tag after completed decodes of it have returned (None: no effect).
         Set window when the abort comes after the place of the first wake-up try of the

@@ -2,7 +2,8 @@
 
 TOP_BUILD := $(BUILD)/top
 TOP_CASES := registers commit_order e2e_list1 traffic list_sizes wake_modes abort abort_shared \
-  abort_twice abort_twice_made abort_flushed abort_meet abort_window abort_window_discard abort_window_late flush flush_pop limits largest_occasion two_paths throughput \
+  abort_twice abort_twice_made abort_flushed abort_meet abort_window abort_window_discard abort_window_late \
+  abort_window_behind abort_window_reuse flush flush_pop limits largest_occasion two_paths throughput \
   wake_steady wake_steady_noisy wake_history wake_stall cover_dispositions cover_queue cover_payloads \
   shortened_noisy \
   clock_gating clock_scan ctrl_bits wake_commit wake_order wake_window epoch_wrap command_checks \

@@ -1,15 +1,21 @@
 # Abort of a window tag reuser swept across the discarded 2_6 try ahead of it
 
-from abort_window_discard import LEARNED, PS_RNTI, SECOND, Rounds, config
-from plw_vectors import CNT_DECISIONS, CNT_TRIALS, Scenario
+from abort_window import progress, stall
+from abort_window_discard import C_RNTI, LEARNED, PS_RNTI, SECOND, Rounds, config
+from plw_vectors import CNT_DECISIONS, CNT_TRIALS, RING_SIZE, Scenario
 
 # Model points of the second abort: before WINDOW, after WINDOW, and after the summary
 POINTS = [(0, False), (0, True), (None, None)]
 SIDES = ["aborted", "window", "missed"]
 
+# Command errors that fill a one-slot ring and the two places behind it, with tags that the
+# rounds reach only after 250 pushes
+RING_TAGS = (0x3D, 0x3E, 0x3F)
+
 
 class Sweep:
-    def __init__(self, key, name, position, delay, busy, offsets, reuse_last):
+    def __init__(self, key, name, position, delay, busy, offsets, reuse_last, normal=0,
+                 ring=False):
         self.key = key
         self.name = name
         self.position = position
@@ -17,6 +23,8 @@ class Sweep:
         self.busy = busy
         self.offsets = offsets
         self.reuse_last = reuse_last
+        self.normal = normal
+        self.ring = ring
 
 
 # The first abort lands delay cycles after the first LLR read of the try at position 1 or 2, as
@@ -60,26 +68,46 @@ def summaries(outcomes, tag):
     return result
 
 
-def run(sc, rounds, sweep, offset):
-    sc.say(f"second abort {offset} cycles after the abort with the {sweep.name}")
+def first_abort(sc, rounds, sweep, reuse_mask=0b01):
+    """Push the last command of a window and a command that reuses its tag, abort the first
+    while its 2_6 try is out, after normal outcomes of it when asked, and mark the abort.
+    Returns both commands and CNT_TRIALS at the abort."""
     trials = sc.model.block.counters[CNT_TRIALS]
+    if sweep.ring:
+        stall(sc, RING_TAGS)
 
-    # Send the 2_6 DCI on the try that the abort meets, then reuse the window tag behind it
+    # Send the 2_6 DCI on the try that the abort meets, behind a normal hit when asked, then
+    # reuse the window tag behind it
     window = rounds.new_window()
     placement = LEARNED if sweep.position == 1 else SECOND
-    aborted = rounds.push("aborted", window, True, [(PS_RNTI, placement)])
-    reused = rounds.push("reused", window, sweep.reuse_last)
+    sends = [(PS_RNTI, placement)]
+    mask = 0b01
+    if sweep.normal:
+        sends.append((C_RNTI, dict(ss=1)))
+        mask = 0b11
+    aborted = rounds.push("aborted", window, True, sends, mask)
+    reused = rounds.push("reused", window, sweep.reuse_last, mask=reuse_mask)
 
-    # Abort the first command while that try is out
-    completed = sweep.position - 1
+    # Abort the first command while that try is out, counting from its first LLR read or
+    # from the outcome of the first or second of its two normal decodes
+    completed = sweep.normal + sweep.position - 1
     if completed:
         sc.poll(CNT_TRIALS, trials + completed)
     sc.poller(False)
-    sc.wait_llr(1)
+    if not sweep.normal:
+        sc.wait_llr(1)
     sc.wait(sweep.delay)
+    if sweep.ring:
+        progress(sc, RING_TAGS[-1], len(RING_TAGS))
     sc.abort(aborted.tag, completed=completed)
     sc.mark()
     sc.abort_work(sweep.busy)
+    return aborted, reused, trials + completed
+
+
+def run(sc, rounds, sweep, offset):
+    sc.say(f"second abort {offset} cycles after the abort with the {sweep.name}")
+    aborted, reused, trials = first_abort(sc, rounds, sweep)
 
     # Accept every summary of the second command that the model gives for an abort at an
     # unknown point, and name each by the side it shows
@@ -87,17 +115,35 @@ def run(sc, rounds, sweep, offset):
     expected = summaries(outcomes, reused.tag)
     sc.expect_any(reused.tag, expected[1:], [f"{sweep.key}-{side}" for side in SIDES])
 
-    # Abort the second command, with the model on the branch before WINDOW
-    sc.at(offset)
+    # Abort the second command, with the model on the branch before WINDOW. Behind a full
+    # ring the reader must run to let the held outcome go, so the abort is placed by a wait
+    # from the first one and can land a few cycles late when a ring read holds the bus.
+    if sweep.ring:
+        sc.ring(True)
+        sc.poller(True)
+        sc.wait(offset)
+    else:
+        sc.at(offset)
     sc.abort(reused.tag, completed=POINTS[0][0], window=POINTS[0][1])
     sc.poller(True)
     sc.sync()
     if sc.segments[-1].records[-1][0] != expected[0]:
         raise AssertionError(f"abort of {reused.tag:#x}: the model left the branch before WINDOW")
-    if sc.model.block.counters[CNT_TRIALS] != trials + completed:
+    if sc.model.block.counters[CNT_TRIALS] != trials:
         raise AssertionError("the model decoded a discarded try")
     sc.read(CNT_TRIALS)
     sc.read(CNT_DECISIONS)
+    if sweep.ring:
+        sc.write(RING_SIZE, 6, err=0)
+
+
+def sweep_all(sc, rounds, sweeps):
+    """Run every offset of each sweep, which must show both sides of the crossing"""
+    for sweep in sweeps:
+        for offset in sweep.offsets:
+            run(sc, rounds, sweep, offset)
+        sc.side_seen([f"{sweep.key}-aborted"])
+        sc.side_seen([f"{sweep.key}-window", f"{sweep.key}-missed"])
 
 
 def build():
@@ -108,11 +154,5 @@ def build():
 
     sc.say("learn the placement of the 2_6 DCI")
     rounds.learn()
-    for sweep in SWEEPS:
-        for offset in sweep.offsets:
-            run(sc, rounds, sweep, offset)
-
-        # Require both sides of the crossing in the sweep
-        sc.side_seen([f"{sweep.key}-aborted"])
-        sc.side_seen([f"{sweep.key}-window", f"{sweep.key}-missed"])
+    sweep_all(sc, rounds, SWEEPS)
     return sc

@@ -1,0 +1,32 @@
+# Abort of a window tag reuser behind a held or a late discarded 2_6 try
+
+from abort_window_discard import Rounds, config
+from abort_window_late import FAR, Sweep, sweep_all
+from plw_vectors import Scenario
+
+# The first abort lands while a full one-slot ring holds the outcome of the first try, or in
+# the decode of that try after the outcome of the second of two normal decodes of the
+# command, or after the first of them while the try waits in the front. The second abort
+# follows offset cycles later, behind the ring with its reader running again. With the current
+# RTL the last offset that finds no WINDOW is 17 behind the ring, 10 after both normal
+# decodes and 10 after one of them, and the summary is made 19, 4 and 4 cycles later.
+SWEEPS = [
+    Sweep("ring", "first try holding its outcome behind a full ring", 1, 1500, True,
+          list(range(3, 81)) + FAR, False, ring=True),
+    Sweep("normal", "first try in the decoder behind a normal hit", 1, 300, True,
+          list(range(3, 41)) + FAR, True, normal=2),
+    Sweep("normal_front", "first try in the front behind a normal hit", 1, 100, True,
+          list(range(3, 41)) + FAR, False, normal=1),
+]
+
+
+def build():
+    sc = Scenario("abort_window_behind", seed=223)
+    cfg = config()
+    sc.start_committed(cfg, ready_percent=100)
+    rounds = Rounds(sc, cfg)
+
+    sc.say("learn the placement of the 2_6 DCI")
+    rounds.learn()
+    sweep_all(sc, rounds, SWEEPS)
+    return sc

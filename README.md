@@ -174,7 +174,7 @@ confidence bounds, in `doc/statistics.rst` and the synthesis figures in
 
 | Item | Reason |
 |---|---|
-| Abort of a command whose `WINDOW` waits for a discarded 2_6 try placed only in part | `abort_window_late` sweeps the abort of a command that reuses the window tag, with 2_6 candidates only, cycle by cycle across the place where it gets `WINDOW` behind a discarded first or second try in the front or the decoder. That place shows at no port, so each round accepts any of the summaries that the specification allows, and each sweep is only required to show both sides. No case sweeps this abort behind a try whose outcome a full ring holds, behind normal decodes of the aborted command, or for a reusing command that has normal decodes. Because every round accepts each allowed summary, a `WINDOW` given early but at least three cycles after the first abort, or shown as a missed abort, would still pass. |
+| Abort of a command whose `WINDOW` waits for a discarded 2_6 try placed only in part | `abort_window_late` and `abort_window_behind` sweep the abort of a command that reuses the window tag, with 2_6 candidates only, cycle by cycle across the place where it gets `WINDOW`. The discarded try is the first or second one in the front or the decoder, a try whose outcome a full ring holds, or a try behind one or two normal decodes of the aborted command. That place shows at no port, so each of these rounds accepts any of the summaries that the specification allows, and each sweep is only required to show both sides. A `WINDOW` given early but at least three cycles after the first abort, or shown as a missed abort, would therefore still pass them. `abort_window_reuse` sweeps a reusing command that has two normal decodes and accepts a summary only where `CNT_TRIALS`, read just before or after the abort, shows its count of normal outcomes. It fails an abort shown as missed while one of the two outcomes has returned, and `ABORTED` 2_6 candidates after both. While none has returned, which is where its crossing lies on the current RTL, it accepts every summary, so an early `WINDOW` still passes there. It also relies on `CNT_TRIALS` counting an outcome within 2 cycles before and 4 cycles after it reaches the disposition table, which the specification does not state. No case sweeps a reusing command with normal decodes behind a ring-held try or behind normal decodes of the aborted command. |
 | Full-CRC false-detection bound at L = 8 not shown | A `make stats` run of 2.4 × 10^8 decodes at A = 12, fixed before it started, measured 4.75e-7, which is the law itself (8 × 2^-24 = 4.77e-7). Its 95% upper bound of 5.55e-7 therefore stays above the law, and more decodes will not bring it below. |
 | N = 32 and 64 never occur through the ports | With K of at least 36 and E = 108 × AL, the mother code is 128 or more. Those paths are checked only in the N-selection sweep of the rate-recovery unit, in the direct N = 64 trial of the decoder and in the decoder proofs of `make formal`. |
 | Decode length proved in parts | The schedule length and the cost of each instruction are proved for all time for all N and L. Rate recovery uses only N = 128 to 512, and the compositions that `make formal` proves at N = 32 and 64 (421 and 842 cycles) therefore apply to no legal code. For each of the 589 legal codes, `make test-list_dec-codes` shows in simulation, instruction by instruction, that the walker issues the schedule of the reference model, whose proved costs then sum to at most 1,053 cycles at L = 8 (A = 140, AL8 or AL16). Two parts are not proved. One is the equality of the walker with the model (simulated once per code and list size), and the other is the cycles in which the CRC check holds the decoder (measured at 15 or fewer at L = 8 and 28 at L = 1, with one payload and one RNTI per code). The 1,068 cycles of the worst trial are therefore a measurement. An arbitrary frozen mask at N = 512 still composes to 6,838 cycles, and the stop bound is proved only to 24 cycles from reset. |
