@@ -1,8 +1,6 @@
 # Abort of a window tag reuser behind a held or a late discarded 2_6 try
 
-from abort_window_discard import Rounds, config
-from abort_window_late import FAR, Sweep, sweep_all
-from plw_vectors import Scenario
+from abort_window_late import FAR, Sweep, build_sweeps
 
 # The first abort lands while a full one-slot ring holds the outcome of the first try, or in
 # the decode of that try after the outcome of the second of two normal decodes of the
@@ -21,12 +19,4 @@ SWEEPS = [
 
 
 def build():
-    sc = Scenario("abort_window_behind", seed=223)
-    cfg = config()
-    sc.start_committed(cfg, ready_percent=100)
-    rounds = Rounds(sc, cfg)
-
-    sc.say("learn the placement of the 2_6 DCI")
-    rounds.learn()
-    sweep_all(sc, rounds, SWEEPS)
-    return sc
+    return build_sweeps("abort_window_behind", 223, SWEEPS)

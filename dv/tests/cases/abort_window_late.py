@@ -146,13 +146,18 @@ def sweep_all(sc, rounds, sweeps):
         sc.side_seen([f"{sweep.key}-window", f"{sweep.key}-missed"])
 
 
-def build():
-    sc = Scenario("abort_window_late", seed=211)
+def build_sweeps(name, seed, sweeps):
+    """A case that learns the placement of the 2_6 DCI and runs the sweeps"""
+    sc = Scenario(name, seed=seed)
     cfg = config()
     sc.start_committed(cfg, ready_percent=100)
     rounds = Rounds(sc, cfg)
 
     sc.say("learn the placement of the 2_6 DCI")
     rounds.learn()
-    sweep_all(sc, rounds, SWEEPS)
+    sweep_all(sc, rounds, sweeps)
     return sc
+
+
+def build():
+    return build_sweeps("abort_window_late", 211, SWEEPS)
