@@ -23,6 +23,15 @@ controller its wake-up and SCell dormancy decision.
                            └ decoder clock enable
 ```
 
+This is release 1.0 of Plaster-WUS. Every unit runs at the top level, and
+every feature below is exercised by a top-level case of `make test`. The
+results table gives each target beside its figure and the make target that
+measured it. The targets that are missed stay in the known issues with their
+best figures. These are the full-CRC false-detection bound at L = 8, the unit
+layouts of the skip controller and of the decoder's f and g unit, LLR bank
+and path module, and the CI run time on two cores. No known issue is a data
+corruption, a hang or a missing feature.
+
 ## Features
 
 - APB4 configuration with shadow registers. What you write takes effect at an
