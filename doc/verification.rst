@@ -58,7 +58,13 @@ combinational ready signals and avoids races with the design.
        a chosen number are outstanding, and ``SLVERR`` or ``DECERR`` on chosen
        bursts. A failed burst writes a poison pattern into its slot. A burst
        whose address lies outside the ring that ``RING_BASE`` and
-       ``RING_SIZE`` set up fails
+       ``RING_SIZE`` set up fails. At each reset and at the end of the case,
+       the bursts accepted since the previous reset must number exactly the
+       expected records of that stretch plus the error responses placed in
+       it, because each failed burst is written once more after the clear.
+       Every placed error response must have been given. A stretch whose
+       expected outputs a reset may cut short must take no more bursts than
+       that
    * - Power controller
      - random ``ready``, always ready, or ``ready`` held low
    * - Software

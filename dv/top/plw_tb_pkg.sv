@@ -106,6 +106,15 @@ package plw_tb_pkg;
       return remaining_records() + remaining_decisions() + remaining_releases();
     endfunction
 
+    // Records of this segment that the block must write, seen or not
+    function int segment_records();
+      return remaining(exp_record_segment, 0);
+    endfunction
+
+    function bit segment_is_prefix();
+      return segment < segment_prefix.size() && segment_prefix[segment];
+    endfunction
+
     // A queue fill made fewer pushes than the model: drop the surplus before the last tail
     function void drop_group(int group, int accepted, int tail, int limit);
       int first = accepted - tail;
@@ -820,6 +829,9 @@ package plw_tb_pkg;
     int unsigned b_gather;
     int unsigned error_resp[int unsigned];
     int unsigned bursts;
+    int unsigned segment_bursts;
+    int unsigned segment_errors;
+    int unsigned placed_errors;
     int unsigned outstanding;
     int unsigned okay_count;
     longint unsigned okay_cycle[$];
@@ -857,6 +869,34 @@ package plw_tb_pkg;
       beat = 0;
       outstanding = 0;
       b_active = 0;
+    endfunction
+
+    // Place an error response on the burst offset places after the last one accepted
+    function void place_error(int unsigned offset, int unsigned resp);
+      error_resp[bursts+offset] = resp;
+      placed_errors++;
+    endfunction
+
+    // Compare the bursts of a segment with its records and the rewrites of its failed bursts.
+    // Each failed burst is written once more after the clear, so a segment that ran to its end
+    // takes exactly one burst per record and per placed error, and a segment cut short by a
+    // reset takes no more.
+    function void close_segment(int records, bit prefix);
+      int unsigned expected = records + placed_errors;
+      $display("[%0d] AXI bursts of the segment: %0d, %0d records and %0d error responses placed",
+               cycle, segment_bursts, records, placed_errors);
+      if (prefix) begin
+        check(segment_bursts <= expected, $sformatf(
+              "%0d AXI bursts before the reset, at most %0d expected", segment_bursts, expected));
+      end else begin
+        check(segment_errors == placed_errors, $sformatf(
+              "%0d error responses given, %0d placed", segment_errors, placed_errors));
+        check(segment_bursts == expected, $sformatf(
+              "%0d AXI bursts, %0d expected", segment_bursts, expected));
+      end
+      segment_bursts = 0;
+      segment_errors = 0;
+      placed_errors  = 0;
     endfunction
 
     function logic [63:0] read_word(longint unsigned address);
@@ -922,7 +962,9 @@ package plw_tb_pkg;
                            vif.axi_req.aw.addr, 1 << apb.ring_size[3:0], apb.ring_base));
           aw_addr.push_back(vif.axi_req.aw.addr);
           aw_number.push_back(bursts);
+          if (error_resp.exists(bursts)) segment_errors++;
           bursts++;
+          segment_bursts++;
           outstanding++;
           assure(outstanding <= max_outstanding, $sformatf(
                  "%0d bursts outstanding, limit %0d", outstanding, max_outstanding));

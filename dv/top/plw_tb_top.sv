@@ -323,6 +323,7 @@ module plw_tb_top
           operands($sscanf(line, "reset %d", arg[0]), 1, line_number);
           sw.polling = 0;
           apply_reset(arg[0]);
+          axi.close_segment(board.segment_records(), board.segment_is_prefix());
           board.next_segment();
         end
         "resetsetup": begin
@@ -334,6 +335,7 @@ module plw_tb_top
             apply_reset_setup(arg[0], arg[1]);
           join_none
           @(reset_asserted);
+          axi.close_segment(board.segment_records(), board.segment_is_prefix());
           board.next_segment();
         end
         "firstaccess": begin
@@ -369,7 +371,7 @@ module plw_tb_top
         end
         "axierr": begin
           operands($sscanf(line, "axierr %d %d", arg[0], arg[1]), 2, line_number);
-          axi.error_resp[axi.bursts+arg[0]] = arg[1];
+          axi.place_error(arg[0], arg[1]);
         end
         "pwr": begin
           operands($sscanf(line, "pwr %d %d", arg[0], arg[1]), 2, line_number);
@@ -569,6 +571,7 @@ module plw_tb_top
     while (board.pending() != 0) @(posedge clk);
     repeat (2000) @(posedge clk);
     check(board.pending() == 0, "expected outputs left unseen");
+    axi.close_segment(board.segment_records(), board.segment_is_prefix());
     finish_test();
   end
 
