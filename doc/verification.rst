@@ -335,7 +335,8 @@ watchdog expiry or assertion.
      - R11, R12
    * - ``wake_steady``
      - mean decodes per wake-up occasion over 24 windows with the 2_6 DCI
-       always at the same placement, against the target of 1.3
+       always at the same placement, against the target of 1.3, and
+       ``CNT_TRIALS`` at the end against the model's count of decodes
      - R6
    * - ``wake_steady_noisy``
      - the steady pattern over AWGN for 16 windows, two of them at an SNR low
@@ -629,7 +630,9 @@ later than the acceptance of the last record. The figure is therefore an upper
 bound. The mean decodes per wake-up occasion is measured by
 ``make test-top-wake_steady`` from the decoded counts of the summary records
 that the software reads. Both tests print the figure and fail when it misses
-the target.
+the target. ``wake_steady`` also reads ``CNT_TRIALS`` at its end, which must
+equal the model's count (27 decodes), so that the decode counts of the
+summaries are tied to the counter.
 
 .. list-table::
    :header-rows: 1

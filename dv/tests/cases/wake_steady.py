@@ -1,6 +1,6 @@
 # Wake-up decodes per occasion under a steady pattern
 
-from plw_vectors import Command, Scenario
+from plw_vectors import CNT_TRIALS, Command, Scenario
 from wake_modes import PS_RNTI, config
 
 WINDOWS = 24
@@ -22,4 +22,8 @@ def build():
         sc.push(cmd, sc.image(cfg, cmd, sends))
     sc.sync()
     sc.wake_mean(TARGET)
+
+    # Compare the decode counter with the model, beside the counts of the summaries
+    sc.say(f"CNT_TRIALS after {WINDOWS} windows: {sc.model.block.counters[CNT_TRIALS]} decodes")
+    sc.read(CNT_TRIALS)
     return sc
