@@ -744,8 +744,10 @@ hit.
 The target fails when the line or the branch total of ``rtl/`` is below 90 %,
 when a test left no data, only data older than the sources or an empty file
 (a run that stopped on an assertion), when a line of the database cannot be
-parsed, when an exclusion matches no point, or when a cover point bin is not
-hit and not listed as a known gap. If you build with ``make test COVER=0``,
+parsed, when an exclusion matches no point, when a file of ``rtl/plw.f``
+has no line or branch point at all, or when a cover point bin is not hit and
+not listed as a known gap. A file without points would otherwise drop out of
+the totals unnoticed. If you build with ``make test COVER=0``,
 the build has no instrumentation and ``make coverage`` then fails.
 
 Exclusions are listed in ``dv/cover/exclusions.txt``, one range of lines each
@@ -758,6 +760,12 @@ with its reason. They are of three kinds:
   return, which Verilator 5.052 leaves at zero even when they run;
 * the ``default`` items of case statements over a state or a kind that only
   takes its named values.
+
+The same file lists, with the kind ``none``, the seven files of
+``rtl/plw.f`` that hold no statement Verilator can count: the five packages,
+``plw_ram_1r1w_macro`` and ``plw_top``. Verilator 5.052 places no point in a
+package function. The target fails when one of them gains a point, so that
+it is then counted.
 
 .. list-table::
    :header-rows: 1

@@ -71,17 +71,24 @@ def listed_lines(path):
 
 
 def read_exclusions(path):
-    """Lines of 'file first[-last] kind reason'."""
+    """Lines of 'file first[-last] kind reason', and of 'file - none reason' for a file that has
+    no coverage point at all."""
     exclusions = []
+    no_points = {}
     for number, text in listed_lines(path):
         parts = text.split(None, 3)
-        if len(parts) < 4 or parts[2] not in KINDS + ("all",):
+        if len(parts) < 4 or parts[2] not in KINDS + ("all", "none"):
             fail(f"{path}:{number}: expected 'file lines kind reason'")
+        if parts[2] == "none":
+            if parts[1] != "-":
+                fail(f"{path}:{number}: a file without points takes '-' for its lines")
+            no_points[parts[0]] = f"{path}:{number}"
+            continue
         first, _, last = parts[1].partition("-")
         exclusions.append({"file": parts[0], "first": int(first), "last": int(last or first),
                            "kind": parts[2], "reason": parts[3], "where": f"{path}:{number}",
                            "used": 0})
-    return exclusions
+    return exclusions, no_points
 
 
 def read_known_gaps(path):
@@ -98,7 +105,7 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def code_coverage(points, exclusions, minimum, out):
+def code_coverage(points, exclusions, no_points, sources, minimum, out):
     """Per-file and total line and branch coverage of rtl/, a point hit in any instance."""
     merged = {}
     for fields, count in points:
@@ -110,6 +117,19 @@ def code_coverage(points, exclusions, minimum, out):
         merged[key] = merged.get(key, 0) + count
     if not merged:
         fail("no line or branch points of rtl/ in the data")
+
+    # Fail on a file of the list that left no point, unless it is listed as having none
+    with_points = {key[0] for key in merged}
+    missing = [name for name in sources if name not in with_points and name not in no_points]
+    if missing:
+        fail(f"no coverage points at all in {', '.join(missing)}")
+    stale = [where for name, where in no_points.items() if name in with_points]
+    unknown = [where for name, where in no_points.items() if name not in sources]
+    if stale or unknown:
+        fail(f"files listed without points that have points or are not in the file list: "
+             f"{', '.join(stale + unknown)}")
+    print(f"{len(sources) - len(no_points)} of {len(sources)} listed RTL files have coverage "
+          f"points, and the other {len(no_points)} are listed as having none")
 
     table = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "excluded": 0})
     uncovered = []
@@ -232,7 +252,8 @@ def main():
     # Report from the merged database
     print("== coverage: RTL lines and branches")
     points = read_points(merged)
-    code_ok = code_coverage(points, read_exclusions(args.exclusions), args.minimum, args.out)
+    exclusions, no_points = read_exclusions(args.exclusions)
+    code_ok = code_coverage(points, exclusions, no_points, args.sources, args.minimum, args.out)
     print("== coverage: cover points")
     bins_ok = cover_points(points, read_known_gaps(args.known_gaps))
     if not (code_ok and bins_ok):
