@@ -624,10 +624,10 @@ and one at −4.6 dB). Each of them tries the budget of two candidates and ends
 with the default decision, and the window after each miss finds the DCI again
 with its first decode. The testbench compares all records with the model,
 including the summary of each occasion with its decode count and
-dispositions, and it also compares all decisions and all LLR releases. It
-passes (200 checks). The case does not check the mean decodes per occasion
-against 1.3, because its deliberate misses raise the mean to 23 decodes in 16
-occasions. The noiseless ``make test-top-wake_steady`` measures that mean in
+dispositions, and it also compares all decisions and all LLR releases.
+``make test-top-wake_steady_noisy`` passes with 209 checks. The case does
+not check the mean decodes per occasion against 1.3, because its deliberate
+misses raise the mean to 23 decodes in 16 occasions. The noiseless ``make test-top-wake_steady`` measures that mean in
 the RTL.
 
 Results
