@@ -198,3 +198,8 @@ figures in *Plaster-WUS synthesis*.
 | Decoder clock tree not measured | The decoder clock gate sits in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks is not measured. |
 | Two mutant proofs rest on stated limits | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction). Without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants). |
 | A probe fault seen only by an RTL assertion | Of the third fault probe (*Plaster-WUS mutants*, Fault probes), a shift index reduction that leaves a multiple of the bundle count at the count changes no bundle position, because the interleaver sum still wraps it once. The top-level cases find it only through the assertion `plw_fetch_map_shift_reduced`, so a run without the RTL assertions would not. It is a deliberate test bug in a copy. |
+| Records before a reset in `traffic` and `reset_access` not compared | Both cases reset the block during a decode, and the records expected before that reset are allowed to be cut short. Because the design writes none of them before the reset, none is compared, and the AXI bursts before it are only checked not to exceed those records. |
+| Only the newest release tag of a poll compared | `LLR_RELEASE` shows the count of releases and the tag of the newest one. When several releases come between two polls, the tags before the newest are not compared. |
+| Random aborts need not take effect | Each abort of `randomized` accepts every summary that the model allows for some abort point, including an abort that comes too late to act. A seed therefore passes even when none of its aborts took effect. Only the directed abort cases place the abort and require its effect. |
+| Extra outputs at the end of a case can go unseen | A case ends 2,000 cycles after its last expected output, and a record, release, decision or AXI burst that comes later is not read or counted. Because the power controller sees a decision only when it accepts it, an extra decision can also go unseen at the end of a case that holds `ready` low. No case ends that way. |
+| Package functions not measured by coverage | Verilator 5.052 places no line or branch point in a package function. The functions of `plw_rate_recover_pkg` and `plw_ram_pkg` are therefore not in the totals of `make coverage`. |
