@@ -58,7 +58,13 @@ combinational ready signals and avoids races with the design.
        a chosen number are outstanding, and ``SLVERR`` or ``DECERR`` on chosen
        bursts. A failed burst writes a poison pattern into its slot. A burst
        whose address lies outside the ring that ``RING_BASE`` and
-       ``RING_SIZE`` set up fails
+       ``RING_SIZE`` set up fails. At each reset and at the end of the case,
+       the bursts accepted since the previous reset must number exactly the
+       expected records of that stretch plus the error responses placed in
+       it, because each failed burst is written once more after the clear.
+       Every placed error response must have been given. A stretch whose
+       expected outputs a reset may cut short must take no more bursts than
+       that
    * - Power controller
      - random ``ready``, always ready, or ``ready`` held low
    * - Software
@@ -358,7 +364,8 @@ watchdog expiry or assertion.
      - R11, R12
    * - ``wake_steady``
      - mean decodes per wake-up occasion over 24 windows with the 2_6 DCI
-       always at the same placement, against the target of 1.3
+       always at the same placement, against the target of 1.3, and
+       ``CNT_TRIALS`` at the end against the model's count of decodes
      - R6
    * - ``wake_steady_noisy``
      - the steady pattern over AWGN for 16 windows, two of them at an SNR low
@@ -685,7 +692,9 @@ later than the acceptance of the last record. The figure is therefore an upper
 bound. The mean decodes per wake-up occasion is measured by
 ``make test-top-wake_steady`` from the decoded counts of the summary records
 that the software reads. Both tests print the figure and fail when it misses
-the target.
+the target. ``wake_steady`` also reads ``CNT_TRIALS`` at its end, which must
+equal the model's count (27 decodes), so that the decode counts of the
+summaries are tied to the counter.
 
 .. list-table::
    :header-rows: 1
@@ -797,8 +806,10 @@ hit.
 The target fails when the line or the branch total of ``rtl/`` is below 90 %,
 when a test left no data, only data older than the sources or an empty file
 (a run that stopped on an assertion), when a line of the database cannot be
-parsed, when an exclusion matches no point, or when a cover point bin is not
-hit and not listed as a known gap. If you build with ``make test COVER=0``,
+parsed, when an exclusion matches no point, when a file of ``rtl/plw.f``
+has no line or branch point at all, or when a cover point bin is not hit and
+not listed as a known gap. A file without points would otherwise drop out of
+the totals unnoticed. If you build with ``make test COVER=0``,
 the build has no instrumentation and ``make coverage`` then fails.
 
 Exclusions are listed in ``dv/cover/exclusions.txt``, one range of lines each
@@ -811,6 +822,12 @@ with its reason. They are of three kinds:
   return, which Verilator 5.052 leaves at zero even when they run;
 * the ``default`` items of case statements over a state or a kind that only
   takes its named values.
+
+The same file lists, with the kind ``none``, the seven files of
+``rtl/plw.f`` that hold no statement Verilator can count: the five packages,
+``plw_ram_1r1w_macro`` and ``plw_top``. Verilator 5.052 places no point in a
+package function. The target fails when one of them gains a point, so that
+it is then counted.
 
 .. list-table::
    :header-rows: 1
