@@ -1954,6 +1954,14 @@ beside three layouts and a gate-level build, took 63.3 minutes for nearly the
 same tests, with the mutants as the longest stage. On this machine the load
 beside the run therefore decides whether the aims are met.
 
+The last run, of revision ``3b94ed3``, added six top-level cases
+(``shortened_noisy``, ``common_scrambling``, ``ring_offset``, ``crnti_zero``,
+``abort_window_behind`` and ``abort_window_reuse``) and the stricter checks
+of the testbench audit. It passed 7,699,390 checks in 31.2 minutes on
+two cores beside a gate-level build on three other cores (702 s, 1 s, 420 s
+and 723 s, 60 minutes of processor time), so the ten-minute aim was missed by
+1.7 minutes and the half hour by 1.2 minutes.
+
 Limitations
 -----------
 
