@@ -342,7 +342,9 @@ Whole design at two list paths
 The netlist of the gate-level test comes from ``make synth-top
 GL_LIST_MAX=2``. It was run on revision ``ccc408f``, whose RTL is the current
 RTL, on the shared build machine beside two layouts, a second synthesis and
-the tests.
+the tests. A second run, on revision ``7986405`` beside a layout, gave the
+same cells, area and slacks with the flow's synthesis in 11 minutes (631 s),
+and its netlist is the one that the current gate-level test ran on.
 
 .. list-table::
    :header-rows: 1

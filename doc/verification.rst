@@ -1713,11 +1713,14 @@ that drives it carry the same name. ``make gl-reset`` also passes on the
 fourth and fifth netlists.
 
 ``make gl-top GL_LIST_MAX=2`` passes ``e2e_list1`` on the two-path netlist of
-revision ``ccc408f`` (the current RTL), with the testbench of revision
-``d7a106a``, bit for bit against the model's vectors: 26 records and 10
-releases, 192 checks passed and 0 failed. The case ends at cycle 70,316, the
-cycle at which it ends in the RTL run. The figures are from the shared
-machine, with two layouts and a synthesis running beside it.
+revision ``7986405`` (the current RTL), with the testbench of revision
+``3b94ed3`` (the current testbench), bit for bit against the model's
+vectors: 26 records, 10 releases and 26 AXI bursts, 196 checks passed and 0
+failed. The case ends at cycle 70,316, the cycle at which it ends in the RTL
+run. The build took 40 minutes (2,424 s) at 6.2 GB peak on the shared
+machine, beside a two-core CI run, and the run 18 s. An earlier build, of the
+netlist of revision ``ccc408f`` with the testbench of revision ``d7a106a``,
+passed 192 checks, and its steps are in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -1733,8 +1736,9 @@ machine, with two layouts and a synthesis running beside it.
    * - run of ``e2e_list1``
      - 12 s, about 5,800 cycles per second
 
-The same model also passes ``wake_modes`` (356 checks, 10 s) and
-``registers`` (1,461 checks, 1 s) with ``GL_CASE``. A case must configure no
+The current build also passes ``wake_modes`` (362 checks, 12 s) and
+``registers`` (1,491 checks, 1 s) with ``GL_CASE``, and ``make gl-reset
+GL_LIST_MAX=2`` passes on the same netlist (56,991 checks, run 48 s). A case must configure no
 list size above ``GL_LIST_MAX``. ``traffic`` and ``abort`` configure list sizes
 4 and 8, so at two paths their commits are refused, their waits for the first
 LLR read never end and they stop at their watchdogs. They stop the same way on
