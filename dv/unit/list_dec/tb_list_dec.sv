@@ -200,6 +200,15 @@ module tb_list_dec #(
     end
   endfunction
 
+  // End the run when a wait passes the trial watchdog, so that a stuck handshake fails it
+  function automatic void watchdog(int elapsed, string what);
+    if (elapsed > TRIAL_WATCHDOG) begin
+      check(1'b0, $sformatf("%s within %0d cycles", what, TRIAL_WATCHDOG));
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
+  endfunction
+
   task automatic read_vectors(string path);
     int     fd;
     int     code;
@@ -651,11 +660,7 @@ module tb_list_dec #(
       while (!(busy === 1'b1)) begin
         @(posedge clk);
         elapsed++;
-        if (elapsed > TRIAL_WATCHDOG) begin
-          $display("FAIL %s: not started within %0d cycles", trial.label, TRIAL_WATCHDOG);
-          $display("%0d passed, %0d failed", passed, failed + 1);
-          $finish;
-        end
+        watchdog(elapsed, $sformatf("%s: not started", trial.label));
       end
       start_cycle = cycle;
       abort_cycle = -1;
@@ -673,11 +678,7 @@ module tb_list_dec #(
             abort_cycle = cycle;
           end
         end
-        if (elapsed > TRIAL_WATCHDOG) begin
-          $display("FAIL %s: no outcome within %0d cycles", trial.label, TRIAL_WATCHDOG);
-          $display("%0d passed, %0d failed", passed, failed + 1);
-          $finish;
-        end
+        watchdog(elapsed, $sformatf("%s: no outcome", trial.label));
       end
       if (trial.abort_delay < 0) begin
         reset_during(i);
@@ -743,11 +744,7 @@ module tb_list_dec #(
       while (!(outcome_valid === 1'b1 && outcome_ready === 1'b1)) begin
         @(posedge clk);
         elapsed++;
-        if (elapsed > TRIAL_WATCHDOG) begin
-          $display("FAIL %s: outcome not taken within %0d cycles", trial.label, TRIAL_WATCHDOG);
-          $display("%0d passed, %0d failed", passed, failed + 1);
-          $finish;
-        end
+        watchdog(elapsed, $sformatf("%s: outcome not taken", trial.label));
       end
       if (trial.retire != 0) begin
         aborted <= '0;
