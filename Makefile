@@ -35,6 +35,8 @@ VSIM_QUICK_BUILD := -MAKEFLAGS OPT_FAST=-O0
 
 UNIT_TESTS :=
 ELAB_LATCHES := t:$$dlatch t:$$adlatch %u t:$$dlatchsr %u t:$$sr %u
+# Decoder cores of the default build, each behind a clock gate with one latch
+ELAB_DEC_CORES := 2
 
 .PHONY: all lint test elab venv clean test-units mutants
 all: lint test elab
@@ -71,7 +73,7 @@ elab:
 	@echo "== yosys elaboration checks"
 	mkdir -p $(BUILD)/elab
 	yosys -q -d -l $(BUILD)/elab/yosys.log -p '$(ELAB_READ); hierarchy -check -top plw_top; $(ELAB_PROC); opt_clean; $(ELAB_LATCH_LIST); $(ELAB_LATCH_COUNT); write_json $(BUILD)/elab/netlist.json; check -assert -noinit'
-	syn/check_latches.sh $(BUILD)/elab/latches.txt $(BUILD)/elab/latch_count.txt
+	syn/check_latches.sh $(BUILD)/elab/latches.txt $(BUILD)/elab/latch_count.txt $(ELAB_DEC_CORES)
 	python3 syn/check_reset.py $(BUILD)/elab/netlist.json
 
 -include dv/unit/*/test.mk

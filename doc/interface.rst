@@ -41,8 +41,8 @@ interface are type parameters, with their defaults in ``plw_pkg``.
    * - ``test_enable_i``
      - in
      - logic
-     - forces the decoder clock gate open (scan), and you tie it low in
-       operation
+     - forces the clock gates of the decoder cores open (scan), and you tie
+       it low in operation
    * - ``apb_req_i``, ``apb_rsp_o``
      - in, out
      - ``plw_apb_req_t``, ``plw_apb_rsp_t``
@@ -98,9 +98,14 @@ interface are type parameters, with their defaults in ``plw_pkg``.
        any other stops the elaboration of ``plw_top``.
    * - ``LIST_MAX``
      - 8
-     - largest list size, 2, 4 or 8. The decoder, the path-metric sorter and
-       the CRC check hold this many paths, and a commit of a larger
-       ``GLOBAL.LIST_SIZE`` is refused with code 1.
+     - largest list size, 2, 4 or 8. The list decoder, the path-metric sorter
+       and the CRC check of each decoder core hold this many paths, and a
+       commit of a larger ``GLOBAL.LIST_SIZE`` is refused with code 1.
+   * - ``DEC_CORES``
+     - 2
+     - decoder cores, 1 or 2. A commit of a larger ``GLOBAL.CORES`` is
+       refused with code 22. Any other value stops the elaboration of
+       ``plw_top``.
 
 Reset
 -----
@@ -195,13 +200,20 @@ that fails is reported, with the index of the failing entry in
 ``CFG_ERROR.INDEX``. That index is:
 
 * the CORESET for codes 2 to 7
-* the search space set for codes 8, 9 and 11
-* the size class for codes 10, 13 and 14
+* the search space set for codes 8, 9, 11, 18, 19 and 20
+* the size class for codes 10, 13, 14 and 21
 * the second flagged RNTI entry for code 12
-* 0 for codes 1 and 15
+* the scheduled-cell entry for code 16, and the later of the two entries for
+  code 17
+* 0 for codes 1, 15 and 22
 
 Only enabled CORESETs and search space sets, and the size classes that an
-enabled set monitors, are checked.
+enabled set monitors, are checked. A set monitors the classes in
+``SS_CLASSES.CLASS_MASK`` and, for each of its configured cross-carrier
+entries, the classes in that entry's ``CLASS_MASK``. Codes 9, 11 and 13 apply
+to the cross-carrier entries and their classes as they apply to the set
+itself, but code 10 applies only to the classes of ``SS_CLASSES``. The
+classes that only cross-carrier entries name are checked by code 20.
 
 .. list-table:: Configuration checks
    :header-rows: 1
@@ -257,6 +269,30 @@ enabled set monitors, are checked.
      - a class monitored by an enabled wake-up set has ``DORMANCY_BITS``
        above 5, or ``WAKE_POSITION`` + 1 + ``DORMANCY_BITS`` above
        ``PAYLOAD_SIZE``
+   * - 16
+     - ``CELL_NCI_ZERO``
+     - a configured scheduled-cell entry (1 to 3) has ``N_CI`` of 0
+   * - 17
+     - ``CELL_NCI_DUP``
+     - two configured scheduled-cell entries have the same ``N_CI``
+   * - 18
+     - ``SET_CELL_COMMON``
+     - an enabled common set has a configured cross-carrier entry
+   * - 19
+     - ``SET_CELL_UNCONFIGURED``
+     - an enabled set has a configured cross-carrier entry c whose
+       scheduled-cell entry c is not configured
+   * - 20
+     - ``CELL_CLASS``
+     - a configured cross-carrier entry of an enabled set names a class whose
+       ``PAYLOAD_SIZE`` is outside 12 to 140 (0 means no payload size)
+   * - 21
+     - ``CIF_POSITION``
+     - a monitored class has ``CIF_VALID`` set and ``CIF_POSITION`` + 3 above
+       ``PAYLOAD_SIZE``
+   * - 22
+     - ``CORES``
+     - ``GLOBAL.CORES`` is 0 or above ``DEC_CORES``
 
 The commit also records whether it changes the wake-up part of the
 configuration, which consists of the following:
@@ -297,6 +333,10 @@ their values after a push.
    * - ``SEARCH_SPACE_MASK``
      - 10
      - search space sets monitored in this occasion
+   * - ``CELL_MASK``
+     - 4
+     - scheduled-cell entries monitored in this occasion, bit 0 for the
+       scheduling cell
    * - ``LLR_BASE``
      - 10
      - beat address of the first symbol row of the occasion in the LLR buffer
@@ -331,6 +371,10 @@ disabled):
    * - 5
      - ``EMPTY_MASK``
      - ``SEARCH_SPACE_MASK`` is zero
+   * - 8
+     - ``CELL_MASK``
+     - ``CELL_MASK`` is zero, or names an entry 1 to 3 that is not
+       configured in the cell table
    * - 2
      - ``SET_NOT_ON_CORESET``
      - a masked set is disabled or belongs to another CORESET
@@ -339,7 +383,8 @@ disabled):
      - ``LLR_BASE`` + ``DURATION`` × row stride is above 1,024
    * - 6
      - ``RAW_LIMIT``
-     - the masked sets add up to more than 96 candidates
+     - the entries that the command searches add up to more than 96
+       candidates
    * - 7
      - ``CANDIDATE_LIMIT``
      - more than 64 candidates remain to decode after duplicate merging
@@ -354,18 +399,33 @@ cycle as the flush write is not flushed.
 Candidates
 ----------
 
+A search space set has up to four entries, one per scheduled cell. Entry 0
+is the scheduling cell itself, with n_CI = 0, the counts of ``SS_COUNTS`` and
+the classes of ``SS_CLASSES``. Entries 1 to 3 are the cross-carrier entries of
+a UE-specific set. An entry c of set s takes part when ``SS_CELL_CFG(s,
+c).CONFIGURED`` is set, with its own counts and classes and the n_CI of cell
+table entry c. A command searches the entries that both its
+``SEARCH_SPACE_MASK`` and its ``CELL_MASK`` name. An entry that is
+configured but left out of ``CELL_MASK`` produces no candidates, but it still
+counts toward M_max below.
+
 The candidates of a command are numbered in the order below, and this number
 is the raw candidate index used in all records. They are ordered by search
-space set in increasing index (masked sets only), then by aggregation level
-1, 2, 4, 8, 16, then by size class in increasing index (classes in
-``CLASS_MASK`` of the set), and then by candidate index m from 0 to M − 1,
-where M is the count of the set for that level.
+space set in increasing index (masked sets only), then by entry 0 to 3
+(entries that take part and are masked), then by aggregation level 1, 2, 4,
+8, 16, then by size class in increasing index (classes in the entry's class
+mask), and then by candidate index m from 0 to M − 1, where M is the count of
+the entry for that level.
 
-For candidate m at aggregation level L in CORESET p with N_CCE = ``NUM_GROUPS``
-× ``DURATION`` CCEs, the first CCE follows TS 38.213 section 10.1 with
-n_CI = 0:
+For candidate m of entry c at aggregation level L in CORESET p with N_CCE =
+``NUM_GROUPS`` × ``DURATION`` CCEs, the first CCE follows TS 38.213 section
+10.1:
 
-   first CCE = L × ((Y + ⌊m × N_CCE / (L × M)⌋) mod ⌊N_CCE / L⌋)
+   first CCE = L × ((Y + ⌊m × N_CCE / (L × M_max)⌋ + n_CI) mod ⌊N_CCE / L⌋)
+
+M_max is the largest count at level L over entry 0 and the configured
+cross-carrier entries of the set, whatever ``CELL_MASK`` holds. For a set
+without cross-carrier entries, M_max is its own count, as in release 1.0.
 
 Y is 0 for a common set. For a UE-specific set, Y = (A_p^(n+1) × C-RNTI) mod
 65,537, with n the slot of the command and A_p equal to 39,827, 39,829 and
@@ -377,13 +437,24 @@ then reported as zero.
 
 A feasible candidate is a ``DUPLICATE`` of the first earlier feasible,
 non-duplicate candidate of the same command with the same first CCE,
-aggregation level, size class and scrambling kind (common or UE-specific, see
-Descrambling). The earlier candidate adds the search space set of the
-duplicate to its set mask and the RNTIs of the duplicate to its RNTI set. It
-stays a wake-up candidate only if both are wake-up candidates. The remaining
-candidates are the decodes of the command. The RNTI set of a candidate holds
-the enabled RNTI entries whose bits are set in both the set's ``RNTI_MASK`` and
-the class's ``RNTI_MASK``.
+aggregation level, payload size and scrambling kind (common or UE-specific,
+see Descrambling), where either both have the same size class or neither is a
+wake-up candidate. For this rule, a candidate is a wake-up candidate when its
+own set is a wake-up set in a wake-up occasion whose configuration has
+``WAKE_CTRL.ENABLE`` set (see Wake-up mode). The earlier candidate keeps its
+size class and adds the search space set, the entry and the RNTIs of the
+duplicate to its set mask, cell mask and RNTI set. It stays a wake-up
+candidate only if both are wake-up candidates. The remaining candidates are
+the decodes of the command. The RNTI set of a candidate holds the enabled RNTI
+entries whose bits are set in both the set's ``RNTI_MASK`` and the class's
+``RNTI_MASK``.
+
+A command holds at most 96 raw candidates and 64 decodes. One serving cell
+needs at most 44 decodes in a slot (TS 38.213 Table 10.1-2), so one cell
+always fits a command. When an occasion needs more, push it as several
+commands with disjoint ``CELL_MASK`` values over the same ``LLR_BASE``.
+Duplicates are not found across commands, and the LLR region stays in use
+until the release of the last of those commands.
 
 LLR buffer
 ----------
@@ -474,8 +545,21 @@ Trial order and dispositions
 Commands are processed in queue order, and the candidates of one command are
 decoded before those of the next. Within a command, the decodes of normal
 candidates run first, in raw index order, and then the wake-up candidates in
-the order given under Wake-up mode. The decoder works on one candidate at a
-time, and records therefore come out in this order.
+the order given under Wake-up mode. Records come out in this order.
+
+The block has ``DEC_CORES`` decoder cores, and ``GLOBAL.CORES`` sets how many
+of them the decodes of an epoch use. Decodes start in issue order, each on a
+free core once its soft bits are recovered, so with two cores two decodes run
+at once and a later decode can finish before an earlier one. Outcomes still
+reach the disposition table in issue order. For any sequence of accesses that
+places no abort, flush or power-controller stall by cycle count, the records,
+dispositions, decisions, releases and counters are the same with one core and
+with two. Where such an event is placed by cycle count, its result follows
+from the points that this document uses to state it (outcomes that have
+reached the disposition table, which ``CNT_TRIALS`` counts, and commands that
+have left the queue, which ``QUEUE_STATUS.LEVEL`` shows). These points move
+with the core count, so the same cycle can give a different, equally allowed
+result.
 
 Each candidate of a command receives one disposition, and only one, which is
 written into the summary record. The dispositions are:
@@ -498,7 +582,7 @@ written into the summary record. The dispositions are:
      - decoding ended because all paths had failed a CRC bit
    * - 4
      - ``DUPLICATE``
-     - same CCEs, size class and scrambling as an earlier candidate
+     - same CCEs, payload size and scrambling as an earlier candidate
    * - 5
      - ``INFEASIBLE``
      - the aggregation level does not fit the CORESET, or K > E
@@ -648,10 +732,10 @@ zero.
      - 30:28
      - log2 of the aggregation level
    * - 0
-     - 33:32
+     - 35:32
      - size class
    * - 0
-     - 36:34
+     - 38:36
      - candidate index m
    * - 0
      - 47:40
@@ -698,6 +782,21 @@ zero.
    * - 7
      - 15:8
      - window tag (when bit 0 is set)
+   * - 7
+     - 19:16
+     - cell mask of the candidate (entries it stands for after duplicate
+       merging)
+   * - 7
+     - 20
+     - ``CIF_VALID`` of the size class
+   * - 7
+     - 23:21
+     - carrier indicator, payload bits a_p to a_(p+2) with p =
+       ``CIF_POSITION`` and a_p the most significant (when bit 20 is set)
+   * - 7
+     - 24
+     - the carrier indicator matches the n_CI of no entry of the cell mask
+       (when bit 20 is set). The record is written all the same.
 
 A field with width w and offset o is the payload bits a_o to a_(o+w−1), with
 a_o as the most significant bit, right-aligned and zero-extended. A field of
@@ -745,6 +844,9 @@ width 0 reads 0.
    * - 1
      - 9
      - last occasion of the window
+   * - 1
+     - 15:12
+     - ``CELL_MASK`` of the command
    * - 2 to 7
      - all
      - disposition of raw candidate i in word 2 + ⌊i / 16⌋, bits 4(i mod 16)
@@ -777,65 +879,76 @@ zero.
 Abort
 -----
 
-You abort a command by writing ``CTRL`` with ``ABORT`` set and
-``ABORT_TAG`` = t. The command with tag t is aborted if its candidate list has
-been built and its summary has not yet been made. Otherwise, the abort has no
-effect. All candidates of that command without a disposition become
-``ABORTED``, including decodes in flight, and no DCI record is written for
-them after the abort. A running decode of that command ends within 16 cycles.
-The summary has status ``ABORTED``, and the next command starts. Trials of
-the command that the LLR fetch has already taken are still read, and they are
-discarded in the decoder. The LLR release therefore follows once the reads of
-those trials have returned, not only the reads issued before the abort. An aborted wake-up
-command completes its window as any other command does. If two commands in
-the block carry tag t, the abort goes to the older one, and the younger one is
-decoded and reported as if no abort had been written. This holds when the
-older command failed the command checks, where the abort has no effect on it,
-and when it has already been aborted but its summary is not yet made, where a
-second abort of t has no effect. Once the summary of the older command is
-made, it no longer counts, and a later abort of t goes to the younger one.
-The summary of a command is made when it leaves the command's place in the
-block for the record path. While the ring is full, that path holds at most
-two summaries behind the ring. When two summaries wait there, the summary of
-a third command finds no room and is not yet made. A flushed command never has its candidate list
-built, and an abort therefore passes over it.
+You abort a command by writing ``CTRL`` with ``ABORT`` set and ``ABORT_TAG`` =
+t. The command with tag t is aborted if its candidate list has been built and
+its summary has not yet been made. Otherwise, the abort has no effect. All
+candidates of that command without a disposition become ``ABORTED``, including
+decodes in flight, and no DCI record is written for them after the abort. A
+running decode of that command ends within 16 cycles. The summary has status
+``ABORTED``, and the next command starts. Trials of the command that the LLR
+fetch has already taken are still read, and they are discarded in the decoder
+cores. The LLR release therefore follows once the reads of those trials have
+returned, not only the reads issued before the abort. An aborted wake-up
+command completes its window as any other command does.
+
+With two cores, trials of the command can wait in a trial context, run on
+either core and wait as finished outcomes behind an earlier decode. Each of
+them becomes ``ABORTED`` by the rule above unless its outcome reached the
+disposition table before the abort took effect, and outcomes still reach the
+table in issue order.
+
+If two commands in the block carry tag t, the abort goes to the older one, and
+the younger one is decoded and reported as if no abort had been written. This
+holds when the older command failed the command checks, where the abort has no
+effect on it, and when it has already been aborted but its summary is not yet
+made, where a second abort of t has no effect. Once the summary of the older
+command is made, it no longer counts, and a later abort of t goes to the
+younger one. The summary of a command is made when it leaves the command's
+place in the block for the record path. While the ring is full, that path
+holds at most two summaries behind the ring. When two summaries wait there,
+the summary of a third command finds no room and is not yet made. A flushed
+command never has its candidate list built, and an abort therefore passes over
+it.
 
 Decoder clock
 -------------
 
-The list decoder, the path-metric sorter and the CRC check run on a gated copy
-of ``clk_i``. The block opens the gate itself whenever the decoder has work.
-No setting of ``CLK_CTRL`` therefore changes a record, decision, release or
-counter, and ``CLK_CTRL`` only sets how long the gate stays open after the
-work is done. The decoder has work in a cycle when:
+Each decoder core (list decoder, path-metric sorter and CRC check) runs on a
+gated copy of ``clk_i`` of its own. The block opens a core's gate itself
+whenever the core has work. No setting of ``CLK_CTRL`` therefore changes a
+record, decision, release or counter, and ``CLK_CTRL`` only sets how long a
+gate stays open after the work is done. A core has work in a cycle when:
 
-* the soft bits of a candidate have been rate-recovered into one of the two
-  trial contexts of the decoder and wait there, which opens the gate before
-  the decode starts
-* a decode runs, or its outcome waits to be taken, until the context is
-  released
-* an abort takes effect (see Abort), for one cycle
+* a trial context whose soft bits have been rate-recovered is handed to the
+  core, which opens the gate before the decode starts
+* a decode runs on the core, or its outcome waits to be taken, until the
+  context is released
+* an abort takes effect (see Abort), for one cycle, on every core
 
-The gated clock gives the decoder the rising edge that ends a cycle if one of
+A core that is never handed a context, such as core 1 in an epoch with
+``GLOBAL.CORES`` = 1, has work only in the cycles of an abort.
+
+The gated clock gives a core the rising edge that ends a cycle if one of
 the following holds in that cycle, and no edge otherwise:
 
-* the decoder has work
+* the core has work
 * the cycle is one of the first ``HOLDOFF`` cycles after the last cycle in
-  which the decoder had work (with ``HOLDOFF`` = h, the gate stays open for
+  which the core had work (with ``HOLDOFF`` = h, the gate stays open for
   h idle cycles and closes in the next one, and with h = 0 it closes in the
   first idle cycle)
 * ``FORCE_CLOCK`` is set, which turns gating off
-* the internal reset is asserted (the decoder is clocked in reset)
+* the internal reset is asserted (every core is clocked in reset)
 * ``test_enable_i`` is high
 
 When you write ``CLK_CTRL``, the new setting takes effect from the cycle after
-the APB transfer that writes it. ``HOLDOFF`` is sampled in each cycle with
-work. A new value therefore applies from the next cycle with work, and an
-idle period that has already started keeps the value sampled in its last
-cycle with work. Hold-off cycles pass while ``FORCE_CLOCK`` is set. If you
-clear ``FORCE_CLOCK``, the gate therefore closes at once unless the decoder
-has work or hold-off cycles are still left. After reset, ``CLK_CTRL`` is
-zero, which means gating on with no hold-off.
+the APB transfer that writes it. Each core samples ``HOLDOFF`` in each cycle in
+which it has work. A new value therefore applies to a core from its next cycle
+with work, and an idle period that has already started keeps the value
+sampled in its last cycle with work. Hold-off cycles pass while
+``FORCE_CLOCK`` is set. If you clear ``FORCE_CLOCK``, the gate of a core
+therefore closes at once unless the core has work or hold-off cycles of its
+own are still left. After reset, ``CLK_CTRL`` is zero, which means gating on
+with no hold-off.
 
 Requests that meet
 ------------------
@@ -935,7 +1048,7 @@ All registers are 32 bits. The access types are RW (read-write), RO
    * - 0x024
      - ``CMD1``
      - RW
-     - 9:0 ``SEARCH_SPACE_MASK``, 25:16 ``LLR_BASE``
+     - 9:0 ``SEARCH_SPACE_MASK``, 25:16 ``LLR_BASE``, 31:28 ``CELL_MASK``
    * - 0x02C
      - ``CMD_PUSH``
      - WO
@@ -963,8 +1076,8 @@ All registers are 32 bits. The access types are RW (read-write), RO
    * - 0x054
      - ``CLK_CTRL``
      - RW
-     - 0 ``FORCE_CLOCK``, 15:8 ``HOLDOFF`` (idle cycles the decoder clock
-       stays on after the decoder's work, see Decoder clock)
+     - 0 ``FORCE_CLOCK``, 15:8 ``HOLDOFF`` (idle cycles the clock of a
+       decoder core stays on after the work of that core, see Decoder clock)
    * - 0x060
      - ``CNT_OCCASIONS``
      - RO
@@ -996,13 +1109,16 @@ written, and you must not write such a value.
    * - 0x100
      - ``GLOBAL``
      - 1:0 ``NUMEROLOGY`` (μ, 15 × 2^μ kHz), 7:4 ``LIST_SIZE``,
-       25:16 ``CELL_ID``
+       25:16 ``CELL_ID``, 29:28 ``CORES`` (decoder cores the epoch uses)
    * - 0x104
      - ``C_RNTI``
      - 15:0
    * - 0x108
      - ``WAKE_CTRL``
      - 0 ``ENABLE``, 7:4 ``BUDGET`` (0 = no limit), 8 ``DEFAULT_WAKE``
+   * - 0x110 + 4c
+     - ``CELL`` (scheduled-cell entry c, 1 to 3)
+     - 2:0 ``N_CI``, 31 ``CONFIGURED``
    * - 0x140 + 16p
      - ``CS_CFG`` (CORESET p, 0 to 2)
      - 5:0 ``NUM_GROUPS`` (6-PRB groups), 9:8 ``DURATION``, 12 ``INTERLEAVED``,
@@ -1015,21 +1131,33 @@ written, and you must not write such a value.
      - 15:0 ``SCRAMBLING_ID``, 31 ``SCRAMBLING_ID_VALID``
    * - 0x200 + 16s
      - ``SS_CFG`` (set s, 0 to 9)
-     - 1:0 ``CORESET``, 4 ``COMMON``, 5 ``WAKE_UP``, 11:8 ``CLASS_MASK``,
-       23:16 ``RNTI_MASK``, 31 ``ENABLE``
+     - 1:0 ``CORESET``, 4 ``COMMON``, 5 ``WAKE_UP``, 23:16 ``RNTI_MASK``,
+       31 ``ENABLE``
    * - 0x204 + 16s
      - ``SS_COUNTS``
      - 4j + 3 down to 4j: candidates at aggregation level 2^j, j = 0 to 4
-   * - 0x300 + 32c
-     - ``CLASS_CFG`` (class c, 0 to 3)
-     - 7:0 ``PAYLOAD_SIZE``, 15:8 ``RNTI_MASK``, 23:16 ``WAKE_POSITION``,
-       26:24 ``DORMANCY_BITS``
-   * - 0x304 + 32c + 4f
-     - ``CLASS_FIELD`` (field f, 0 to 3)
-     - 7:0 ``OFFSET``, 13:8 ``WIDTH``
+   * - 0x208 + 16s
+     - ``SS_CLASSES``
+     - 15:0 ``CLASS_MASK``
    * - 0x380 + 4r
      - ``RNTI`` (entry r, 0 to 7)
      - 15:0 ``VALUE``, 16 ``ENABLE``, 17 ``PS_RNTI``
+   * - 0x400 + 32c
+     - ``CLASS_CFG`` (class c, 0 to 15)
+     - 7:0 ``PAYLOAD_SIZE``, 15:8 ``RNTI_MASK``, 23:16 ``WAKE_POSITION``,
+       26:24 ``DORMANCY_BITS``
+   * - 0x404 + 32c + 4f
+     - ``CLASS_FIELD`` (field f, 0 to 3)
+     - 7:0 ``OFFSET``, 13:8 ``WIDTH``
+   * - 0x414 + 32c
+     - ``CLASS_CIF``
+     - 7:0 ``CIF_POSITION``, 31 ``CIF_VALID``
+   * - 0x600 + 32s + 8c
+     - ``SS_CELL_CFG`` (set s, cross-carrier entry c, 1 to 3)
+     - 15:0 ``CLASS_MASK``, 31 ``CONFIGURED``
+   * - 0x604 + 32s + 8c
+     - ``SS_CELL_COUNTS``
+     - as ``SS_COUNTS``, for the entry
 
 All configuration registers reset to zero. Addresses not listed are
 unmapped.

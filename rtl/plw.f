@@ -50,6 +50,8 @@ rtl/plw_list_dec_leaf.sv
 rtl/plw_list_dec_psum.sv
 rtl/plw_list_dec_paths.sv
 rtl/plw_list_dec.sv
+rtl/plw_dec_core.sv
+rtl/plw_dec_dispatch.sv
 rtl/plw_dci_extract_deint.sv
 rtl/plw_dci_extract_queue.sv
 rtl/plw_dci_extract.sv

@@ -18,8 +18,10 @@ module plw_cand_gen
   input  logic             occ_ready_i
 );
 
-  localparam int unsigned SET_RAW_WIDTH = 9;
-  localparam int unsigned RAW_TOTAL_WIDTH = 12;
+  localparam int unsigned ENTRY_RAW_WIDTH = 10;
+  localparam int unsigned SET_RAW_WIDTH = 12;
+  localparam int unsigned RAW_TOTAL_WIDTH = 16;
+  localparam int unsigned COUNT_WIDTH = 4;
   localparam int unsigned FOOTPRINT_WIDTH = 12;
   localparam int unsigned PRB_WIDTH = 10;
   localparam int unsigned LLR_BUFFER_BEATS = 2 ** LLR_ADDR_BITS;
@@ -38,7 +40,9 @@ module plw_cand_gen
     ST_RESET
   } state_e;
 
+  typedef logic [ENTRY_RAW_WIDTH-1:0] entry_raw_t;
   typedef logic [SET_RAW_WIDTH-1:0] set_raw_t;
+  typedef logic [COUNT_WIDTH-1:0] count_t;
   typedef logic [RAW_TOTAL_WIDTH-1:0] raw_total_t;
 
   state_e state_q;
@@ -56,12 +60,14 @@ module plw_cand_gen
   logic pop_command;
   logic hash_start;
   logic hash_done;
-  cce_t [NUM_LEVELS-1:0] hash_offset;
+  cce_t [NUM_CELLS-1:0][NUM_LEVELS-1:0] hash_offset;
+  n_ci_t [NUM_CELLS-1:0] n_ci;
   logic build_start;
   logic list_done;
   cand_idx_t list_distinct;
   logic enum_valid;
   plw_cand_t enum_cand;
+  payload_len_t enum_payload_size;
   logic enum_last;
   payload_len_t [NUM_SIZE_CLASSES-1:0] payload_size;
   rnti_mask_t [NUM_SIZE_CLASSES-1:0] class_rnti;
@@ -72,7 +78,10 @@ module plw_cand_gen
   logic coreset_on;
   logic [PRB_WIDTH-1:0] num_prbs;
   ss_mask_t set_bad;
-  set_raw_t [NUM_SEARCH_SPACES-1:0] set_raw;
+  logic cell_bad;
+  plw_ss_cell_cfg_t [NUM_SEARCH_SPACES-1:0][NUM_CELLS-1:0] entry_cfg;
+  entry_raw_t [NUM_SEARCH_SPACES-1:0][NUM_CELLS-1:0] entry_raw;
+  count_t [NUM_SEARCH_SPACES-1:0][NUM_LEVELS-1:0] max_count;
   logic [15:0] scrambling_id;
 
   plw_geom_t geom_q;
@@ -80,14 +89,17 @@ module plw_cand_gen
   logic coreset_on_q;
   logic slot_bad_q;
   logic mask_empty_q;
+  logic cell_bad_q;
   logic set_bad_q;
-  set_raw_t [NUM_SEARCH_SPACES-1:0] set_raw_q;
+  entry_raw_t [NUM_SEARCH_SPACES-1:0][NUM_CELLS-1:0] entry_raw_q;
+  count_t [NUM_SEARCH_SPACES-1:0][NUM_LEVELS-1:0] max_count_q;
   c_init_t c_init_common_q;
   c_init_t c_init_ue_q;
   logic [1:0] list_log2_q;
 
-  // Setup stages two and three
+  // Setup stages two to four
   logic [FOOTPRINT_WIDTH-1:0] footprint_q;
+  set_raw_t [NUM_SEARCH_SPACES-1:0] set_raw_q;
   raw_total_t [NUM_RAW_PAIRS-1:0] raw_pair_q;
   logic footprint_bad_q;
   raw_total_t raw_total_q;
@@ -153,24 +165,71 @@ module plw_cand_gen
     end
   end
 
-  // Count each set's raw candidates
+  // Check the cell mask against the cell table
+  always_comb begin
+    cell_bad = cmd_q.cell_mask == '0;
+    for (int unsigned c = 1; c < NUM_CELLS; c++) begin
+      if (cmd_q.cell_mask[c] && !cfg_i.sched_cell[c].configured) begin
+        cell_bad = 1'b1;
+      end
+    end
+  end
+
+  // Gather each set's entries, entry 0 being the set itself
   always_comb begin
     for (int unsigned s = 0; s < NUM_SEARCH_SPACES; s++) begin
-      automatic set_raw_t levels = '0;
-      automatic set_raw_t classes = '0;
-      for (int unsigned j = 0; j < NUM_LEVELS; j++) begin
-        levels += set_raw_t'(cfg_i.search_space[s].num_candidates[j]);
+      entry_cfg[s][0].configured = 1'b1;
+      entry_cfg[s][0].class_mask = cfg_i.search_space[s].class_mask;
+      entry_cfg[s][0].num_candidates = cfg_i.search_space[s].num_candidates;
+      for (int unsigned c = 1; c < NUM_CELLS; c++) begin
+        entry_cfg[s][c] = cfg_i.ss_cell[s][c];
       end
-      for (int unsigned c = 0; c < NUM_SIZE_CLASSES; c++) begin
-        classes += set_raw_t'(cfg_i.search_space[s].class_mask[c]);
-      end
-      set_raw[s] = cmd_q.search_space_mask[s] ? levels * classes : '0;
     end
+  end
+
+  // Count each masked entry's raw candidates
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SEARCH_SPACES; s++) begin
+      for (int unsigned e = 0; e < NUM_CELLS; e++) begin
+        automatic entry_raw_t levels = '0;
+        automatic entry_raw_t classes = '0;
+        for (int unsigned j = 0; j < NUM_LEVELS; j++) begin
+          levels += entry_raw_t'(entry_cfg[s][e].num_candidates[j]);
+        end
+        for (int unsigned c = 0; c < NUM_SIZE_CLASSES; c++) begin
+          classes += entry_raw_t'(entry_cfg[s][e].class_mask[c]);
+        end
+        entry_raw[s][e] = '0;
+        if (cmd_q.search_space_mask[s] && cmd_q.cell_mask[e] && entry_cfg[s][e].configured) begin
+          entry_raw[s][e] = levels * classes;
+        end
+      end
+    end
+  end
+
+  // Take M_max over every configured entry, whatever the cell mask
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SEARCH_SPACES; s++) begin
+      for (int unsigned j = 0; j < NUM_LEVELS; j++) begin
+        max_count[s][j] = '0;
+        for (int unsigned e = 0; e < NUM_CELLS; e++) begin
+          if (entry_cfg[s][e].configured && entry_cfg[s][e].num_candidates[j] > max_count[s][j])
+          begin
+            max_count[s][j] = entry_cfg[s][e].num_candidates[j];
+          end
+        end
+      end
+    end
+  end
+
+  assign n_ci[0] = '0;
+  for (genvar c = 1; c < NUM_CELLS; c++) begin : g_n_ci
+    assign n_ci[c] = cfg_i.sched_cell[c].n_ci;
   end
 
   // Stage the setup values
   // These registers follow cfg_i and cmd_q every cycle with no enable. Both hold still from the
-  // cycle after the pop, and the hash result comes well after the three setup stages settle.
+  // cycle after the pop, and the hash result comes well after the four setup stages settle.
   always_ff @(posedge clk_i) begin
     coreset_on_q <= coreset_on;
     ue_scrambling_q <= coreset.scrambling_id_valid;
@@ -184,8 +243,10 @@ module plw_cand_gen
     geom_q.num_cces <= cce_t'(coreset.num_groups) * cce_t'(coreset.duration);
     slot_bad_q <= cmd_q.slot >= slot_t'(SLOTS_PER_FRAME_MU0 << cfg_i.numerology);
     mask_empty_q <= cmd_q.search_space_mask == '0;
+    cell_bad_q <= cell_bad;
     set_bad_q <= set_bad != '0;
-    set_raw_q <= set_raw;
+    entry_raw_q <= entry_raw;
+    max_count_q <= max_count;
     c_init_common_q <= c_init_t'(scrambling_id);
     c_init_ue_q <= c_init_t'(scrambling_id);
     // Drop the C-RNTI top bit, c_init is taken mod 2^31
@@ -204,9 +265,20 @@ module plw_cand_gen
   always_ff @(posedge clk_i) begin
     footprint_q <= FOOTPRINT_WIDTH'(cmd_q.llr_base)
       + FOOTPRINT_WIDTH'(geom_q.row_stride) * FOOTPRINT_WIDTH'(geom_q.duration);
+    for (int unsigned s = 0; s < NUM_SEARCH_SPACES; s++) begin
+      automatic set_raw_t total = '0;
+      for (int unsigned e = 0; e < NUM_CELLS; e++) begin
+        total += set_raw_t'(entry_raw_q[s][e]);
+      end
+      set_raw_q[s] <= total;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < NUM_RAW_PAIRS; i++) begin
       raw_pair_q[i] <= raw_total_t'(set_raw_q[2*i]) + raw_total_t'(set_raw_q[2*i+1]);
     end
+    footprint_bad_q <= footprint_q > FOOTPRINT_WIDTH'(LLR_BUFFER_BEATS);
   end
 
   always_ff @(posedge clk_i) begin
@@ -215,7 +287,6 @@ module plw_cand_gen
       total += raw_pair_q[i];
     end
     raw_total_q <= total;
-    footprint_bad_q <= footprint_q > FOOTPRINT_WIDTH'(LLR_BUFFER_BEATS);
   end
 
   // Apply the command checks in order
@@ -227,6 +298,8 @@ module plw_cand_gen
       command_error = CMD_ERR_SLOT_RANGE;
     end else if (mask_empty_q) begin
       command_error = CMD_ERR_EMPTY_MASK;
+    end else if (cell_bad_q) begin
+      command_error = CMD_ERR_CELL_MASK;
     end else if (set_bad_q) begin
       command_error = CMD_ERR_SET_NOT_ON_CORESET;
     end else if (footprint_bad_q) begin
@@ -249,6 +322,7 @@ module plw_cand_gen
     .slot_i    (cmd_q.slot),
     .c_rnti_i  (cfg_i.c_rnti),
     .num_cces_i(coreset_on_q ? geom_q.num_cces : cce_t'(0)),
+    .n_ci_i    (n_ci),
     .done_o    (hash_done),
     .offset_o  (hash_offset)
   );
@@ -272,31 +346,36 @@ module plw_cand_gen
     .rst_ni         (rst_ni),
     .start_i        (build_start),
     .search_space_i (cfg_i.search_space),
+    .entry_i        (entry_cfg),
+    .max_count_i    (max_count_q),
     .payload_size_i (payload_size),
     .class_rnti_i   (class_rnti),
     .rnti_enable_i  (rnti_enable),
     .mask_i         (cmd_q.search_space_mask),
+    .cell_mask_i    (cmd_q.cell_mask),
     .num_cces_i     (geom_q.num_cces),
     .offset_i       (hash_offset),
     .ue_scrambling_i(ue_scrambling_q),
     .wake_enable_i  (cmd_q.wake_occasion && cfg_i.wake.enable),
     .valid_o        (enum_valid),
     .cand_o         (enum_cand),
+    .payload_size_o (enum_payload_size),
     .last_o         (enum_last)
   );
 
   plw_cand_gen_list u_list (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .clear_i    (build_start),
-    .valid_i    (enum_valid),
-    .cand_i     (enum_cand),
-    .last_i     (enum_last),
-    .done_o     (list_done),
-    .distinct_o (list_distinct),
-    .read_i     (read_issue),
-    .read_idx_i (read_idx_q),
-    .read_cand_o(read_cand)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .clear_i       (build_start),
+    .valid_i       (enum_valid),
+    .cand_i        (enum_cand),
+    .payload_size_i(enum_payload_size),
+    .last_i        (enum_last),
+    .done_o        (list_done),
+    .distinct_o    (list_distinct),
+    .read_i        (read_issue),
+    .read_idx_i    (read_idx_q),
+    .read_cand_o   (read_cand)
   );
 
   // Sequence the occasion
@@ -433,6 +512,8 @@ module plw_cand_gen
     occ_o.c_init_common = c_init_common_q;
     occ_o.c_init_ue = c_init_ue_q;
     occ_o.list_log2 = list_log2_q;
+    occ_o.cores = cfg_i.cores;
+    occ_o.n_ci = n_ci;
     occ_o.size_class = cfg_i.size_class;
     occ_o.rnti = cfg_i.rnti;
     occ_o.wake = cfg_i.wake;
@@ -487,6 +568,9 @@ module plw_cand_gen
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     occ_valid_o && status_q == OCC_OK |-> distinct_count_q <= cand_idx_t'(MAX_DECODES)
       && distinct_count_q <= raw_count_q);
+
+  plw_cand_gen_max_count_settled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) build_start |-> max_count_q == max_count);
 
   plw_cand_gen_cces_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -2,35 +2,43 @@
 
 module plw_cand_gen_enum
   import plw_pkg::*;
-(
-  input  logic                                          clk_i,
-  input  logic                                          rst_ni,
-  input  logic                                          start_i,
-  input  plw_search_space_cfg_t [NUM_SEARCH_SPACES-1:0] search_space_i,
-  input  payload_len_t          [ NUM_SIZE_CLASSES-1:0] payload_size_i,
-  input  rnti_mask_t            [ NUM_SIZE_CLASSES-1:0] class_rnti_i,
-  input  rnti_mask_t                                    rnti_enable_i,
-  input  ss_mask_t                                      mask_i,
-  input  cce_t                                          num_cces_i,
-  input  cce_t                  [       NUM_LEVELS-1:0] offset_i,
-  input  logic                                          ue_scrambling_i,
-  input  logic                                          wake_enable_i,
-  output logic                                          valid_o,
-  output plw_cand_t                                     cand_o,
-  output logic                                          last_o
+#(
+  localparam int unsigned COUNT_WIDTH = 4
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic start_i,
+  input plw_search_space_cfg_t [NUM_SEARCH_SPACES-1:0] search_space_i,
+  input plw_ss_cell_cfg_t [NUM_SEARCH_SPACES-1:0][NUM_CELLS-1:0] entry_i,
+  input logic [NUM_SEARCH_SPACES-1:0][NUM_LEVELS-1:0][COUNT_WIDTH-1:0] max_count_i,
+  input payload_len_t [NUM_SIZE_CLASSES-1:0] payload_size_i,
+  input rnti_mask_t [NUM_SIZE_CLASSES-1:0] class_rnti_i,
+  input rnti_mask_t rnti_enable_i,
+  input ss_mask_t mask_i,
+  input cell_mask_t cell_mask_i,
+  input cce_t num_cces_i,
+  input cce_t [NUM_CELLS-1:0][NUM_LEVELS-1:0] offset_i,
+  input logic ue_scrambling_i,
+  input logic wake_enable_i,
+  output logic valid_o,
+  output plw_cand_t cand_o,
+  output payload_len_t payload_size_o,
+  output logic last_o
 );
 
   localparam int unsigned CLASS_WIDTH = $bits(class_idx_t);
   localparam int unsigned SS_WIDTH = $bits(ss_idx_t);
   localparam int unsigned LEVEL_WIDTH = $bits(al_log2_t);
+  localparam int unsigned CELL_WIDTH = $bits(cell_idx_t);
   localparam int unsigned REQUIRED_WIDTH = 9;
   localparam int unsigned AVAILABLE_WIDTH = 11;
 
   typedef logic [NUM_LEVELS-1:0] level_mask_t;
-  typedef logic [NUM_SIZE_CLASSES-1:0] class_mask_t;
+  typedef logic [COUNT_WIDTH-1:0] count_t;
 
   typedef struct packed {
     plw_cand_t cand;
+    payload_len_t payload_size;
     logic last;
   } side_t;
 
@@ -42,21 +50,32 @@ module plw_cand_gen_enum
 
   enum_state_e state_q;
   ss_mask_t active_q;
-  level_mask_t [NUM_SEARCH_SPACES-1:0] level_mask_q;
-  class_mask_t [NUM_SEARCH_SPACES-1:0] class_mask_q;
+  cell_mask_t [NUM_SEARCH_SPACES-1:0] entry_active_q;
+  level_mask_t [NUM_SEARCH_SPACES-1:0][NUM_CELLS-1:0] level_mask_q;
+  cell_idx_t [NUM_SEARCH_SPACES-1:0] first_entry_q;
+  al_log2_t [NUM_SEARCH_SPACES-1:0][NUM_CELLS-1:0] first_level_q;
+  class_idx_t [NUM_SEARCH_SPACES-1:0][NUM_CELLS-1:0] first_class_q;
   ss_idx_t set_q;
+  cell_idx_t entry_q;
   al_log2_t level_q;
   class_idx_t class_q;
   logic [2:0] index_q;
   cand_idx_t raw_idx_q;
 
-  logic [3:0] count;
+  cell_mask_t [NUM_SEARCH_SPACES-1:0] start_entries;
+  level_mask_t [NUM_SEARCH_SPACES-1:0][NUM_CELLS-1:0] start_levels;
+  cell_mask_t entry_active;
+  class_mask_t entry_classes;
+  count_t count;
+  count_t max_count;
   logic last_index;
   class_mask_t classes_above;
   level_mask_t levels_above;
+  cell_mask_t entries_above;
   ss_mask_t sets_above;
   ss_idx_t first_set;
   ss_idx_t next_set;
+  cell_idx_t next_entry;
   logic emit;
   logic last;
   logic feasible;
@@ -76,6 +95,18 @@ module plw_cand_gen_enum
       if (mask[i] && !found) begin
         found = 1'b1;
         lowest_set = SS_WIDTH'(i);
+      end
+    end
+  endfunction
+
+  function automatic cell_idx_t lowest_entry(cell_mask_t mask);
+    logic found;
+    found = 1'b0;
+    lowest_entry = '0;
+    for (int unsigned i = 0; i < NUM_CELLS; i++) begin
+      if (mask[i] && !found) begin
+        found = 1'b1;
+        lowest_entry = CELL_WIDTH'(i);
       end
     end
   endfunction
@@ -104,14 +135,29 @@ module plw_cand_gen_enum
     end
   endfunction
 
-  // Capture the occasion's sets
+  // Mark the entries that take part, those both masks name that have candidates
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_SEARCH_SPACES; s++) begin
+      for (int unsigned e = 0; e < NUM_CELLS; e++) begin
+        for (int unsigned j = 0; j < NUM_LEVELS; j++) begin
+          start_levels[s][e][j] = entry_i[s][e].num_candidates[j] != '0;
+        end
+        start_entries[s][e] = mask_i[s] && cell_mask_i[e] && entry_i[s][e].configured
+          && entry_i[s][e].class_mask != '0 && start_levels[s][e] != '0;
+      end
+    end
+  end
+
+  // Capture the occasion's entries
   always_ff @(posedge clk_i) begin
     if (start_i) begin
+      level_mask_q <= start_levels;
       for (int unsigned s = 0; s < NUM_SEARCH_SPACES; s++) begin
-        for (int unsigned j = 0; j < NUM_LEVELS; j++) begin
-          level_mask_q[s][j] <= search_space_i[s].num_candidates[j] != '0;
+        for (int unsigned e = 0; e < NUM_CELLS; e++) begin
+          first_level_q[s][e] <= lowest_level(start_levels[s][e]);
+          first_class_q[s][e] <= lowest_class(entry_i[s][e].class_mask);
         end
-        class_mask_q[s] <= search_space_i[s].class_mask;
+        first_entry_q[s] <= lowest_entry(start_entries[s]);
       end
     end
   end
@@ -119,29 +165,37 @@ module plw_cand_gen_enum
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= '0;
+      entry_active_q <= '0;
     end else if (start_i) begin
+      entry_active_q <= start_entries;
       for (int unsigned s = 0; s < NUM_SEARCH_SPACES; s++) begin
-        active_q[s] <= mask_i[s] && search_space_i[s].class_mask != '0
-          && search_space_i[s].num_candidates != '0;
+        active_q[s] <= start_entries[s] != '0;
       end
     end
   end
 
   // Find the next candidate
-  assign count = search_space_i[set_q].num_candidates[level_q];
-  assign last_index = 4'(index_q) + 4'd1 >= count;
-  assign classes_above = class_mask_q[set_q] & ~class_mask_t'((2 << class_q) - 1);
-  assign levels_above = level_mask_q[set_q] & ~level_mask_t'((2 << level_q) - 1);
+  assign entry_active = entry_active_q[set_q];
+  assign entry_classes = entry_i[set_q][entry_q].class_mask;
+  assign count = entry_i[set_q][entry_q].num_candidates[level_q];
+  assign max_count = max_count_i[set_q][level_q];
+  assign last_index = COUNT_WIDTH'(index_q) + 1'b1 >= count;
+  assign classes_above = entry_classes & ~class_mask_t'((2 << class_q) - 1);
+  assign levels_above = level_mask_q[set_q][entry_q] & ~level_mask_t'((2 << level_q) - 1);
+  assign entries_above = entry_active & ~cell_mask_t'((2 << entry_q) - 1);
   assign sets_above = active_q & ~ss_mask_t'((2 << set_q) - 1);
   assign first_set = lowest_set(active_q);
   assign next_set = lowest_set(sets_above);
+  assign next_entry = lowest_entry(entries_above);
   assign emit = state_q == ENUM_RUN;
-  assign last = last_index && classes_above == '0 && levels_above == '0 && sets_above == '0;
+  assign last = last_index && classes_above == '0 && levels_above == '0 && entries_above == '0
+    && sets_above == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ENUM_IDLE;
       set_q <= '0;
+      entry_q <= '0;
       level_q <= '0;
       class_q <= '0;
       index_q <= '0;
@@ -156,8 +210,9 @@ module plw_cand_gen_enum
         ENUM_PRIME: begin
           state_q <= (active_q != '0) ? ENUM_RUN : ENUM_IDLE;
           set_q <= first_set;
-          level_q <= lowest_level(level_mask_q[first_set]);
-          class_q <= lowest_class(class_mask_q[first_set]);
+          entry_q <= first_entry_q[first_set];
+          level_q <= first_level_q[first_set][first_entry_q[first_set]];
+          class_q <= first_class_q[first_set][first_entry_q[first_set]];
           index_q <= '0;
           raw_idx_q <= '0;
         end
@@ -170,11 +225,16 @@ module plw_cand_gen_enum
               class_q <= lowest_class(classes_above);
             end else if (levels_above != '0) begin
               level_q <= lowest_level(levels_above);
-              class_q <= lowest_class(class_mask_q[set_q]);
+              class_q <= first_class_q[set_q][entry_q];
+            end else if (entries_above != '0) begin
+              entry_q <= next_entry;
+              level_q <= first_level_q[set_q][next_entry];
+              class_q <= first_class_q[set_q][next_entry];
             end else begin
               set_q   <= next_set;
-              level_q <= lowest_level(level_mask_q[next_set]);
-              class_q <= lowest_class(class_mask_q[next_set]);
+              entry_q <= first_entry_q[next_set];
+              level_q <= first_level_q[next_set][first_entry_q[next_set]];
+              class_q <= first_class_q[next_set][first_entry_q[next_set]];
             end
           end
           if (last) begin
@@ -195,10 +255,13 @@ module plw_cand_gen_enum
   always_comb begin
     side = '0;
     side.last = last;
+    side.payload_size = payload_size_i[class_q];
     side.cand.raw_idx = raw_idx_q;
     side.cand.kind = feasible ? CAND_NORMAL : CAND_INFEASIBLE;
     side.cand.ss_idx = set_q;
     side.cand.ss_mask = ss_mask_t'(1) << set_q;
+    side.cand.cell_entry = entry_q;
+    side.cand.cell_mask = cell_mask_t'(1) << entry_q;
     side.cand.al_log2 = level_q;
     side.cand.m = index_q;
     side.cand.size_class = class_q;
@@ -208,17 +271,18 @@ module plw_cand_gen_enum
   end
 
   // Place the candidate
+  // Every entry of a set hashes with the set's M_max, so the step divides by max_count.
   plw_cand_gen_cce #(
-      .side_t(side_t)
+    .side_t(side_t)
   ) u_cce (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .valid_i    (emit),
     .index_i    (index_q),
-    .count_i    (count),
+    .count_i    (max_count),
     .level_i    (level_q),
     .num_cces_i (num_cces_i),
-    .offset_i   (search_space_i[set_q].common ? cce_t'(0) : offset_i[level_q]),
+    .offset_i   (search_space_i[set_q].common ? cce_t'(0) : offset_i[entry_q][level_q]),
     .side_i     (side),
     .valid_o    (cce_valid),
     .first_cce_o(cce_first),
@@ -233,7 +297,8 @@ module plw_cand_gen_enum
   end
 
   assign valid_o = cce_valid;
-  assign last_o  = cce_side.last;
+  assign payload_size_o = cce_side.payload_size;
+  assign last_o = cce_side.last;
 
   // Assertions
   plw_enum_start_idle :
@@ -241,7 +306,7 @@ module plw_cand_gen_enum
 
   plw_enum_set_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    emit |-> set_q < SS_WIDTH'(NUM_SEARCH_SPACES) && active_q[set_q]);
+    emit |-> set_q < SS_WIDTH'(NUM_SEARCH_SPACES) && active_q[set_q] && entry_active[entry_q]);
 
   plw_enum_raw_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -249,7 +314,12 @@ module plw_cand_gen_enum
 
   plw_enum_count_nonzero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    emit |-> count != '0 && class_mask_q[set_q][class_q]);
+    emit |-> count != '0 && count <= max_count && entry_classes[class_q]);
+
+  // The commit check keeps cross-carrier entries off common sets, whose Y is 0 with n_CI 0
+  plw_enum_common_entry_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    emit && search_space_i[set_q].common |-> entry_q == '0);
 
   // Idle in reset, past the power-up edge
   plw_enum_idle_in_reset :

@@ -23,6 +23,8 @@ module plw_cand_gen_mod
   localparam int unsigned PART_WIDTH = VALUE_WIDTH + HALF_WIDTH;
   localparam int unsigned PRODUCT_WIDTH = VALUE_WIDTH + RECIP_WIDTH;
   localparam int unsigned NUM_STAGES = 5;
+  // Largest Y plus largest n_CI
+  localparam int unsigned VALUE_MAX = 65543;
 
   typedef logic [VALUE_WIDTH-1:0] value_t;
 
@@ -69,7 +71,7 @@ module plw_cand_gen_mod
   end
 
   // Look up reciprocal
-  // The quotient is exact for values up to 65,536 and spans up to 135 only.
+  // The quotient is exact for values up to 65,543 and spans up to 135 only.
   always_ff @(posedge clk_i) begin
     recip_q <= recip;
   end
@@ -110,8 +112,7 @@ module plw_cand_gen_mod
     valid_i |-> divisor_i <= cce_t'(MAX_CCES));
 
   plw_mod_value_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_i |-> value_i <= value_t'(2 ** (VALUE_WIDTH - 1)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> value_i <= value_t'(VALUE_MAX));
 
   // Idle in reset, past the power-up edge
   plw_mod_idle_in_reset :

@@ -23,7 +23,10 @@ module plw_dci_extract
   localparam int unsigned FIELD_WIDTH = 32;
   localparam int unsigned MAX_DORMANCY = 5;
   localparam int unsigned COUNT_WIDTH = $clog2(WAKE_FIFO_DEPTH + 1);
+  localparam int unsigned CIF_WIDTH = 3;
   localparam int unsigned STEP_WAKE = NUM_FIELDS;
+  localparam int unsigned STEP_CIF = NUM_FIELDS + 1;
+  localparam int unsigned STEP_MATCH = NUM_FIELDS + 2;
 
   typedef enum logic [2:0] {
     EXTRACT_IDLE,
@@ -49,6 +52,7 @@ module plw_dci_extract
     cand_idx_t cand_idx;
     ss_idx_t ss_idx;
     ss_mask_t ss_mask;
+    cell_mask_t cell_mask;
     al_log2_t al_log2;
     logic [2:0] m;
     cce_t first_cce;
@@ -60,6 +64,9 @@ module plw_dci_extract
     plw_field_cfg_t [NUM_FIELDS-1:0] fields;
     logic [7:0] wake_position;
     logic [2:0] dormancy_bits;
+    logic cif_valid;
+    logic [7:0] cif_position;
+    n_ci_t [NUM_CELLS-1:1] n_ci;
   } dci_info_t;
 
   extract_state_e state_q;
@@ -110,6 +117,9 @@ module plw_dci_extract
   logic [FIELD_WIDTH-1:0] field_q[NUM_FIELDS];
   logic wake_bit_q;
   logic [MAX_DORMANCY-1:0] dormancy_q;
+  logic [CIF_WIDTH-1:0] cif_q;
+  logic cif_mismatch_q;
+  logic cif_matched;
   logic [2:0] step_q;
 
   logic deint_start;
@@ -156,8 +166,11 @@ module plw_dci_extract
     if (32'(step_q) < NUM_FIELDS) begin
       shift_amount = dci_q.fields[step_q[1:0]].offset;
       field_width  = dci_q.fields[step_q[1:0]].width;
-    end else begin
+    end else if (32'(step_q) == STEP_WAKE) begin
       shift_amount = dci_q.wake_position;
+      field_width  = '0;
+    end else begin
+      shift_amount = dci_q.cif_position;
       field_width  = '0;
     end
     shifted = payload >> shift_amount;
@@ -201,7 +214,7 @@ module plw_dci_extract
         end
         EXTRACT_FIELDS: begin
           step_q <= step_q + 1'b1;
-          if (32'(step_q) == STEP_WAKE) begin
+          if (32'(step_q) == STEP_MATCH) begin
             state_q <= EXTRACT_EMIT;
           end
         end
@@ -225,6 +238,7 @@ module plw_dci_extract
           cand_idx: item_i.cand_idx,
           ss_idx: item_i.ss_idx,
           ss_mask: item_i.ss_mask,
+          cell_mask: item_i.cell_mask,
           al_log2: item_i.al_log2,
           m: item_i.m,
           first_cce: item_i.first_cce,
@@ -235,18 +249,35 @@ module plw_dci_extract
           metric: item_i.metric,
           fields: item_i.fields,
           wake_position: item_i.wake_position,
-          dormancy_bits: item_i.dormancy_bits
+          dormancy_bits: item_i.dormancy_bits,
+          cif_valid: item_i.cif_valid,
+          cif_position: item_i.cif_position,
+          n_ci: item_i.n_ci[NUM_CELLS-1:1]
       };
     end
     if (state_q == EXTRACT_FIELDS) begin
       if (32'(step_q) < NUM_FIELDS) begin
         field_q[step_q[1:0]] <= field_value;
-      end else begin
+      end else if (32'(step_q) == STEP_WAKE) begin
         wake_bit_q <= shifted[0];
         for (int unsigned d = 0; d < MAX_DORMANCY; d++) begin
           dormancy_q[d] <= shifted[1+d] && (d < 32'(dci_q.dormancy_bits));
         end
+      end else if (32'(step_q) == STEP_CIF) begin
+        for (int unsigned b = 0; b < CIF_WIDTH; b++) begin
+          cif_q[CIF_WIDTH-1-b] <= shifted[b] && dci_q.cif_valid;
+        end
+      end else begin
+        cif_mismatch_q <= dci_q.cif_valid && !cif_matched;
       end
+    end
+  end
+
+  // Match the carrier indicator against the candidate's entries, entry 0 being n_CI 0
+  always_comb begin
+    cif_matched = dci_q.cell_mask[0] && cif_q == '0;
+    for (int unsigned c = 1; c < NUM_CELLS; c++) begin
+      cif_matched |= dci_q.cell_mask[c] && cif_q == dci_q.n_ci[c];
     end
   end
 
@@ -264,8 +295,8 @@ module plw_dci_extract
     dci_record[0][22:16] = dci_q.cand_idx;
     dci_record[0][27:24] = dci_q.ss_idx;
     dci_record[0][30:28] = dci_q.al_log2;
-    dci_record[0][33:32] = dci_q.size_class;
-    dci_record[0][36:34] = dci_q.m;
+    dci_record[0][35:32] = dci_q.size_class;
+    dci_record[0][38:36] = dci_q.m;
     dci_record[0][47:40] = dci_q.first_cce;
     dci_record[0][55:48] = dci_q.payload_size;
     dci_record[0][58:56] = dci_q.rnti_idx;
@@ -283,6 +314,10 @@ module plw_dci_extract
       dci_record[7][6:2] = dormancy_q;
       dci_record[7][15:8] = dci_q.window_tag;
     end
+    dci_record[7][19:16] = dci_q.cell_mask;
+    dci_record[7][20] = dci_q.cif_valid;
+    dci_record[7][23:21] = cif_q;
+    dci_record[7][24] = cif_mismatch_q;
   end
 
   always_comb begin
@@ -299,6 +334,7 @@ module plw_dci_extract
     summary_record[1][7:0] = item_i.window_tag;
     summary_record[1][8] = item_i.wake_occasion;
     summary_record[1][9] = item_i.window_last;
+    summary_record[1][15:12] = item_i.cmd_cell_mask;
     summary_record[7:2] = table_words_t'(item_i.disposition);
   end
 
@@ -376,6 +412,18 @@ module plw_dci_extract
   plw_extract_free_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(decision_count) + 32'(pending_decision) <= WAKE_FIFO_DEPTH);
+
+  plw_extract_entry0_nci :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) deint_start |-> item_i.n_ci[0] == '0);
+
+  plw_extract_cif_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == EXTRACT_EMIT && !dci_q.cif_valid |-> cif_q == '0 && !cif_mismatch_q);
+
+  plw_extract_cif_position :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == EXTRACT_FIELDS && dci_q.cif_valid |->
+      9'(dci_q.cif_position) + 9'(CIF_WIDTH) <= 9'(dci_q.payload_size));
 
   // Idle in reset, past the power-up edge
   plw_extract_idle_in_reset :

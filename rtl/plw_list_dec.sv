@@ -9,15 +9,13 @@ module plw_list_dec
 ) (
   input  logic                                    clk_i,
   input  logic                                    rst_ni,
-  input  logic                [              1:0] ctx_valid_i,
-  input  plw_ctx_info_t       [              1:0] ctx_info_i,
-  output logic                [              1:0] ctx_release_o,
+  input  logic                                    ctx_valid_i,
+  input  plw_ctx_info_t                           ctx_info_i,
+  output logic                                    ctx_release_o,
   output logic                                    ctx_llr_rd_en_o,
-  output logic                                    ctx_llr_rd_sel_o,
   output logic                [CTX_ROW_WIDTH-1:0] ctx_llr_rd_addr_o,
   input  llr_t                [LLRS_PER_BEAT-1:0] ctx_llr_rd_data_i,
   output logic                                    ctx_pi_rd_en_o,
-  output logic                                    ctx_pi_rd_sel_o,
   output logic                [              7:0] ctx_pi_rd_addr_o,
   input  logic                [              7:0] ctx_pi_rd_data_i,
   input  logic                [NUM_OCC_BANKS-1:0] aborted_i,
@@ -71,7 +69,6 @@ module plw_list_dec
   localparam int unsigned PHASE_WIDTH = ROW_SELECT_WIDTH + 2;
 
   dec_state_e                       state_q;
-  logic                             ctx_sel_q;
   plw_dec_instr_t                   instr_q;
   logic           [PHASE_WIDTH-1:0] phase_q;
   logic           [ PATH_WIDTH-1:0] split_q;
@@ -93,8 +90,8 @@ module plw_list_dec
   logic                             stop;
   plw_outcome_t                     stop_outcome;
 
-  assign ctx = ctx_info_i[ctx_sel_q];
-  assign start = (state_q == DEC_IDLE) && ctx_valid_i[ctx_sel_q];
+  assign ctx = ctx_info_i;
+  assign start = (state_q == DEC_IDLE) && ctx_valid_i;
   assign running = (state_q != DEC_IDLE) && (state_q != DEC_OUTCOME);
   // Stop on the command's bank, never on the tag, because a tag can be shared
   assign abort_hit = aborted_i[bank_q];
@@ -102,7 +99,7 @@ module plw_list_dec
   assign stop = running && (abort_hit || crc_early_stop_i);
 
   // Leave the walker idle for a trial that ends at once, so that no walk of
-  // its context is left behind when the next context is selected
+  // its context is left behind when the next context arrives
   assign walk_start = start && !abort_start;
 
   // Schedule
@@ -163,7 +160,6 @@ module plw_list_dec
 
   // Channel rows for the root step, two reads per output row
   assign ctx_llr_rd_en_o = root && (phase_q < {rows, 1'b0} + PHASE_WIDTH'(2));
-  assign ctx_llr_rd_sel_o = ctx_sel_q;
   assign ctx_llr_rd_addr_o = phase_q[0]
                              ? CTX_ROW_WIDTH'(phase_q >> 1) + CTX_ROW_WIDTH'(rows) + 1'b1
                              : CTX_ROW_WIDTH'(phase_q >> 1);
@@ -419,7 +415,6 @@ module plw_list_dec
   assign crc_rnti_mask_o = ctx.trial.rnti_mask;
   assign crc_rnti_value_o = ctx.trial.rnti_value;
   assign ctx_pi_rd_en_o = crc_pi_rd_en_i;
-  assign ctx_pi_rd_sel_o = ctx_sel_q;
   assign ctx_pi_rd_addr_o = crc_pi_rd_addr_i;
   assign crc_pi_rd_data_o = ctx_pi_rd_data_i;
 
@@ -435,7 +430,6 @@ module plw_list_dec
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= DEC_IDLE;
-      ctx_sel_q <= 1'b0;
       instr_q <= '0;
       phase_q <= '0;
       split_q <= '0;
@@ -561,8 +555,7 @@ module plw_list_dec
         end
         DEC_OUTCOME: begin
           if (outcome_ready_i) begin
-            ctx_sel_q <= ~ctx_sel_q;
-            state_q   <= DEC_IDLE;
+            state_q <= DEC_IDLE;
           end
         end
         default: state_q <= DEC_IDLE;
@@ -570,10 +563,7 @@ module plw_list_dec
     end
   end
 
-  always_comb begin
-    ctx_release_o = '0;
-    ctx_release_o[ctx_sel_q] = (state_q == DEC_OUTCOME) && outcome_ready_i;
-  end
+  assign ctx_release_o = (state_q == DEC_OUTCOME) && outcome_ready_i;
 
   assign outcome_valid_o = (state_q == DEC_OUTCOME);
   assign outcome_o = outcome_q;
@@ -589,11 +579,11 @@ module plw_list_dec
 
   plw_dec_release_after_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    |ctx_release_o |-> outcome_valid_o && outcome_ready_i && ctx_valid_i[ctx_sel_q])
+    ctx_release_o |-> outcome_valid_o && outcome_ready_i && ctx_valid_i)
   else $error("context released without an accepted outcome");
 
   plw_dec_context_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o |-> ctx_valid_i[ctx_sel_q])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy_o |-> ctx_valid_i)
   else $error("context withdrawn during its decode");
 
   // A stop withdraws a waiting event, because it clears the CRC check too
@@ -639,7 +629,7 @@ module plw_list_dec
   // no falling edge in simulation and only the first edge clears the flops
   plw_dec_idle_in_reset :
   assert property (@(posedge clk_i) !rst_ni |=> !outcome_valid_o && !sort_valid_o
-      && !crc_event_valid_o && ctx_release_o == '0 && !ctx_llr_rd_en_o)
+      && !crc_event_valid_o && !ctx_release_o && !ctx_llr_rd_en_o)
   else $error("decoder output active in reset");
 
 endmodule

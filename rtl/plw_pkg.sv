@@ -5,7 +5,8 @@ package plw_pkg;
   // Block sizes
   localparam int unsigned NUM_CORESETS = 3;
   localparam int unsigned NUM_SEARCH_SPACES = 10;
-  localparam int unsigned NUM_SIZE_CLASSES = 4;
+  localparam int unsigned NUM_SIZE_CLASSES = 16;
+  localparam int unsigned NUM_CELLS = 4;
   localparam int unsigned NUM_RNTIS = 8;
   localparam int unsigned NUM_FIELDS = 4;
   localparam int unsigned NUM_LEVELS = 5;
@@ -47,6 +48,11 @@ package plw_pkg;
   localparam int unsigned RECORD_BEATS = 8;
   localparam int unsigned RING_PTR_WIDTH = 16;
 
+  // Decoder cores and the trial context pool
+  localparam int unsigned DEC_CORES_MAX = 2;
+  localparam int unsigned NUM_CONTEXTS = 4;
+  localparam int unsigned CTX_IDX_WIDTH = $clog2(NUM_CONTEXTS);
+
   // Command banks of the skip controller
   localparam int unsigned NUM_OCC_BANKS = 2;
   localparam int unsigned OCC_BANK_WIDTH = $clog2(NUM_OCC_BANKS);
@@ -59,7 +65,13 @@ package plw_pkg;
   typedef logic [6:0] cand_idx_t;
   typedef logic [7:0] cce_t;
   typedef logic [2:0] al_log2_t;
-  typedef logic [1:0] class_idx_t;
+  typedef logic [3:0] class_idx_t;
+  typedef logic [NUM_SIZE_CLASSES-1:0] class_mask_t;
+  typedef logic [1:0] cell_idx_t;
+  typedef logic [NUM_CELLS-1:0] cell_mask_t;
+  typedef logic [2:0] n_ci_t;
+  typedef logic [1:0] core_count_t;
+  typedef logic [CTX_IDX_WIDTH-1:0] ctx_idx_t;
   typedef logic [3:0] ss_idx_t;
   typedef logic [NUM_SEARCH_SPACES-1:0] ss_mask_t;
   typedef logic [NUM_RNTIS-1:0] rnti_mask_t;
@@ -102,7 +114,8 @@ package plw_pkg;
     CMD_ERR_SLOT_RANGE = 4'd4,
     CMD_ERR_EMPTY_MASK = 4'd5,
     CMD_ERR_RAW_LIMIT = 4'd6,
-    CMD_ERR_CANDIDATE_LIMIT = 4'd7
+    CMD_ERR_CANDIDATE_LIMIT = 4'd7,
+    CMD_ERR_CELL_MASK = 4'd8
   } plw_cmd_error_e;
 
   typedef enum logic [4:0] {
@@ -121,7 +134,14 @@ package plw_pkg;
     CFG_ERR_PS_RNTI = 5'd12,
     CFG_ERR_FIELD = 5'd13,
     CFG_ERR_WAKE_POSITION = 5'd14,
-    CFG_ERR_PENDING = 5'd15
+    CFG_ERR_PENDING = 5'd15,
+    CFG_ERR_CELL_NCI_ZERO = 5'd16,
+    CFG_ERR_CELL_NCI_DUP = 5'd17,
+    CFG_ERR_SET_CELL_COMMON = 5'd18,
+    CFG_ERR_SET_CELL_UNCONFIGURED = 5'd19,
+    CFG_ERR_CELL_CLASS = 5'd20,
+    CFG_ERR_CIF_POSITION = 5'd21,
+    CFG_ERR_CORES = 5'd22
   } plw_cfg_error_e;
 
   typedef enum logic [1:0] {
@@ -166,10 +186,23 @@ package plw_pkg;
     logic [1:0] coreset;
     logic common;
     logic wake_up;
-    logic [NUM_SIZE_CLASSES-1:0] class_mask;
+    class_mask_t class_mask;
     rnti_mask_t rnti_mask;
     logic [NUM_LEVELS-1:0][3:0] num_candidates;
   } plw_search_space_cfg_t;
+
+  // Cross-carrier entry c (1 to 3) of a search space set
+  typedef struct packed {
+    logic configured;
+    class_mask_t class_mask;
+    logic [NUM_LEVELS-1:0][3:0] num_candidates;
+  } plw_ss_cell_cfg_t;
+
+  // Scheduled cell entry c (1 to 3); entry 0 is the scheduling cell with n_CI 0
+  typedef struct packed {
+    logic configured;
+    n_ci_t n_ci;
+  } plw_cell_cfg_t;
 
   typedef struct packed {
     logic [7:0] offset;
@@ -182,6 +215,8 @@ package plw_pkg;
     plw_field_cfg_t [NUM_FIELDS-1:0] fields;
     logic [7:0] wake_position;
     logic [2:0] dormancy_bits;
+    logic cif_valid;
+    logic [7:0] cif_position;
   } plw_class_cfg_t;
 
   typedef struct packed {
@@ -199,11 +234,14 @@ package plw_pkg;
   typedef struct packed {
     logic [1:0] numerology;
     logic [3:0] list_size;
+    core_count_t cores;
     logic [9:0] cell_id;
     rnti_t c_rnti;
     plw_wake_cfg_t wake;
+    plw_cell_cfg_t [NUM_CELLS-1:1] sched_cell;
     plw_coreset_cfg_t [NUM_CORESETS-1:0] coreset;
     plw_search_space_cfg_t [NUM_SEARCH_SPACES-1:0] search_space;
+    plw_ss_cell_cfg_t [NUM_SEARCH_SPACES-1:0][NUM_CELLS-1:1] ss_cell;
     plw_class_cfg_t [NUM_SIZE_CLASSES-1:0] size_class;
     plw_rnti_cfg_t [NUM_RNTIS-1:0] rnti;
   } plw_cfg_t;
@@ -226,6 +264,7 @@ package plw_pkg;
     slot_t slot;
     logic [1:0] coreset;
     ss_mask_t search_space_mask;
+    cell_mask_t cell_mask;
     llr_addr_t llr_base;
     logic wake_occasion;
     logic window_last;
@@ -258,6 +297,8 @@ package plw_pkg;
     cand_idx_t dup_of;
     ss_idx_t ss_idx;
     ss_mask_t ss_mask;
+    cell_idx_t cell_entry;
+    cell_mask_t cell_mask;
     al_log2_t al_log2;
     logic [2:0] m;
     class_idx_t size_class;
@@ -280,6 +321,8 @@ package plw_pkg;
     c_init_t c_init_common;
     c_init_t c_init_ue;
     logic [1:0] list_log2;
+    core_count_t cores;
+    n_ci_t [NUM_CELLS-1:0] n_ci;
     plw_class_cfg_t [NUM_SIZE_CLASSES-1:0] size_class;
     plw_rnti_cfg_t [NUM_RNTIS-1:0] rnti;
     plw_wake_cfg_t wake;
@@ -298,6 +341,7 @@ package plw_pkg;
     c_init_t c_init;
     payload_len_t payload_size;
     logic [1:0] list_log2;
+    logic one_core;
     rnti_mask_t rnti_mask;
     rnti_t [NUM_RNTIS-1:0] rnti_value;
   } plw_trial_t;
@@ -336,10 +380,12 @@ package plw_pkg;
     logic [7:0] window_tag;
     logic wake_occasion;
     logic window_last;
+    cell_mask_t cmd_cell_mask;
     // DCI items
     cand_idx_t cand_idx;
     ss_idx_t ss_idx;
     ss_mask_t ss_mask;
+    cell_mask_t cell_mask;
     al_log2_t al_log2;
     logic [2:0] m;
     cce_t first_cce;
@@ -350,6 +396,9 @@ package plw_pkg;
     pm_t metric;
     info_bits_t bits;
     plw_field_cfg_t [NUM_FIELDS-1:0] fields;
+    logic cif_valid;
+    logic [7:0] cif_position;
+    n_ci_t [NUM_CELLS-1:0] n_ci;
     logic wake_hit;
     logic [7:0] wake_position;
     logic [2:0] dormancy_bits;
@@ -469,14 +518,19 @@ package plw_pkg;
   localparam logic [11:0] REG_GLOBAL = 12'h100;
   localparam logic [11:0] REG_C_RNTI = 12'h104;
   localparam logic [11:0] REG_WAKE_CTRL = 12'h108;
+  localparam logic [11:0] REG_CELL_BASE = 12'h110;
   localparam logic [11:0] REG_CORESET_BASE = 12'h140;
   localparam logic [11:0] REG_SEARCH_SPACE_BASE = 12'h200;
-  localparam logic [11:0] REG_CLASS_BASE = 12'h300;
   localparam logic [11:0] REG_RNTI_BASE = 12'h380;
+  localparam logic [11:0] REG_CLASS_BASE = 12'h400;
+  localparam logic [11:0] REG_SS_CELL_BASE = 12'h600;
+  localparam int unsigned CELL_STRIDE = 4;
   localparam int unsigned CORESET_STRIDE = 16;
   localparam int unsigned SEARCH_SPACE_STRIDE = 16;
   localparam int unsigned CLASS_STRIDE = 32;
   localparam int unsigned RNTI_STRIDE = 4;
+  localparam int unsigned SS_CELL_SET_STRIDE = 32;
+  localparam int unsigned SS_CELL_STRIDE = 8;
   localparam logic [31:0] BLOCK_ID = 32'h504C_5701;
 
   // Interrupt bits

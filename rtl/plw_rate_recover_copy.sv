@@ -9,7 +9,7 @@ module plw_rate_recover_copy
   input  logic                          rst_ni,
   input  logic                          start_i,
   input  logic                          bank_i,
-  input  logic                          context_i,
+  input  ctx_idx_t                      context_i,
   input  logic     [               3:0] n_log2_i,
   output logic                          busy_o,
   output logic                          done_o,
@@ -28,7 +28,7 @@ module plw_rate_recover_copy
   // Walk codeword blocks in order
   logic running_q;
   logic bank_q;
-  logic context_q;
+  ctx_idx_t context_q;
   logic [3:0] n_log2_q;
   logic [BLOCK_WIDTH-1:0] block_q;
 

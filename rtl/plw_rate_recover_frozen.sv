@@ -5,17 +5,17 @@ module plw_rate_recover_frozen
   import plw_polar_tables_pkg::*;
   import plw_rate_recover_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  input  logic                          start_i,
-  input  logic                          context_i,
+  input  logic                                       clk_i,
+  input  logic                                       rst_ni,
+  input  logic                                       start_i,
+  input  ctx_idx_t                                   context_i,
   // Only the fields this engine needs are read
   /* verilator lint_off UNUSEDSIGNAL */
-  input  plw_rr_code_t                  code_i,
+  input  plw_rr_code_t                               code_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic                          busy_o,
-  output logic                          done_o,
-  output logic         [1:0][N_MAX-1:0] frozen_o
+  output logic                                       busy_o,
+  output logic                                       done_o,
+  output logic         [NUM_CONTEXTS-1:0][N_MAX-1:0] frozen_o
 );
 
   localparam int unsigned LANES = LLRS_PER_BEAT;
@@ -34,7 +34,7 @@ module plw_rate_recover_frozen
   frozen_state_e state_q;
   logic [3:0] n_log2_q;
   position_t low_threshold_q;
-  logic context_q;
+  ctx_idx_t context_q;
   logic [GROUP_WIDTH-1:0] issue_q;
   logic issue_done_q;
 
@@ -220,13 +220,13 @@ module plw_rate_recover_frozen
     end
   end
 
-  // Mask rows of both contexts
-  logic [1:0][GROUPS-1:0][LANES-1:0] frozen_q;
+  // Mask rows of every context
+  logic [NUM_CONTEXTS-1:0][GROUPS-1:0][LANES-1:0] frozen_q;
 
-  for (genvar slot = 0; slot < 2; slot++) begin : gen_slot
+  for (genvar slot = 0; slot < NUM_CONTEXTS; slot++) begin : gen_slot
     for (genvar row = 0; row < GROUPS; row++) begin : gen_row
       always_ff @(posedge clk_i) begin
-        if (m1_valid_q && context_q == 1'(slot) && m1_row_q == GROUP_WIDTH'(row)) begin
+        if (m1_valid_q && context_q == ctx_idx_t'(slot) && m1_row_q == GROUP_WIDTH'(row)) begin
           frozen_q[slot][row] <= row_frozen;
         end
       end

@@ -1,20 +1,23 @@
 // Input interleaver pattern for K
 
 module plw_rate_recover_pi
+  import plw_pkg::*;
   import plw_polar_tables_pkg::*;
   import plw_rate_recover_pkg::*;
-(
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  logic                     start_i,
-  input  logic                     context_i,
-  input  logic [      K_WIDTH-1:0] k_i,
-  output logic                     busy_o,
-  output logic                     done_o,
-  input  logic                     read_enable_i,
-  input  logic                     read_select_i,
-  input  logic [PI_ADDR_WIDTH-1:0] read_addr_i,
-  output logic [     PI_WIDTH-1:0] read_data_o
+#(
+  parameter int unsigned READ_PORTS = 2
+) (
+  input  logic                                         clk_i,
+  input  logic                                         rst_ni,
+  input  logic                                         start_i,
+  input  ctx_idx_t                                     context_i,
+  input  logic     [   K_WIDTH-1:0]                    k_i,
+  output logic                                         busy_o,
+  output logic                                         done_o,
+  input  logic     [READ_PORTS-1:0]                    read_enable_i,
+  input  ctx_idx_t [READ_PORTS-1:0]                    read_select_i,
+  input  logic     [READ_PORTS-1:0][PI_ADDR_WIDTH-1:0] read_addr_i,
+  output logic     [READ_PORTS-1:0][     PI_WIDTH-1:0] read_data_o
 );
 
   localparam int unsigned LANES = 4;
@@ -26,7 +29,7 @@ module plw_rate_recover_pi
   typedef logic [PI_WIDTH-1:0] pi_t;
 
   logic running_q;
-  logic context_q;
+  ctx_idx_t context_q;
   pi_t base_q;
   logic [GROUP_WIDTH-1:0] group_q;
 
@@ -114,7 +117,7 @@ module plw_rate_recover_pi
   end
 
   // Store in four banks by address modulo four, one write per bank and cycle
-  pi_t [1:0][PI_MAX_LENGTH-1:0] store_q;
+  pi_t [NUM_CONTEXTS-1:0][PI_MAX_LENGTH-1:0] store_q;
 
   for (genvar bank = 0; bank < LANES; bank++) begin : gen_bank
     logic [LANE_WIDTH-1:0] lane;
@@ -127,10 +130,10 @@ module plw_rate_recover_pi
     assign address = write_pointer_q + pi_t'(lane);
     assign row = GROUP_WIDTH'(address >> LANE_WIDTH);
 
-    for (genvar slot = 0; slot < 2; slot++) begin : gen_slot
+    for (genvar slot = 0; slot < NUM_CONTEXTS; slot++) begin : gen_slot
       for (genvar index = 0; index < GROUPS; index++) begin : gen_row
         always_ff @(posedge clk_i) begin
-          if (write && context_q == 1'(slot) && row == GROUP_WIDTH'(index)) begin
+          if (write && context_q == ctx_idx_t'(slot) && row == GROUP_WIDTH'(index)) begin
             store_q[slot][LANES*index+bank] <= p2_value_q[lane];
           end
         end
@@ -159,10 +162,12 @@ module plw_rate_recover_pi
   assign done_o = p2_valid_q && p2_last_q;
   assign busy_o = running_q || r_valid_q || p1_valid_q || p2_valid_q;
 
-  // Decoder read port
-  always_ff @(posedge clk_i) begin
-    if (read_enable_i) begin
-      read_data_o <= store_q[read_select_i][read_addr_i];
+  // Read ports, one per core
+  for (genvar port = 0; port < READ_PORTS; port++) begin : gen_port
+    always_ff @(posedge clk_i) begin
+      if (read_enable_i[port]) begin
+        read_data_o[port] <= store_q[read_select_i[port]][read_addr_i[port]];
+      end
     end
   end
 
@@ -173,9 +178,11 @@ module plw_rate_recover_pi
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    done_o |-> K_WIDTH'(write_pointer_q) + K_WIDTH'(p2_count_q) == K_WIDTH'(
                    PI_MAX_LENGTH) - K_WIDTH'(base_q));
-  plw_rate_recover_pi_read_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   read_enable_i |-> read_addr_i < PI_ADDR_WIDTH'(PI_MAX_LENGTH));
+  for (genvar port = 0; port < READ_PORTS; port++) begin : gen_port_checks
+    plw_rate_recover_pi_read_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     read_enable_i[port] |-> read_addr_i[port] < PI_ADDR_WIDTH'(PI_MAX_LENGTH));
+  end
   // Idle in reset, past the power-up edge
   plw_rate_recover_pi_idle_in_reset :
   assert property (@(posedge clk_i) ##1 !rst_ni |-> !busy_o && !done_o);

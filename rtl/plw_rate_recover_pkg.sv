@@ -11,7 +11,7 @@ package plw_rate_recover_pkg;
   localparam int unsigned POSITION_WIDTH = N_MAX_LOG2;
   localparam int unsigned BLOCK_WIDTH = 5;
   localparam int unsigned K_WIDTH = 9;
-  localparam int unsigned CTX_ADDR_WIDTH = CTX_ROW_WIDTH + 1;
+  localparam int unsigned CTX_ADDR_WIDTH = CTX_IDX_WIDTH + CTX_ROW_WIDTH;
   localparam int unsigned PI_WIDTH = 8;
   localparam int unsigned PI_ADDR_WIDTH = 8;
   localparam logic signed [LLR_WIDTH-1:0] LLR_MAX = 8'sd127;

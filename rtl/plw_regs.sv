@@ -6,7 +6,8 @@ module plw_regs
   parameter type apb_req_t = plw_apb_req_t,
   parameter type apb_rsp_t = plw_apb_rsp_t,
   parameter int unsigned OCC_QUEUE_DEPTH = 8,
-  parameter int unsigned LIST_MAX = LIST_SIZE_MAX
+  parameter int unsigned LIST_MAX = LIST_SIZE_MAX,
+  parameter int unsigned DEC_CORES = DEC_CORES_MAX
 ) (
   input  logic             clk_i,
   input  logic             rst_ni,
@@ -205,6 +206,7 @@ module plw_regs
     staging1_word                       = '0;
     staging1_word[9:0]                  = staging_q.search_space_mask;
     staging1_word[25:16]                = staging_q.llr_base;
+    staging1_word[31:28]                = staging_q.cell_mask;
 
     ring_base_word                      = '0;
     ring_base_word[AXI_ADDR_BITS-1:6]   = ring_cfg_q.base;
@@ -420,7 +422,8 @@ module plw_regs
 
   // Configuration check
   plw_regs_check #(
-    .LIST_MAX(LIST_MAX)
+    .LIST_MAX (LIST_MAX),
+    .DEC_CORES(DEC_CORES)
   ) u_check (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -558,6 +561,7 @@ module plw_regs
           merged                      = (staging1_word & ~byte_mask) | (pwdata & byte_mask);
           staging_d.search_space_mask = merged[9:0];
           staging_d.llr_base          = merged[25:16];
+          staging_d.cell_mask         = merged[31:28];
         end
         REG_RING_BASE: begin
           merged              = (ring_base_word & ~byte_mask) | (pwdata & byte_mask);
@@ -741,6 +745,14 @@ module plw_regs
 
   plw_regs_active_list_size :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_o.list_size <= 4'(LIST_MAX));
+
+  plw_regs_active_cores :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    marker_pop |=> cfg_o.cores != '0 && 32'(cfg_o.cores) <= DEC_CORES);
+
+  plw_regs_pending_cores :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_pending_q |-> pending_q.cores != '0 && 32'(pending_q.cores) <= DEC_CORES);
 
   plw_regs_pulse_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_valid_o |=> !abort_valid_o);

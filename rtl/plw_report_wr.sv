@@ -6,29 +6,30 @@ module plw_report_wr
     parameter type axi_req_t = plw_axi_req_t,
     parameter type axi_rsp_t = plw_axi_rsp_t,
     parameter logic [AXI_ID_BITS-1:0] AXI_ID = '0,
-    parameter int unsigned AXI_MAX_OUTSTANDING = 4
+    parameter int unsigned AXI_MAX_OUTSTANDING = 4,
+    parameter int unsigned DEC_CORES = DEC_CORES_MAX
 ) (
-  input  logic            clk_i,
-  input  logic            rst_ni,
-  input  logic            rec_valid_i,
-  input  plw_record_t     rec_i,
-  output logic            rec_ready_o,
-  output axi_req_t        axi_req_o,
-  input  axi_rsp_t        axi_rsp_i,
-  input  plw_ring_cfg_t   ring_cfg_i,
-  input  logic            ring_reset_i,
-  input  logic            axi_error_clear_i,
-  output ring_ptr_t       ring_wr_ptr_o,
-  output logic            ring_idle_o,
-  output logic            ring_full_event_o,
-  output logic            axi_error_o,
-  output ring_ptr_t       axi_error_index_o,
-  output logic            occ_done_o,
-  input  plw_clock_ctrl_t clock_ctrl_i,
-  input  logic            dec_busy_i,
-  input  logic            ctx_full_i,
-  input  logic            dec_abort_i,
-  output logic            dec_clk_en_o
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  logic                            rec_valid_i,
+  input  plw_record_t                     rec_i,
+  output logic                            rec_ready_o,
+  output axi_req_t                        axi_req_o,
+  input  axi_rsp_t                        axi_rsp_i,
+  input  plw_ring_cfg_t                   ring_cfg_i,
+  input  logic                            ring_reset_i,
+  input  logic                            axi_error_clear_i,
+  output ring_ptr_t                       ring_wr_ptr_o,
+  output logic                            ring_idle_o,
+  output logic                            ring_full_event_o,
+  output logic                            axi_error_o,
+  output ring_ptr_t                       axi_error_index_o,
+  output logic                            occ_done_o,
+  input  plw_clock_ctrl_t                 clock_ctrl_i,
+  input  logic            [DEC_CORES-1:0] dec_busy_i,
+  input  logic            [DEC_CORES-1:0] ctx_held_i,
+  input  logic                            dec_abort_i,
+  output logic            [DEC_CORES-1:0] dec_clk_en_o
 );
 
   localparam int unsigned SLOTS = AXI_MAX_OUTSTANDING;
@@ -356,28 +357,33 @@ module plw_report_wr
   assign axi_error_index_o = error_index_q;
   assign occ_done_o = retire && entry_summary_q[retire_slot];
 
-  // Decoder clock enable with hold-off
-  logic [7:0] holdoff_q;
-  logic clock_needed;
+  // Decoder clock enables, each core with its own hold-off
+  logic [DEC_CORES-1:0][7:0] holdoff_q;
+  logic [DEC_CORES-1:0] clock_needed;
 
-  assign clock_needed = dec_busy_i || ctx_full_i || dec_abort_i;
+  for (genvar core = 0; core < DEC_CORES; core++) begin : g_core_clock
+    assign clock_needed[core] = dec_busy_i[core] || ctx_held_i[core] || dec_abort_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      holdoff_q <= '0;
-    end else if (clock_needed) begin
-      holdoff_q <= clock_ctrl_i.holdoff;
-    end else if (holdoff_q != '0) begin
-      holdoff_q <= holdoff_q - 1'b1;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        holdoff_q[core] <= '0;
+      end else if (clock_needed[core]) begin
+        holdoff_q[core] <= clock_ctrl_i.holdoff;
+      end else if (holdoff_q[core] != '0) begin
+        holdoff_q[core] <= holdoff_q[core] - 1'b1;
+      end
     end
-  end
 
-  assign dec_clk_en_o = clock_ctrl_i.force_clock || clock_needed || (holdoff_q != '0);
+    assign dec_clk_en_o[core] = clock_ctrl_i.force_clock || clock_needed[core] ||
+        (holdoff_q[core] != '0);
+  end
 
   // Assertions
   initial begin
     assert ((SLOTS & (SLOTS - 1)) == 0 && SLOTS >= 2)
     else $fatal(1, "AXI_MAX_OUTSTANDING must be a power of two");
+    assert (DEC_CORES >= 1 && DEC_CORES <= DEC_CORES_MAX)
+    else $fatal(1, "DEC_CORES must be 1 or 2");
   end
 
   plw_aw_stable :
@@ -421,10 +427,22 @@ module plw_report_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axi_error_o |-> ring_ptr_t'(axi_error_index_o - ring_wr_ptr_o) < ring_ptr_t'(SLOTS));
 
+  for (genvar core = 0; core < DEC_CORES; core++) begin : g_clock_check
+    plw_clock_on_with_work :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        clock_needed[core] |-> dec_clk_en_o[core]);
+
+    plw_clock_holdoff_step :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !clock_needed[core] && holdoff_q[core] != '0 |=> holdoff_q[core] == $past(
+        holdoff_q[core]
+    ) - 1'b1);
+  end
+
   // Idle in reset, past the power-up edge
   plw_report_wr_idle_in_reset :
   assert property (@(posedge clk_i)
       ##1 !rst_ni |-> !rec_ready_o && !axi_req_o.aw_valid && !axi_req_o.w_valid
-      && !axi_req_o.b_ready && !ring_full_event_o && !occ_done_o && !dec_clk_en_o);
+      && !axi_req_o.b_ready && !ring_full_event_o && !occ_done_o && dec_clk_en_o == '0);
 
 endmodule

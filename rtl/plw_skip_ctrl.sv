@@ -31,7 +31,10 @@ module plw_skip_ctrl
 
   localparam int unsigned NUM_BANKS = NUM_OCC_BANKS;
   localparam int unsigned KEY_WIDTH = $bits(ss_idx_t) + $bits(al_log2_t) + 3;
-  localparam int unsigned INFLIGHT_DEPTH = 8;
+  // Size for every trial between issue and outcome with two cores: three in the fetch, one in
+  // the descrambler, two accumulator banks, four contexts (a core decodes in place) and two
+  // merge entries per core make 14, and the rest is margin. Keep it a power of two.
+  localparam int unsigned INFLIGHT_DEPTH = 16;
   localparam int unsigned INFLIGHT_COUNT_WIDTH = $clog2(INFLIGHT_DEPTH + 1);
   localparam int unsigned RAM_DEPTH = NUM_BANKS * MAX_RAW_CANDIDATES;
   localparam int unsigned RAM_ADDR_WIDTH = $clog2(RAM_DEPTH);
@@ -475,6 +478,7 @@ module plw_skip_ctrl
     trial_next.c_init = trial_cand.ue_scrambling ? bank_occ[trial_occ_bank].c_init_ue : bank_occ[trial_occ_bank].c_init_common;
     trial_next.payload_size = bank_occ[trial_occ_bank].size_class[trial_cand.size_class].payload_size;
     trial_next.list_log2 = bank_occ[trial_occ_bank].list_log2;
+    trial_next.one_core = bank_occ[trial_occ_bank].cores == core_count_t'(1);
     trial_next.rnti_mask = trial_cand.rnti_mask;
     for (int unsigned r = 0; r < NUM_RNTIS; r++) begin
       trial_next.rnti_value[r] = bank_occ[trial_occ_bank].rnti[r].value;

@@ -197,8 +197,9 @@ module plw_skip_ctrl_bank
   endfunction
 
   (* unused *) logic unused_cand;
-  assign unused_cand = ^{cand_i.dup_of, cand_i.ss_mask, cand_i.size_class, cand_i.first_cce,
-                         cand_i.rnti_mask, cand_i.ue_scrambling};
+  assign unused_cand = ^{cand_i.dup_of, cand_i.ss_mask, cand_i.cell_entry, cand_i.cell_mask,
+                         cand_i.size_class, cand_i.first_cce, cand_i.rnti_mask,
+                         cand_i.ue_scrambling};
 
   // Assertions
   plw_bank_cand_in_range :

@@ -45,9 +45,11 @@ module plw_skip_ctrl_report
     dci_item.window_tag = head_occ_i.cmd.window_tag;
     dci_item.wake_occasion = head_occ_i.cmd.wake_occasion;
     dci_item.window_last = head_occ_i.cmd.window_last;
+    dci_item.cmd_cell_mask = head_occ_i.cmd.cell_mask;
     dci_item.cand_idx = head_cand_i.raw_idx;
     dci_item.ss_idx = head_cand_i.ss_idx;
     dci_item.ss_mask = head_cand_i.ss_mask;
+    dci_item.cell_mask = head_cand_i.cell_mask;
     dci_item.al_log2 = head_cand_i.al_log2;
     dci_item.m = head_cand_i.m;
     dci_item.first_cce = head_cand_i.first_cce;
@@ -58,6 +60,9 @@ module plw_skip_ctrl_report
     dci_item.metric = outcome_i.metric;
     dci_item.bits = outcome_i.bits;
     dci_item.fields = head_class.fields;
+    dci_item.cif_valid = head_class.cif_valid;
+    dci_item.cif_position = head_class.cif_position;
+    dci_item.n_ci = head_occ_i.n_ci;
     dci_item.wake_hit = wake_hit_i;
     dci_item.wake_position = head_class.wake_position;
     dci_item.dormancy_bits = head_class.dormancy_bits;
@@ -73,6 +78,7 @@ module plw_skip_ctrl_report
     summary_item.window_tag = retire_occ_i.cmd.window_tag;
     summary_item.wake_occasion = retire_occ_i.cmd.wake_occasion;
     summary_item.window_last = retire_occ_i.cmd.window_last;
+    summary_item.cmd_cell_mask = retire_occ_i.cmd.cell_mask;
     summary_item.status = retire_aborted_i ? OCC_ABORTED : retire_occ_i.status;
     summary_item.error = retire_occ_i.error;
     summary_item.raw_count = (retire_occ_i.status == OCC_OK) ? retire_occ_i.raw_count : '0;
@@ -91,6 +97,7 @@ module plw_skip_ctrl_report
     default_item.window_tag = default_window_tag_i;
     default_item.wake_occasion = issue_occ_i.cmd.wake_occasion;
     default_item.window_last = issue_occ_i.cmd.window_last;
+    default_item.cmd_cell_mask = issue_occ_i.cmd.cell_mask;
     default_item.default_wake = issue_occ_i.wake.default_wake;
   end
 
@@ -123,8 +130,8 @@ module plw_skip_ctrl_report
   (* unused *) logic unused_fields;
   always_comb begin
     unused_fields = ^{outcome_i.occ_tag, outcome_i.cand_idx, outcome_i.result, head_cand_i.kind,
-                      head_cand_i.dup_of, head_cand_i.rnti_mask, head_cand_i.ue_scrambling,
-                      head_cand_i.wake, head_class.rnti_mask, retire_occ_i, head_occ_i,
+                      head_cand_i.dup_of, head_cand_i.cell_entry, head_cand_i.rnti_mask,
+                      head_cand_i.ue_scrambling, head_cand_i.wake, head_class.rnti_mask, retire_occ_i, head_occ_i,
                       issue_occ_i};
   end
 

@@ -19,7 +19,8 @@ module plw_top
   parameter int unsigned AXI_MAX_OUTSTANDING = 4,
   parameter int unsigned OCC_QUEUE_DEPTH = 8,
   parameter int unsigned MAX_CANDIDATES = plw_pkg::MAX_DECODES,
-  parameter int unsigned LIST_MAX = plw_pkg::LIST_SIZE_MAX
+  parameter int unsigned LIST_MAX = plw_pkg::LIST_SIZE_MAX,
+  parameter int unsigned DEC_CORES = plw_pkg::DEC_CORES_MAX
 ) (
   input  logic     clk_i,
   input  logic     rst_ni,
@@ -36,9 +37,9 @@ module plw_top
 );
 
   // Internal reset
-  logic rst_n;
-  logic dec_clk;
-  logic dec_clk_en;
+  logic                 rst_n;
+  logic [DEC_CORES-1:0] dec_clk;
+  logic [DEC_CORES-1:0] dec_clk_en;
 
   plw_sync u_sync (
     .clk_i (clk_i),
@@ -46,131 +47,108 @@ module plw_top
     .rst_no(rst_n)
   );
 
-  // Decoder clock
-  plw_clock_gate u_dec_clock_gate (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .enable_i     (dec_clk_en),
-    .test_enable_i(test_enable_i),
-    .clk_o        (dec_clk)
-  );
-
   // Register block to generator
-  plw_cfg_t         cfg;
-  epoch_t           epoch;
-  logic             queue_valid;
-  logic             queue_ready;
-  plw_queue_entry_t queue_entry;
-  logic             abort_valid;
-  occ_tag_t         abort_tag;
-  plw_ring_cfg_t    ring_cfg;
-  plw_clock_ctrl_t  clock_ctrl;
-  logic             ring_reset;
-  logic             axi_error_clear;
+  plw_cfg_t                                                cfg;
+  epoch_t                                                  epoch;
+  logic                                                    queue_valid;
+  logic                                                    queue_ready;
+  plw_queue_entry_t                                        queue_entry;
+  logic                                                    abort_valid;
+  occ_tag_t                                                abort_tag;
+  plw_ring_cfg_t                                           ring_cfg;
+  plw_clock_ctrl_t                                         clock_ctrl;
+  logic                                                    ring_reset;
+  logic                                                    axi_error_clear;
 
   // Generator to skip controller
-  logic          cand_valid;
-  logic          cand_ready;
-  plw_cand_t     cand;
-  logic          occ_valid;
-  logic          occ_ready;
-  plw_occ_info_t occ_info;
+  logic                                                    cand_valid;
+  logic                                                    cand_ready;
+  plw_cand_t                                               cand;
+  logic                                                    occ_valid;
+  logic                                                    occ_ready;
+  plw_occ_info_t                                           occ_info;
 
   // Skip controller to fetch
-  logic       fetch_trial_valid;
-  logic       fetch_trial_ready;
-  plw_trial_t fetch_trial;
+  logic                                                    fetch_trial_valid;
+  logic                                                    fetch_trial_ready;
+  plw_trial_t                                              fetch_trial;
 
   // Fetch to descrambler
-  logic          scr_trial_valid;
-  logic          scr_trial_ready;
-  plw_trial_t    scr_trial;
-  logic          scr_beat_valid;
-  logic          scr_beat_ready;
-  plw_llr_beat_t scr_beat;
+  logic                                                    scr_trial_valid;
+  logic                                                    scr_trial_ready;
+  plw_trial_t                                              scr_trial;
+  logic                                                    scr_beat_valid;
+  logic                                                    scr_beat_ready;
+  plw_llr_beat_t                                           scr_beat;
 
   // Descrambler to rate recovery
-  logic          rr_trial_valid;
-  logic          rr_trial_ready;
-  plw_trial_t    rr_trial;
-  logic          rr_beat_valid;
-  logic          rr_beat_ready;
-  plw_llr_beat_t rr_beat;
+  logic                                                    rr_trial_valid;
+  logic                                                    rr_trial_ready;
+  plw_trial_t                                              rr_trial;
+  logic                                                    rr_beat_valid;
+  logic                                                    rr_beat_ready;
+  plw_llr_beat_t                                           rr_beat;
 
-  // Trial contexts
-  logic          [1:0] ctx_valid;
-  plw_ctx_info_t [1:0] ctx_info;
-  logic          [1:0] ctx_release;
-  logic                ctx_llr_rd_en;
-  logic                ctx_llr_rd_sel;
-  logic [CTX_ROW_WIDTH-1:0] ctx_llr_rd_addr;
-  llr_t [LLRS_PER_BEAT-1:0] ctx_llr_rd_data;
-  logic                ctx_pi_rd_en;
-  logic                ctx_pi_rd_sel;
-  logic [7:0]          ctx_pi_rd_addr;
-  logic [7:0]          ctx_pi_rd_data;
+  // Trial context pool
+  logic             [ NUM_CONTEXTS-1:0]                    ctx_valid;
+  plw_ctx_info_t    [ NUM_CONTEXTS-1:0]                    ctx_info;
+  logic             [ NUM_CONTEXTS-1:0]                    ctx_release;
 
-  // Decoder to skip controller
-  logic         outcome_valid;
-  logic         outcome_ready;
-  plw_outcome_t outcome;
-  logic         dec_abort_valid;
-  logic [NUM_OCC_BANKS-1:0] dec_aborted;
-  logic         dec_busy;
+  // Context read ports, one per core
+  logic             [    DEC_CORES-1:0]                    ctx_llr_rd_en;
+  ctx_idx_t         [    DEC_CORES-1:0]                    ctx_llr_rd_sel;
+  logic             [    DEC_CORES-1:0][CTX_ROW_WIDTH-1:0] ctx_llr_rd_addr;
+  llr_t             [    DEC_CORES-1:0][LLRS_PER_BEAT-1:0] ctx_llr_rd_data;
+  logic             [    DEC_CORES-1:0]                    ctx_pi_rd_en;
+  ctx_idx_t         [    DEC_CORES-1:0]                    ctx_pi_rd_sel;
+  logic             [    DEC_CORES-1:0][              7:0] ctx_pi_rd_addr;
+  logic             [    DEC_CORES-1:0][              7:0] ctx_pi_rd_data;
 
-  // Decoder to sorter and CRC check
-  localparam int unsigned SORT_CANDIDATES = 2 * LIST_MAX;
-  logic                                             sort_valid;
-  logic                  [SORT_CANDIDATES-1:0]      sort_cand_valid;
-  pm_t                   [SORT_CANDIDATES-1:0]      sort_metric;
-  plw_dec_pkg::path_count_t                         sort_keep;
-  logic                                             sort_out_valid;
-  logic                  [LIST_MAX-1:0]             sort_survivor_valid;
-  plw_dec_pkg::cand_t    [LIST_MAX-1:0]             sort_survivor;
-  pm_t                   [LIST_MAX-1:0]             sort_survivor_metric;
-  logic                                             crc_start;
-  logic                                             crc_clear;
-  payload_len_t                                     crc_payload_size;
-  plw_dec_pkg::bit_idx_t                            crc_k;
-  rnti_mask_t                                       crc_rnti_mask;
-  rnti_t                 [NUM_RNTIS-1:0]            crc_rnti_value;
-  logic                                             crc_pi_rd_en;
-  logic                  [7:0]                      crc_pi_rd_addr;
-  logic                  [7:0]                      crc_pi_rd_data;
-  logic                                             crc_event_valid;
-  plw_dec_pkg::plw_dec_event_t                      crc_event;
-  logic                                             crc_event_ready;
-  logic                                             crc_early_stop;
-  logic                                             crc_result_valid;
-  plw_dec_pkg::plw_dec_crc_result_t                 crc_result;
+  // Dispatch to cores
+  logic             [    DEC_CORES-1:0]                    core_ctx_valid;
+  plw_ctx_info_t    [    DEC_CORES-1:0]                    core_ctx_info;
+  ctx_idx_t         [    DEC_CORES-1:0]                    core_ctx_idx;
+  logic             [    DEC_CORES-1:0]                    core_ctx_release;
+  logic             [    DEC_CORES-1:0]                    core_outcome_valid;
+  plw_outcome_t     [    DEC_CORES-1:0]                    core_outcome;
+  logic             [    DEC_CORES-1:0]                    core_outcome_ready;
+  logic             [    DEC_CORES-1:0]                    core_busy;
+
+  // Merged outcomes to skip controller
+  logic                                                    outcome_valid;
+  logic                                                    outcome_ready;
+  plw_outcome_t                                            outcome;
+  logic                                                    dec_abort_valid;
+  logic             [NUM_OCC_BANKS-1:0]                    dec_aborted;
 
   // Skip controller to extractor to report writer
-  logic        item_valid;
-  logic        item_ready;
-  plw_item_t   item;
-  logic [2:0]  wake_free;
-  logic        rec_valid;
-  logic        rec_ready;
-  plw_record_t rec;
+  logic                                                    item_valid;
+  logic                                                    item_ready;
+  plw_item_t                                               item;
+  logic             [              2:0]                    wake_free;
+  logic                                                    rec_valid;
+  logic                                                    rec_ready;
+  plw_record_t                                             rec;
 
   // Status events
-  logic      llr_release_valid;
-  occ_tag_t  llr_release_tag;
-  logic      trial_done;
-  logic      trial_hit;
-  logic      wake_decision;
-  ring_ptr_t ring_wr_ptr;
-  logic      ring_idle;
-  logic      ring_full_event;
-  logic      axi_error;
-  ring_ptr_t axi_error_index;
-  logic      occ_done;
+  logic                                                    llr_release_valid;
+  occ_tag_t                                                llr_release_tag;
+  logic                                                    trial_done;
+  logic                                                    trial_hit;
+  logic                                                    wake_decision;
+  ring_ptr_t                                               ring_wr_ptr;
+  logic                                                    ring_idle;
+  logic                                                    ring_full_event;
+  logic                                                    axi_error;
+  ring_ptr_t                                               axi_error_index;
+  logic                                                    occ_done;
 
   plw_regs #(
     .apb_req_t      (apb_req_t),
     .apb_rsp_t      (apb_rsp_t),
     .OCC_QUEUE_DEPTH(OCC_QUEUE_DEPTH),
-    .LIST_MAX       (LIST_MAX)
+    .LIST_MAX       (LIST_MAX),
+    .DEC_CORES      (DEC_CORES)
   ) u_regs (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
@@ -283,7 +261,9 @@ module plw_top
     .beat_ready_i (rr_beat_ready)
   );
 
-  plw_rate_recover u_rate_recover (
+  plw_rate_recover #(
+    .DEC_CORES(DEC_CORES)
+  ) u_rate_recover (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
     .trial_valid_i    (rr_trial_valid),
@@ -305,89 +285,61 @@ module plw_top
     .ctx_pi_rd_data_o (ctx_pi_rd_data)
   );
 
-  // Decoder path on the gated clock
-  plw_list_dec #(
-    .LIST_MAX(LIST_MAX)
-  ) u_list_dec (
-    .clk_i            (dec_clk),
-    .rst_ni           (rst_n),
-    .ctx_valid_i          (ctx_valid),
-    .ctx_info_i           (ctx_info),
-    .ctx_release_o    (ctx_release),
-    .ctx_llr_rd_en_o  (ctx_llr_rd_en),
-    .ctx_llr_rd_sel_o (ctx_llr_rd_sel),
-    .ctx_llr_rd_addr_o(ctx_llr_rd_addr),
-    .ctx_llr_rd_data_i(ctx_llr_rd_data),
-    .ctx_pi_rd_en_o   (ctx_pi_rd_en),
-    .ctx_pi_rd_sel_o  (ctx_pi_rd_sel),
-    .ctx_pi_rd_addr_o (ctx_pi_rd_addr),
-    .ctx_pi_rd_data_i (ctx_pi_rd_data),
-    .aborted_i        (dec_aborted),
-    .outcome_valid_o  (outcome_valid),
-    .outcome_o        (outcome),
-    .outcome_ready_i      (outcome_ready),
-    .busy_o               (dec_busy),
-    .sort_valid_o         (sort_valid),
-    .sort_cand_valid_o    (sort_cand_valid),
-    .sort_metric_o        (sort_metric),
-    .sort_keep_o          (sort_keep),
-    .sort_valid_i         (sort_out_valid),
-    .sort_survivor_valid_i(sort_survivor_valid),
-    .sort_survivor_i      (sort_survivor),
-    .sort_metric_i        (sort_survivor_metric),
-    .crc_start_o          (crc_start),
-    .crc_clear_o          (crc_clear),
-    .crc_payload_size_o   (crc_payload_size),
-    .crc_k_o              (crc_k),
-    .crc_rnti_mask_o      (crc_rnti_mask),
-    .crc_rnti_value_o     (crc_rnti_value),
-    .crc_pi_rd_en_i       (crc_pi_rd_en),
-    .crc_pi_rd_addr_i     (crc_pi_rd_addr),
-    .crc_pi_rd_data_o     (crc_pi_rd_data),
-    .crc_event_valid_o    (crc_event_valid),
-    .crc_event_o          (crc_event),
-    .crc_event_ready_i    (crc_event_ready),
-    .crc_early_stop_i     (crc_early_stop),
-    .crc_result_valid_i   (crc_result_valid),
-    .crc_result_i         (crc_result)
+  // Context hand-over and in-order merge
+  plw_dec_dispatch #(
+    .DEC_CORES(DEC_CORES)
+  ) u_dec_dispatch (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .ctx_valid_i         (ctx_valid),
+    .ctx_info_i          (ctx_info),
+    .ctx_release_o       (ctx_release),
+    .core_ctx_valid_o    (core_ctx_valid),
+    .core_ctx_info_o     (core_ctx_info),
+    .core_ctx_idx_o      (core_ctx_idx),
+    .core_ctx_release_i  (core_ctx_release),
+    .core_outcome_valid_i(core_outcome_valid),
+    .core_outcome_i      (core_outcome),
+    .core_outcome_ready_o(core_outcome_ready),
+    .outcome_valid_o     (outcome_valid),
+    .outcome_o           (outcome),
+    .outcome_ready_i     (outcome_ready)
   );
 
-  plw_pm_sort #(
-    .LIST_MAX(LIST_MAX)
-  ) u_pm_sort (
-    .clk_i           (dec_clk),
-    .rst_ni          (rst_n),
-    .valid_i         (sort_valid),
-    .cand_valid_i    (sort_cand_valid),
-    .metric_i        (sort_metric),
-    .keep_i          (sort_keep),
-    .valid_o         (sort_out_valid),
-    .survivor_valid_o(sort_survivor_valid),
-    .survivor_o      (sort_survivor),
-    .metric_o        (sort_survivor_metric)
-  );
+  // Decoder cores, each on its own gated clock
+  for (genvar c = 0; c < DEC_CORES; c++) begin : g_core
+    plw_clock_gate u_clock_gate (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .enable_i     (dec_clk_en[c]),
+      .test_enable_i(test_enable_i),
+      .clk_o        (dec_clk[c])
+    );
 
-  plw_crc_check #(
-    .LIST_MAX(LIST_MAX)
-  ) u_crc_check (
-    .clk_i         (dec_clk),
-    .rst_ni        (rst_n),
-    .start_i       (crc_start),
-    .clear_i       (crc_clear),
-    .payload_size_i(crc_payload_size),
-    .k_i           (crc_k),
-    .rnti_mask_i   (crc_rnti_mask),
-    .rnti_value_i  (crc_rnti_value),
-    .pi_rd_en_o    (crc_pi_rd_en),
-    .pi_rd_addr_o  (crc_pi_rd_addr),
-    .pi_rd_data_i  (crc_pi_rd_data),
-    .event_valid_i (crc_event_valid),
-    .event_i       (crc_event),
-    .event_ready_o (crc_event_ready),
-    .early_stop_o  (crc_early_stop),
-    .result_valid_o(crc_result_valid),
-    .result_o      (crc_result)
-  );
+    assign ctx_llr_rd_sel[c] = core_ctx_idx[c];
+    assign ctx_pi_rd_sel[c]  = core_ctx_idx[c];
+
+    plw_dec_core #(
+      .LIST_MAX(LIST_MAX)
+    ) u_dec_core (
+      .clk_i            (dec_clk[c]),
+      .rst_ni           (rst_n),
+      .ctx_valid_i      (core_ctx_valid[c]),
+      .ctx_info_i       (core_ctx_info[c]),
+      .ctx_release_o    (core_ctx_release[c]),
+      .ctx_llr_rd_en_o  (ctx_llr_rd_en[c]),
+      .ctx_llr_rd_addr_o(ctx_llr_rd_addr[c]),
+      .ctx_llr_rd_data_i(ctx_llr_rd_data[c]),
+      .ctx_pi_rd_en_o   (ctx_pi_rd_en[c]),
+      .ctx_pi_rd_addr_o (ctx_pi_rd_addr[c]),
+      .ctx_pi_rd_data_i (ctx_pi_rd_data[c]),
+      .aborted_i        (dec_aborted),
+      .outcome_valid_o  (core_outcome_valid[c]),
+      .outcome_o        (core_outcome[c]),
+      .outcome_ready_i  (core_outcome_ready[c]),
+      .busy_o           (core_busy[c])
+    );
+  end
 
   plw_dci_extract #(
     .pwr_req_t(pwr_req_t),
@@ -411,7 +363,8 @@ module plw_top
     .axi_req_t          (axi_req_t),
     .axi_rsp_t          (axi_rsp_t),
     .AXI_ID             (AXI_ID),
-    .AXI_MAX_OUTSTANDING(AXI_MAX_OUTSTANDING)
+    .AXI_MAX_OUTSTANDING(AXI_MAX_OUTSTANDING),
+    .DEC_CORES          (DEC_CORES)
   ) u_report_wr (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
@@ -430,8 +383,8 @@ module plw_top
     .axi_error_index_o(axi_error_index),
     .occ_done_o       (occ_done),
     .clock_ctrl_i     (clock_ctrl),
-    .dec_busy_i       (dec_busy),
-    .ctx_full_i       (|ctx_valid),
+    .dec_busy_i       (core_busy),
+    .ctx_held_i       (core_ctx_valid),
     .dec_abort_i      (dec_abort_valid),
     .dec_clk_en_o     (dec_clk_en)
   );
@@ -448,6 +401,8 @@ module plw_top
     else $fatal(1, "MAX_CANDIDATES must match plw_pkg");
     assert (LIST_MAX inside {2, 4, 8} && LIST_MAX <= plw_pkg::LIST_SIZE_MAX)
     else $fatal(1, "LIST_MAX must be 2, 4 or 8");
+    assert (DEC_CORES inside {1, 2} && DEC_CORES <= plw_pkg::DEC_CORES_MAX)
+    else $fatal(1, "DEC_CORES must be 1 or 2");
   end
 
 endmodule

@@ -3,8 +3,8 @@
 set clk_period 2713
 create_clock -name core_clock -period $clk_period [get_ports clk_i]
 
-# The decoder clock is core_clock through the library clock gate of u_dec_clock_gate. It
-# neither divides nor inverts, so it needs no generated clock, and clock tree synthesis
+# Each decoder core's clock is core_clock through the library clock gate of its
+# g_core[c].u_clock_gate. It neither divides nor inverts, so it needs no generated clock, and clock tree synthesis
 # balances its sinks with the free-running ones.
 
 # Port clock of the neighbouring units

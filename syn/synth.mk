@@ -7,7 +7,8 @@ SYNTH_JOBS ?= 4
 SYNTH_ABC_SCRIPT ?= $(FLOW_HOME)/scripts/abc_speed.script
 SYNTH_PERIOD := $(shell sed -n 's/^set clk_period \([0-9]*\).*/\1/p' syn/constraint.sdc)
 SYNTH_UNITS := plw_regs plw_cand_gen plw_skip_ctrl plw_llr_fetch plw_descramble \
-  plw_rate_recover plw_list_dec plw_pm_sort plw_crc_check plw_dci_extract plw_report_wr
+  plw_rate_recover plw_dec_core plw_dec_dispatch plw_pm_sort plw_crc_check plw_dci_extract \
+  plw_report_wr
 SYNTH_LIB_NAMES := asap7sc7p5t_AO_RVT_SS_nldm_211120 asap7sc7p5t_INVBUF_RVT_SS_nldm_220122 \
   asap7sc7p5t_OA_RVT_SS_nldm_211120 asap7sc7p5t_SEQ_RVT_SS_nldm_220123 \
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120

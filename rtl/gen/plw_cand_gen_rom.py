@@ -3,7 +3,8 @@
 
 The hashing table holds A_p^(n+1) mod 65537 for CORESET p and slot n. The
 reciprocal tables hold ceil(2^S / d) and are checked here to give the exact
-quotient over every value the generator feeds them.
+quotient over every value the generator feeds them. The span table divides
+Y + n_CI, which reaches 65536 + 7.
 """
 
 import argparse
@@ -17,7 +18,8 @@ HASH_WIDTH = 17
 SPAN_MAX = 135
 SPAN_SHIFT = 23
 SPAN_RECIP_WIDTH = 24
-SPAN_VALUE_MAX = HASH_MODULUS - 1
+N_CI_MAX = 7
+SPAN_VALUE_MAX = HASH_MODULUS - 1 + N_CI_MAX
 
 COUNT_MAX = 8
 COUNT_SHIFT = 13
