@@ -29,15 +29,18 @@ Modules
    * - Module
      - Contents
    * - ``config``
-     - ``Config`` (mirrors ``plw_cfg_t``) with ``WakeCfg``, ``CoresetCfg``,
-       ``SearchSpaceCfg``, ``ClassCfg``, ``FieldCfg`` and ``RntiCfg``,
-       ``Command`` (mirrors ``plw_occ_cmd_t``), and conversion to and from the
-       register image (``to_registers``, ``from_registers``)
+     - ``Config`` (mirrors ``plw_cfg_t``) with ``WakeCfg``, ``CellCfg``,
+       ``CoresetCfg``, ``SearchSpaceCfg``, ``SsCellCfg``, ``ClassCfg``,
+       ``FieldCfg`` and ``RntiCfg``, ``Command`` (mirrors ``plw_occ_cmd_t``),
+       and conversion to and from the register image (``to_registers``,
+       ``from_registers``)
    * - ``candidates``
      - ``generate(cfg, cmd)`` gives an ``OccasionList`` with the command
        status, error code, raw and distinct counts, both scrambling
-       initializations and each ``Candidate`` in raw order. ``y_value`` and
-       ``first_cce`` give the hashing alone.
+       initializations and each ``Candidate`` in raw order. ``y_value``,
+       ``m_max`` and ``first_cce`` give the hashing alone, ``entries`` the
+       entries of a set that a command searches, and ``mergeable`` the class
+       rule of duplicate merging.
    * - ``fetch``
      - ``llr_addresses`` gives the (beat, lane) of each soft bit of a
        candidate in transmit order. ``read_candidate`` reads these soft bits
@@ -102,7 +105,7 @@ names, because py3gpp 0.6.0 does not have it.
    * - N selection, puncturing, shortening, pre-frozen set
      - TS 38.212 sections 5.3.1, 5.3.1.2 and 5.4.1 (py3gpp applies its
        frozen set without pre-freezing, and it fits only the repetition case)
-   * - Search-space hashing
+   * - Search-space hashing, with the n_CI term and M_max
      - TS 38.213 section 10.1
    * - CCE-to-REG mapping and transmit order
      - TS 38.211 sections 7.3.2.2 and 7.3.2.5
@@ -123,6 +126,10 @@ before each push, because the model takes a copy of it at the push.
 which the commit check also refuses larger list sizes. The default is 8.
 ``Block(queue_depth=4)`` models a build with ``OCC_QUEUE_DEPTH`` = 4, whose
 queue refuses a push or commit once it holds four entries. The default is 8.
+``Block(dec_cores=1)`` models a build with ``DEC_CORES`` = 1, whose commit
+check refuses ``GLOBAL.CORES`` = 2. The default is 2. The core count changes
+nothing else in the model, because the specification gives the same records,
+dispositions, decisions, releases and counters with one core and with two.
 After a drain, you read the results from these attributes:
 
 .. list-table::
@@ -199,6 +206,32 @@ pass ``abort_window``, or ``drain()`` raises ``ValueError``. An
 ``abort_window`` of false after the last normal outcome is noted in
 ``block.mismatches``.
 
+Cross-carrier scheduling
+------------------------
+
+``Config.cells`` is the scheduled-cell table, and ``SearchSpaceCfg.cells``
+holds the cross-carrier entries of a set, each with its configured flag,
+counts per level and class mask. Index c of both lists is scheduled-cell
+entry c. Entry 0 is the scheduling cell, whose counts and classes are
+``num_candidates`` and ``class_mask`` of the set, so element 0 of both lists
+has no register and must keep its default (``to_registers`` refuses
+anything else). ``Config.cores`` defaults to 1, and ``Command.cell_mask`` to
+the scheduling cell alone, so a configuration or command written for release
+1.0 keeps its meaning. ``ClassCfg`` gains ``cif_valid`` and
+``cif_position``.
+
+The candidate list follows TS 38.213 section 10.1 with the n_CI term and
+M_max taken over entry 0 and the configured entries of the set, whatever the
+command's cell mask. The entry order, the duplicate key on payload size, the
+class rule for wake-up candidates, the command check on the cell mask, the
+commit checks 16 to 22, and the record fields follow the interface
+specification. ``Candidate`` carries its entry (``cell``), its ``n_ci``, the
+entries it stands for after merging (``cell_mask``), its ``payload_size``, and
+``own_wake``, which tells whether its own set is a wake-up set in a wake-up
+occasion. The carrier indicator of a DCI record is read from the payload at
+``CIF_POSITION``, and ``cif_mismatch`` compares it with the n_CI of every
+entry of the candidate's cell mask.
+
 Readings of open points
 -----------------------
 
@@ -206,6 +239,17 @@ Where the specification leaves a choice, the model takes this reading:
 
 * ``STATUS.FIRST_TAG`` is the tag of the first command that leaves the queue
   after the commit took effect (or after reset), flushed commands included.
+* In duplicate merging, a candidate is a wake-up candidate when its own set
+  is a wake-up set in a wake-up occasion with ``WAKE_CTRL.ENABLE`` set. A
+  candidate that lost its wake-up status in an earlier merge therefore still
+  keeps the candidates of another class out.
+* Code 14 checks every class that an enabled wake-up set monitors, the
+  classes of its configured cross-carrier entries included, because the
+  specification defines a monitored class that way and names only code 10 as
+  an exception.
+* The wake-up part of the configuration includes the cross-carrier entries
+  (``SS_CELL_CFG`` and ``SS_CELL_COUNTS``) and ``SS_CLASSES`` of a set whose
+  ``WAKE_UP`` bit is set before or after the commit, as fields of that set.
 
 Decoder figures
 ---------------
@@ -252,6 +296,15 @@ following:
 * block scenarios (records, commit order, queue overflow at depths 8 and 4,
   flush, command errors, abort, wake-up windows, and random configurations in
   which each DCI placed in the LLR buffer must be found)
+* cross-carrier scheduling: the candidate list of 200 random occasions with
+  scheduled cells against a direct evaluation of TS 38.213 section 10.1 (Y by
+  its recursion, the floor on exact fractions), M_max from a scheduled cell
+  moving the scheduling cell's own candidates whatever the cell mask,
+  duplicates of equal payload sizes in different classes across cells, the
+  wake-up class rule, every new commit refusal with its index, the cell-mask
+  command error, the carrier indicator and its mismatch flag, and random
+  occasions with scheduled cells in which each DCI placed must be found with
+  the expected cell mask and carrier indicator
 
 The comparison with the floating-point SC decoder skips trials in which an
 internal value of the floating-point decoder exceeds 127, and trials with a
@@ -291,7 +344,11 @@ The block model builds its reads of those three registers, and its writes of
 model state behind it set to all ones and writes each ``CLK_CTRL`` field alone,
 and it fails where the model does not follow its own layout. The script also
 compares each named field, register address and check code of the
-specification with the model.
+specification with the model, and it evaluates each indexed address of the
+specification at every index that the model has. The specification gives the
+fields of ``SS_CELL_COUNTS`` only as those of ``SS_COUNTS``, so the header
+may define ``PLW_SS_CELL_COUNTS_LEVEL_SHIFT`` and ``_MASK`` or leave them
+out, and they are compared where they are defined.
 
 It then writes a C program that includes the header and prints each expected
 name (with each index of the address macros), compiles it with the system C

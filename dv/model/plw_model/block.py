@@ -5,6 +5,7 @@ Usage from a testbench::
     block = Block()                      # state after reset
     block = Block(list_max=2)            # the same for a build with LIST_MAX = 2
     block = Block(queue_depth=4)         # or with OCC_QUEUE_DEPTH = 4
+    block = Block(dec_cores=1)           # or with DEC_CORES = 1 (the commit check only)
     block.llr_buffer = image             # (1024, 16) int8, snapshot at each push
     result = block.apb_write(address, data, strb=0xF)
     result = block.apb_read(address)     # result.data, result.mask, result.pslverr
@@ -73,10 +74,11 @@ import numpy as np
 
 from . import candidates as cand_mod
 from . import decoder, fetch, polar, scramble
-from .config import Command, Config
+from .config import NUM_CELLS, NUM_SIZE_CLASSES, Command, Config
 
 OCC_QUEUE_DEPTH = 8
 LIST_MAX = 8
+DEC_CORES = 2
 DECODE_CACHE_SIZE = 4096
 HISTORY_DEPTH = 4
 BLOCK_ID = 0x504C5701
@@ -162,7 +164,7 @@ DISPOSITIONS = {"HIT": 1, "CRC_FAIL": 2, "EARLY_STOP": 3, "DUPLICATE": 4, "INFEA
 _CONTROL_MASKS = {
     REG_INT_ENABLE: INT_MASK,
     REG_CMD0: 0xFF337FFF,
-    REG_CMD1: 0x03FF03FF,
+    REG_CMD1: 0xF3FF03FF,
     REG_RING_BASE: 0xFFFFFFC0,
     REG_RING_SIZE: 0xF,
     REG_RING_RD_PTR: 0xFFFF,
@@ -188,7 +190,9 @@ _PROGRESS = {
 
 
 def _shadow_masks():
-    masks = {0x100: 0x03FF00F3, 0x104: 0xFFFF, 0x108: 0x1F1}
+    masks = {0x100: 0x33FF00F3, 0x104: 0xFFFF, 0x108: 0x1F1}
+    for c in range(1, 4):
+        masks[0x110 + 4 * c] = 0x80000007
     for p in range(3):
         base = 0x140 + 16 * p
         masks[base] = 0x8077133F
@@ -196,15 +200,20 @@ def _shadow_masks():
         masks[base + 8] = 0x8000FFFF
     for s in range(10):
         base = 0x200 + 16 * s
-        masks[base] = 0x80FF0F33
+        masks[base] = 0x80FF0033
         masks[base + 4] = 0xFFFFF
-    for c in range(4):
-        base = 0x300 + 32 * c
+        masks[base + 8] = 0xFFFF
+        for c in range(1, 4):
+            masks[0x600 + 32 * s + 8 * c] = 0x8000FFFF
+            masks[0x604 + 32 * s + 8 * c] = 0xFFFFF
+    for r in range(8):
+        masks[0x380 + 4 * r] = 0x3FFFF
+    for c in range(16):
+        base = 0x400 + 32 * c
         masks[base] = 0x07FFFFFF
         for f in range(4):
             masks[base + 4 + 4 * f] = 0x3FFF
-    for r in range(8):
-        masks[0x380 + 4 * r] = 0x3FFFF
+        masks[base + 20] = 0x800000FF
     return masks
 
 
@@ -264,13 +273,25 @@ class _Window:
     previous_by_hit: bool = False
 
 
-def check_config(cfg, list_max=LIST_MAX):
+def check_config(cfg, list_max=LIST_MAX, dec_cores=DEC_CORES):
     """(code, index) of the first failing configuration check, or (0, 0), for a build whose
-    largest list size is list_max."""
+    largest list size is list_max and that has dec_cores decoder cores."""
     coresets = [(p, cs) for p, cs in enumerate(cfg.coresets) if cs.enable]
     sets = [(s, ss) for s, ss in enumerate(cfg.search_spaces) if ss.enable]
-    monitored = sorted({c for _, ss in sets for c in range(4) if ss.class_mask >> c & 1})
-    wake_classes = sorted({c for _, ss in sets if ss.wake_up for c in range(4) if ss.class_mask >> c & 1})
+    cross = [(s, ss, c) for s, ss in sets for c in range(1, NUM_CELLS) if ss.cells[c].configured]
+    classes = range(NUM_SIZE_CLASSES)
+
+    # Classes of entry 0, and of entry 0 and the configured cross-carrier entries
+    def named(mask):
+        return {k for k in classes if mask >> k & 1}
+
+    def monitored_by(ss):
+        return named(ss.class_mask).union(*(named(ss.cells[c].class_mask) for c in range(1, NUM_CELLS)
+                                            if ss.cells[c].configured))
+
+    own = sorted(set().union(*(named(ss.class_mask) for _, ss in sets)))
+    monitored = sorted(set().union(*(monitored_by(ss) for _, ss in sets)))
+    wake_classes = sorted(set().union(*(monitored_by(ss) for _, ss in sets if ss.wake_up)))
     enabled = cfg.enabled_rnti_mask()
 
     if cfg.list_size not in (1, 2, 4, 8) or cfg.list_size > list_max:
@@ -303,26 +324,50 @@ def check_config(cfg, list_max=LIST_MAX):
         if ss.coreset > 2 or not cfg.coresets[ss.coreset].enable:
             return 8, s
     for s, ss in sets:
-        if any(count > 8 for count in ss.num_candidates):
+        if any(count > 8 for c in ss.configured_entries() for count in ss.entry(c)[1]):
             return 9, s
-    for c in monitored:
-        if not 12 <= cfg.size_classes[c].payload_size <= 140:
-            return 10, c
+    for k in own:
+        if not 12 <= cfg.size_classes[k].payload_size <= 140:
+            return 10, k
     for s, ss in sets:
-        for c in range(4):
-            if ss.class_mask >> c & 1 and not ss.rnti_mask & cfg.size_classes[c].rnti_mask & enabled:
+        for k in sorted(monitored_by(ss)):
+            if not ss.rnti_mask & cfg.size_classes[k].rnti_mask & enabled:
                 return 11, s
     flagged = [r for r, entry in enumerate(cfg.rntis) if entry.enable and entry.ps_rnti]
     if len(flagged) > 1:
         return 12, flagged[1]
-    for c in monitored:
-        cls = cfg.size_classes[c]
+    for k in monitored:
+        cls = cfg.size_classes[k]
         if any(fld.width > 32 or fld.offset + fld.width > cls.payload_size for fld in cls.fields):
-            return 13, c
-    for c in wake_classes:
-        cls = cfg.size_classes[c]
+            return 13, k
+    for k in wake_classes:
+        cls = cfg.size_classes[k]
         if cls.dormancy_bits > 5 or cls.wake_position + 1 + cls.dormancy_bits > cls.payload_size:
-            return 14, c
+            return 14, k
+
+    # Cross-carrier scheduling and cores
+    for c in range(1, NUM_CELLS):
+        if cfg.cells[c].configured and cfg.cells[c].n_ci == 0:
+            return 16, c
+    for c in range(1, NUM_CELLS):
+        if cfg.cells[c].configured and any(cfg.cells[d].configured and cfg.cells[d].n_ci == cfg.cells[c].n_ci
+                                           for d in range(1, c)):
+            return 17, c
+    for s, ss, _ in cross:
+        if ss.common:
+            return 18, s
+    for s, ss, c in cross:
+        if not cfg.cells[c].configured:
+            return 19, s
+    for s, ss, c in cross:
+        if any(not 12 <= cfg.size_classes[k].payload_size <= 140 for k in named(ss.cells[c].class_mask)):
+            return 20, s
+    for k in monitored:
+        cls = cfg.size_classes[k]
+        if cls.cif_valid and cls.cif_position + 3 > cls.payload_size:
+            return 21, k
+    if cfg.cores == 0 or cfg.cores > dec_cores:
+        return 22, 0
     return 0, 0
 
 
@@ -341,6 +386,11 @@ def wake_config_changed(old, new):
     return False
 
 
+def cif_mismatch(cfg, cell_mask, cif):
+    """True when a carrier indicator matches the n_CI of no entry of the cell mask."""
+    return all(cfg.n_ci(c) != cif for c in range(NUM_CELLS) if cell_mask >> c & 1)
+
+
 def field_value(payload, offset, width):
     value = 0
     for i in range(offset, offset + width):
@@ -351,13 +401,16 @@ def field_value(payload, offset, width):
 class Block:
     """Transaction-level model of plw_top; see the module docstring."""
 
-    def __init__(self, queue_depth=OCC_QUEUE_DEPTH, list_max=LIST_MAX):
+    def __init__(self, queue_depth=OCC_QUEUE_DEPTH, list_max=LIST_MAX, dec_cores=DEC_CORES):
         if list_max not in (2, 4, 8):
             raise ValueError(f"largest list size {list_max} is not 2, 4 or 8")
         if not 1 <= queue_depth <= 15:
             raise ValueError(f"queue depth {queue_depth} does not fit QUEUE_STATUS.LEVEL")
+        if dec_cores not in (1, 2):
+            raise ValueError(f"decoder cores {dec_cores} is not 1 or 2")
         self.queue_depth = queue_depth
         self.list_max = list_max
+        self.dec_cores = dec_cores
         self.llr_buffer = fetch.new_buffer()
         self.reset()
 
@@ -365,7 +418,7 @@ class Block:
     def reset(self):
         """Return every register, queue, table, history and pointer to reset."""
         self.shadow = {address: 0 for address in SHADOW_MASKS}
-        self.active = Config()
+        self.active = Config.from_registers(self.shadow)
         self.pending = None
         self.epoch = 0
         self.first_tag = 0
@@ -657,7 +710,7 @@ class Block:
             self.int_status |= 1 << INT_QUEUE_OVERFLOW
             return True
         candidate = self.shadow_config()
-        code, index = check_config(candidate, self.list_max)
+        code, index = check_config(candidate, self.list_max, self.dec_cores)
         if code:
             self.cfg_error = (code, index)
             self.int_status |= 1 << INT_CFG_ERROR
@@ -767,7 +820,8 @@ class Block:
         words[0] = (2 | (cmd.tag & 0xFF) << 8 | STATUS_CODES[status] << 16 | (error & 0xF) << 20
                     | (self.epoch & 0xFF) << 24 | (cmd.slot & 0x7F) << 32 | (raw_count & 0x7F) << 40
                     | (decoded & 0x7F) << 48 | (hits & 0x7F) << 56)
-        words[1] = (cmd.window_tag & 0xFF) | int(cmd.wake_occasion) << 8 | int(cmd.window_last) << 9
+        words[1] = ((cmd.window_tag & 0xFF) | int(cmd.wake_occasion) << 8 | int(cmd.window_last) << 9
+                    | (cmd.cell_mask & 0xF) << 12)
         for i, code in enumerate(dispositions):
             words[2 + i // 16] |= DISPOSITIONS[code] << (4 * (i % 16))
         return Record("SUMMARY", cmd.tag, words)
@@ -776,7 +830,7 @@ class Block:
         cls = cfg.size_classes[cand.size_class]
         words = [0] * 8
         words[0] = (1 | (cmd.tag & 0xFF) << 8 | (cand.raw_idx & 0x7F) << 16 | (cand.ss_idx & 0xF) << 24
-                    | (cand.al_log2 & 7) << 28 | (cand.size_class & 3) << 32 | (cand.m & 7) << 34
+                    | (cand.al_log2 & 7) << 28 | (cand.size_class & 0xF) << 32 | (cand.m & 7) << 36
                     | (cand.first_cce & 0xFF) << 40 | (cls.payload_size & 0xFF) << 48
                     | (outcome.rnti_idx & 7) << 56)
         words[1] = ((outcome.rnti_value & 0xFFFF) | (outcome.metric & 0xFFF) << 16 | (self.epoch & 0xFF) << 32
@@ -787,6 +841,10 @@ class Block:
             words[5 + f // 2] |= field_value(payload, fld.offset, fld.width) << (32 * (f % 2))
         if decision is not None:
             words[7] = 1 | int(decision.wake) << 1 | (decision.dormancy & 0x1F) << 2 | (decision.window_tag & 0xFF) << 8
+        words[7] |= (cand.cell_mask & 0xF) << 16
+        if cls.cif_valid:
+            cif = field_value(payload, cls.cif_position, 3)
+            words[7] |= 1 << 20 | cif << 21 | int(cif_mismatch(cfg, cand.cell_mask, cif)) << 24
         return Record("DCI", cmd.tag, words)
 
 

@@ -2,7 +2,8 @@
 
 Follows *Plaster-WUS interface specification*, sections "Occasion commands"
 and "Candidates", with the search-space hashing of TS 38.213 section 10.1
-(n_CI = 0), which py3gpp 0.6.0 does not implement.
+(n_CI term and M_max over the configured scheduled cells), which py3gpp
+0.6.0 does not implement.
 """
 
 from dataclasses import dataclass, field
@@ -28,6 +29,7 @@ ERROR_SLOT_RANGE = 4
 ERROR_EMPTY_MASK = 5
 ERROR_RAW_LIMIT = 6
 ERROR_CANDIDATE_LIMIT = 7
+ERROR_CELL_MASK = 8
 
 NORMAL = "NORMAL"
 DUPLICATE = "DUPLICATE"
@@ -38,12 +40,15 @@ INFEASIBLE = "INFEASIBLE"
 class Candidate:
     """One raw candidate.
 
-    ss_mask and rnti_mask of a NORMAL candidate include what it absorbed
-    from its duplicates; a DUPLICATE or INFEASIBLE candidate keeps its own.
-    dup_of is the raw index of the candidate that absorbed a DUPLICATE, and
-    None otherwise. wake is the full wake-up candidate rule: every set of the
-    candidate is a wake-up set, the command is a wake-up occasion and
-    WAKE_CTRL.ENABLE is set. first_cce is 0 for an INFEASIBLE candidate.
+    cell is the entry (scheduled cell) the candidate belongs to, and n_ci
+    its n_CI. ss_mask, cell_mask and rnti_mask of a NORMAL candidate include
+    what it absorbed from its duplicates; a DUPLICATE or INFEASIBLE candidate
+    keeps its own. dup_of is the raw index of the candidate that absorbed a
+    DUPLICATE, and None otherwise. own_wake tells whether the candidate's own
+    set is a wake-up set in a wake-up occasion with WAKE_CTRL.ENABLE set,
+    which is what duplicate merging compares. wake is the full wake-up
+    candidate rule after merging: every set of the candidate is a wake-up
+    set. first_cce is 0 for an INFEASIBLE candidate.
     """
 
     raw_idx: int
@@ -58,6 +63,11 @@ class Candidate:
     rnti_mask: int
     ue_scrambling: bool
     wake: bool
+    cell: int = 0
+    cell_mask: int = 1
+    n_ci: int = 0
+    payload_size: int = 0
+    own_wake: bool = False
 
     @property
     def level(self):
@@ -86,9 +96,37 @@ def y_value(coreset, slot, c_rnti):
     return pow(factor, slot + 1, HASH_MODULUS) * c_rnti % HASH_MODULUS
 
 
-def first_cce(level, m, count, num_cces, y):
-    """First CCE of candidate m of count at this level (TS 38.213 section 10.1)."""
-    return level * ((y + (m * num_cces) // (level * count)) % (num_cces // level))
+def first_cce(level, m, m_max, num_cces, y, n_ci=0):
+    """First CCE of candidate m at this level (TS 38.213 section 10.1), with M_max the largest
+    count of the set at this level over its configured entries."""
+    return level * ((y + (m * num_cces) // (level * m_max) + n_ci) % (num_cces // level))
+
+
+def m_max(ss, al_log2):
+    """M_max of a set at one level: the largest count over entry 0 and the configured entries."""
+    return max(ss.entry(c)[1][al_log2] for c in ss.configured_entries())
+
+
+def entries(cfg, cmd, s):
+    """Entries of set s that take part and that the command's cell mask names, in order."""
+    return [c for c in cfg.search_spaces[s].configured_entries() if cmd.cell_mask >> c & 1]
+
+
+def raw_count(cfg, cmd):
+    """Raw candidates of a command that passes checks 1 to 5 and 8."""
+    total = 0
+    for s in range(len(cfg.search_spaces)):
+        if cmd.search_space_mask >> s & 1:
+            ss = cfg.search_spaces[s]
+            for c in entries(cfg, cmd, s):
+                _, counts, classes = ss.entry(c)
+                total += sum(counts) * bin(classes & 0xFFFF).count("1")
+    return total
+
+
+def mergeable(earlier, later):
+    """Whether two candidates with one key merge: the same class, or neither set a wake-up set."""
+    return earlier.size_class == later.size_class or not (earlier.own_wake or later.own_wake)
 
 
 def scrambling_ids(cfg, coreset):
@@ -112,6 +150,8 @@ def check_command(cfg, cmd):
         return ERROR_SLOT_RANGE
     if cmd.search_space_mask == 0:
         return ERROR_EMPTY_MASK
+    if cmd.cell_mask & 0xF == 0 or cmd.cell_mask & ~cfg.configured_cell_mask() & 0xF:
+        return ERROR_CELL_MASK
     for s, ss in enumerate(cfg.search_spaces):
         if cmd.search_space_mask >> s & 1 and (not ss.enable or ss.coreset != cmd.coreset):
             return ERROR_SET_NOT_ON_CORESET
@@ -131,11 +171,7 @@ def generate(cfg, cmd):
 
     cs = cfg.coresets[cmd.coreset]
     masked = [s for s in range(len(cfg.search_spaces)) if cmd.search_space_mask >> s & 1]
-    raw_total = 0
-    for s in masked:
-        ss = cfg.search_spaces[s]
-        raw_total += sum(ss.num_candidates) * bin(ss.class_mask & 0xF).count("1")
-    if raw_total > MAX_RAW_CANDIDATES:
+    if raw_count(cfg, cmd) > MAX_RAW_CANDIDATES:
         return _error(ERROR_RAW_LIMIT, c_init)
 
     wake_mode = bool(cmd.wake_occasion and cfg.wake.enable)
@@ -146,42 +182,54 @@ def generate(cfg, cmd):
         ss = cfg.search_spaces[s]
         y = 0 if ss.common else y_value(cmd.coreset, cmd.slot, cfg.c_rnti)
         ue = (not ss.common) and cs.scrambling_id_valid
-        for al_log2, level in enumerate(LEVELS):
-            count = ss.num_candidates[al_log2]
-            for c in range(len(cfg.size_classes)):
-                if not ss.class_mask >> c & 1:
-                    continue
-                cls = cfg.size_classes[c]
-                for m in range(count):
-                    feasible = level <= num_cces and cls.payload_size + polar.CRC_LENGTH <= E_PER_CCE * level
-                    candidates.append(Candidate(
-                        raw_idx=len(candidates),
-                        kind=NORMAL if feasible else INFEASIBLE,
-                        dup_of=None,
-                        ss_idx=s,
-                        ss_mask=1 << s,
-                        al_log2=al_log2,
-                        m=m,
-                        size_class=c,
-                        first_cce=first_cce(level, m, count, num_cces, y) if feasible else 0,
-                        rnti_mask=ss.rnti_mask & cls.rnti_mask & enabled,
-                        ue_scrambling=ue,
-                        wake=bool(ss.wake_up and wake_mode),
-                    ))
+        wake = bool(ss.wake_up and wake_mode)
+        for cell in entries(cfg, cmd, s):
+            _, counts, classes = ss.entry(cell)
+            n_ci = cfg.n_ci(cell)
+            for al_log2, level in enumerate(LEVELS):
+                count = counts[al_log2]
+                largest = m_max(ss, al_log2)
+                for k in range(len(cfg.size_classes)):
+                    if not classes >> k & 1:
+                        continue
+                    cls = cfg.size_classes[k]
+                    for m in range(count):
+                        feasible = level <= num_cces and cls.payload_size + polar.CRC_LENGTH <= E_PER_CCE * level
+                        candidates.append(Candidate(
+                            raw_idx=len(candidates),
+                            kind=NORMAL if feasible else INFEASIBLE,
+                            dup_of=None,
+                            ss_idx=s,
+                            ss_mask=1 << s,
+                            al_log2=al_log2,
+                            m=m,
+                            size_class=k,
+                            first_cce=first_cce(level, m, largest, num_cces, y, n_ci) if feasible else 0,
+                            rnti_mask=ss.rnti_mask & cls.rnti_mask & enabled,
+                            ue_scrambling=ue,
+                            wake=wake,
+                            cell=cell,
+                            cell_mask=1 << cell,
+                            n_ci=n_ci,
+                            payload_size=cls.payload_size,
+                            own_wake=wake,
+                        ))
 
-    # Merge duplicates into the first earlier decode
+    # Merge duplicates into the first earlier decode that matches
     owners = {}
     for cand in candidates:
         if cand.kind != NORMAL:
             continue
-        key = (cand.first_cce, cand.al_log2, cand.size_class, cand.ue_scrambling)
-        owner = owners.get(key)
+        key = (cand.first_cce, cand.al_log2, cand.payload_size, cand.ue_scrambling)
+        group = owners.setdefault(key, [])
+        owner = next((earlier for earlier in group if mergeable(earlier, cand)), None)
         if owner is None:
-            owners[key] = cand
+            group.append(cand)
             continue
         cand.kind = DUPLICATE
         cand.dup_of = owner.raw_idx
         owner.ss_mask |= cand.ss_mask
+        owner.cell_mask |= cand.cell_mask
         owner.rnti_mask |= cand.rnti_mask
         owner.wake = owner.wake and cand.wake
 

@@ -2,7 +2,10 @@
 
 import numpy as np
 
-from .config import ClassCfg, Command, Config, CoresetCfg, FieldCfg, RntiCfg, SearchSpaceCfg, WakeCfg
+from .config import (CellCfg, ClassCfg, Command, Config, CoresetCfg, FieldCfg, RntiCfg, SearchSpaceCfg, SsCellCfg,
+                     WakeCfg)
+
+CROSS_CLASSES = 8
 
 
 def random_coreset(rng, max_groups=45):
@@ -18,11 +21,14 @@ def random_coreset(rng, max_groups=45):
                       scrambling_id_valid=bool(rng.random() < 0.5), scrambling_id=int(rng.integers(0, 1 << 16)))
 
 
-def random_config(rng, wake=False, max_candidates=3):
+def random_config(rng, wake=False, max_candidates=3, cells=False):
     """A configuration that passes every commit check.
 
     Every search space set has at most max_candidates candidates per level.
     With wake set, set 0 is a wake-up set on class 0 with a PS-RNTI entry.
+    With cells set, the cell table, cross-carrier entries of the UE-specific
+    sets, more classes with payload sizes that repeat, carrier indicators and
+    the core count are drawn too.
     """
     cfg = Config(numerology=int(rng.integers(0, 4)), list_size=int(rng.choice([1, 2, 4, 8])),
                  cell_id=int(rng.integers(0, 1024)), c_rnti=int(rng.integers(1, 1 << 16)))
@@ -63,11 +69,42 @@ def random_config(rng, wake=False, max_candidates=3):
         cfg.search_spaces[0].wake_up = True
         cfg.search_spaces[0].class_mask = 1
         cfg.search_spaces[0].rnti_mask |= 1
+    if cells:
+        _cross_carrier(rng, cfg, max_candidates)
     return cfg
 
 
-def random_command(rng, cfg, tag, wake_occasion=False, window_tag=0, window_last=False):
-    """A command on an enabled CORESET with the sets of that CORESET, at a legal slot and base."""
+def _cross_carrier(rng, cfg, max_candidates):
+    cfg.cores = int(rng.integers(1, 3))
+
+    # Classes 4 and up repeat the payload sizes of the first four
+    for k in range(4, CROSS_CLASSES):
+        cfg.size_classes[k] = ClassCfg(payload_size=cfg.size_classes[int(rng.integers(0, 4))].payload_size,
+                                       rnti_mask=cfg.size_classes[0].rnti_mask)
+    for cls in cfg.size_classes[:CROSS_CLASSES]:
+        if rng.random() < 0.5:
+            cls.cif_valid = True
+            cls.cif_position = int(rng.integers(0, cls.payload_size - 2))
+
+    values = rng.choice(7, size=3, replace=False) + 1
+    for c in range(1, 4):
+        if rng.random() < 0.7:
+            cfg.cells[c] = CellCfg(configured=True, n_ci=int(values[c - 1]))
+    for ss in cfg.search_spaces:
+        if not ss.enable or ss.common:
+            continue
+        for c in range(1, 4):
+            if cfg.cells[c].configured and rng.random() < 0.6:
+                counts = [int(rng.integers(0, max_candidates + 1)) for _ in range(5)]
+                ss.cells[c] = SsCellCfg(configured=True, class_mask=int(rng.integers(1, 1 << CROSS_CLASSES)),
+                                        num_candidates=counts)
+
+
+def random_command(rng, cfg, tag, wake_occasion=False, window_tag=0, window_last=False, cells=False):
+    """A command on an enabled CORESET with the sets of that CORESET, at a legal slot and base.
+
+    With cells set, the cell mask is a random non-empty set of configured cells.
+    """
     enabled = [p for p in range(3) if cfg.coresets[p].enable]
     coreset = int(rng.choice(enabled))
     sets = [s for s, ss in enumerate(cfg.search_spaces) if ss.enable and ss.coreset == coreset]
@@ -79,9 +116,15 @@ def random_command(rng, cfg, tag, wake_occasion=False, window_tag=0, window_last
         mask = 1 << sets[0]
     cs = cfg.coresets[coreset]
     room = 1024 - cs.duration * cs.row_stride
-    return Command(tag=tag & 0xFF, slot=int(rng.integers(0, 10 << cfg.numerology)), coreset=coreset,
-                   search_space_mask=mask, llr_base=int(rng.integers(0, room + 1)),
-                   wake_occasion=wake_occasion, window_tag=window_tag, window_last=window_last)
+    cmd = Command(tag=tag & 0xFF, slot=int(rng.integers(0, 10 << cfg.numerology)), coreset=coreset,
+                  search_space_mask=mask, llr_base=int(rng.integers(0, room + 1)),
+                  wake_occasion=wake_occasion, window_tag=window_tag, window_last=window_last)
+    if cells:
+        configured = [c for c in range(4) if cfg.configured_cell_mask() >> c & 1]
+        cmd.cell_mask = 0
+        while not cmd.cell_mask:
+            cmd.cell_mask = sum(1 << c for c in configured if rng.random() < 0.6)
+    return cmd
 
 
 def random_payload(rng, cfg, cand):

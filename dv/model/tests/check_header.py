@@ -12,7 +12,7 @@ ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from plw_model import block, config  # noqa: E402
-from plw_model.config import Command, Config, CoresetCfg, RntiCfg, SearchSpaceCfg  # noqa: E402
+from plw_model.config import CellCfg, Command, Config, CoresetCfg, RntiCfg, SearchSpaceCfg, SsCellCfg  # noqa: E402
 
 HEADER = ROOT / "sw" / "plw_regs.h"
 SPEC = ROOT / "doc" / "interface.rst"
@@ -43,10 +43,11 @@ def field(expected, name, mask):
 
 # Model probes
 def config_bits(change):
-    """(address, mask) of the one register word that a change of a Config field touches."""
-    cfg = Config()
+    """(address, mask) of the one register word that a change of a Config field touches, from
+    the reset image."""
+    cfg = Config.from_registers({})
     change(cfg)
-    base = Config().to_registers()
+    base = Config.from_registers({}).to_registers()
     touched = {a: v ^ base[a] for a, v in cfg.to_registers().items() if v != base[a]}
     if len(touched) != 1:
         raise AssertionError(f"a field change touched {len(touched)} registers")
@@ -55,10 +56,10 @@ def config_bits(change):
 
 
 def command_bits(change):
-    cmd = Command()
+    """Bits of CMD0 and CMD1 that a change of a Command field from all zeros touches."""
+    cmd = Command.from_registers(0, 0)
     change(cmd)
-    cmd0, cmd1 = cmd.to_registers()
-    return cmd0, cmd1
+    return cmd.to_registers()
 
 
 def status_bits(address, **state):
@@ -112,6 +113,14 @@ def valid_config():
     return cfg
 
 
+def cross_carrier(cfg, classes=1, n_ci=1, cell=True):
+    """Give set 0 a cross-carrier entry 1, with cell entry 1 configured unless cell is False."""
+    if cell:
+        cfg.cells[1] = CellCfg(configured=True, n_ci=n_ci)
+    cfg.search_spaces[0].cells[1] = SsCellCfg(configured=True, class_mask=classes,
+                                              num_candidates=[1, 0, 0, 0, 0])
+
+
 def interleaved(cfg, groups, duration, bundle, size, shift=0):
     cfg.coresets[1] = CoresetCfg(enable=True, num_groups=groups, duration=duration,
                                  interleaved=True, bundle_size=bundle, interleaver_size=size,
@@ -136,7 +145,20 @@ CONFIG_ERRORS = {
     "FIELD": lambda c: setattr(c.size_classes[0].fields[0], "width", 33),
     "WAKE_POSITION": lambda c: (setattr(c.search_spaces[0], "wake_up", True),
                                 setattr(c.size_classes[0], "dormancy_bits", 6)),
+    "CELL_NCI_ZERO": lambda c: c.cells.__setitem__(2, CellCfg(configured=True, n_ci=0)),
+    "CELL_NCI_DUP": lambda c: (c.cells.__setitem__(1, CellCfg(configured=True, n_ci=5)),
+                               c.cells.__setitem__(3, CellCfg(configured=True, n_ci=5))),
+    "SET_CELL_COMMON": lambda c: (cross_carrier(c), setattr(c.search_spaces[0], "common", True)),
+    "SET_CELL_UNCONFIGURED": lambda c: cross_carrier(c, cell=False),
+    "CELL_CLASS": lambda c: (cross_carrier(c, classes=0b10), setattr(c.size_classes[1], "rnti_mask", 1)),
+    "CIF_POSITION": lambda c: (setattr(c.size_classes[0], "cif_valid", True),
+                               setattr(c.size_classes[0], "cif_position", 38)),
+    "CORES": lambda c: setattr(c, "cores", 3),
 }
+
+# Header names that the specification defines only by reference to another register: compared
+# with the model where the header has them
+OPTIONAL = {"PLW_SS_CELL_COUNTS_LEVEL_SHIFT", "PLW_SS_CELL_COUNTS_LEVEL_MASK"}
 
 
 def model_map():
@@ -150,10 +172,12 @@ def model_map():
             expected[f"PLW_{name[4:]}"] = getattr(block, name)
     for name in ("GLOBAL", "C_RNTI", "WAKE_CTRL"):
         expected[f"PLW_{name}"] = getattr(config, f"REG_{name}")
-    for name in ("CORESETS", "SEARCH_SPACES", "SIZE_CLASSES", "FIELDS", "RNTIS", "LEVELS"):
+    for name in ("CORESETS", "SEARCH_SPACES", "SIZE_CLASSES", "CELLS", "FIELDS", "RNTIS", "LEVELS"):
         expected[f"PLW_NUM_{name}"] = getattr(config, f"NUM_{name}")
 
     # Configuration addresses, from where each entry's fields land
+    for k in range(1, config.NUM_CELLS):
+        indexed[("PLW_CELL", (k,))] = config_bits(lambda c: setattr(c.cells[k], "n_ci", 1))[0]
     for p in range(config.NUM_CORESETS):
         indexed[("PLW_CS_CFG", (p,))] = config_bits(
             lambda c: setattr(c.coresets[p], "num_groups", 1))[0]
@@ -166,12 +190,21 @@ def model_map():
             lambda c: setattr(c.search_spaces[s], "enable", True))[0]
         indexed[("PLW_SS_COUNTS", (s,))] = config_bits(
             lambda c: c.search_spaces[s].num_candidates.__setitem__(0, 1))[0]
+        indexed[("PLW_SS_CLASSES", (s,))] = config_bits(
+            lambda c: setattr(c.search_spaces[s], "class_mask", 1))[0]
+        for k in range(1, config.NUM_CELLS):
+            indexed[("PLW_SS_CELL_CFG", (s, k))] = config_bits(
+                lambda c: setattr(c.search_spaces[s].cells[k], "configured", True))[0]
+            indexed[("PLW_SS_CELL_COUNTS", (s, k))] = config_bits(
+                lambda c: c.search_spaces[s].cells[k].num_candidates.__setitem__(0, 1))[0]
     for k in range(config.NUM_SIZE_CLASSES):
         indexed[("PLW_CLASS_CFG", (k,))] = config_bits(
             lambda c: setattr(c.size_classes[k], "payload_size", 1))[0]
         for f in range(config.NUM_FIELDS):
             indexed[("PLW_CLASS_FIELD", (k, f))] = config_bits(
                 lambda c: setattr(c.size_classes[k].fields[f], "offset", 1))[0]
+        indexed[("PLW_CLASS_CIF", (k,))] = config_bits(
+            lambda c: setattr(c.size_classes[k], "cif_position", 1))[0]
     for r in range(config.NUM_RNTIS):
         indexed[("PLW_RNTI", (r,))] = config_bits(lambda c: setattr(c.rntis[r], "value", 1))[0]
 
@@ -186,6 +219,7 @@ def model_map():
         "PLW_GLOBAL_NUMEROLOGY": ("numerology", ALL),
         "PLW_GLOBAL_LIST_SIZE": ("list_size", ALL),
         "PLW_GLOBAL_CELL_ID": ("cell_id", ALL),
+        "PLW_GLOBAL_CORES": ("cores", ALL),
         "PLW_C_RNTI_VALUE": ("c_rnti", ALL),
     }
     for name, (attribute, value) in fields.items():
@@ -194,6 +228,9 @@ def model_map():
     for attribute, value in (("enable", True), ("budget", ALL), ("default_wake", True)):
         cfg_field(f"PLW_WAKE_CTRL_{attribute.upper()}",
                   lambda c: setattr(c.wake, attribute, value), config.REG_WAKE_CTRL)
+    cell = config.REG_CELL_BASE + config.CELL_STRIDE
+    cfg_field("PLW_CELL_N_CI", lambda c: setattr(c.cells[1], "n_ci", ALL), cell)
+    cfg_field("PLW_CELL_CONFIGURED", lambda c: setattr(c.cells[1], "configured", True), cell)
     coreset = config.REG_CORESET_BASE
     for attribute, value in (("num_groups", ALL), ("duration", ALL), ("interleaved", True),
                              ("bundle_size", ALL), ("interleaver_size", ALL), ("enable", True)):
@@ -207,15 +244,29 @@ def model_map():
               lambda c: setattr(c.coresets[0], "scrambling_id_valid", True), coreset + 8)
     search_space = config.REG_SEARCH_SPACE_BASE
     for attribute, value in (("coreset", ALL), ("common", True), ("wake_up", True),
-                             ("class_mask", ALL), ("rnti_mask", ALL), ("enable", True)):
+                             ("rnti_mask", ALL), ("enable", True)):
         cfg_field(f"PLW_SS_CFG_{attribute.upper()}",
                   lambda c: setattr(c.search_spaces[0], attribute, value), search_space)
+    cfg_field("PLW_SS_CLASSES_CLASS_MASK", lambda c: setattr(c.search_spaces[0], "class_mask", ALL),
+              search_space + 8)
+    ss_cell = config.REG_SS_CELL_BASE + config.SS_CELL_STRIDE
+    for attribute, value in (("class_mask", ALL), ("configured", True)):
+        cfg_field(f"PLW_SS_CELL_CFG_{attribute.upper()}",
+                  lambda c: setattr(c.search_spaces[0].cells[1], attribute, value), ss_cell)
     for j in range(config.NUM_LEVELS):
         address, mask = config_bits(lambda c: c.search_spaces[0].num_candidates.__setitem__(j, ALL))
         if address != search_space + 4:
             raise AssertionError(f"level {j} count placed at {address:#x}")
         indexed[("PLW_SS_COUNTS_LEVEL_SHIFT", (j,))] = low_bit(mask)
         indexed[("PLW_SS_COUNTS_LEVEL_MASK", (j,))] = mask
+
+        # The entry counts share the layout of SS_COUNTS
+        address, entry_mask = config_bits(
+            lambda c: c.search_spaces[0].cells[1].num_candidates.__setitem__(j, ALL))
+        if address != ss_cell + 4 or entry_mask != mask:
+            raise AssertionError(f"level {j} entry count placed at {address:#x}, bits {entry_mask:#x}")
+        indexed[("PLW_SS_CELL_COUNTS_LEVEL_SHIFT", (j,))] = low_bit(mask)
+        indexed[("PLW_SS_CELL_COUNTS_LEVEL_MASK", (j,))] = mask
     size_class = config.REG_CLASS_BASE
     for attribute in ("payload_size", "rnti_mask", "wake_position", "dormancy_bits"):
         cfg_field(f"PLW_CLASS_CFG_{attribute.upper()}",
@@ -223,6 +274,9 @@ def model_map():
     for attribute in ("offset", "width"):
         cfg_field(f"PLW_CLASS_FIELD_{attribute.upper()}",
                   lambda c: setattr(c.size_classes[0].fields[0], attribute, ALL), size_class + 4)
+    for attribute, value in (("cif_position", ALL), ("cif_valid", True)):
+        cfg_field(f"PLW_CLASS_CIF_{attribute.upper()}",
+                  lambda c: setattr(c.size_classes[0], attribute, value), size_class + 20)
     for attribute, value in (("value", ALL), ("enable", True), ("ps_rnti", True)):
         cfg_field(f"PLW_RNTI_{attribute.upper()}", lambda c: setattr(c.rntis[0], attribute, value),
                   config.REG_RNTI_BASE)
@@ -230,7 +284,8 @@ def model_map():
     # Occasion command words
     for attribute, value in (("tag", ALL), ("slot", ALL), ("coreset", ALL),
                              ("wake_occasion", True), ("window_last", True),
-                             ("window_tag", ALL), ("search_space_mask", ALL), ("llr_base", ALL)):
+                             ("window_tag", ALL), ("search_space_mask", ALL), ("cell_mask", ALL),
+                             ("llr_base", ALL)):
         cmd0, cmd1 = command_bits(lambda c: setattr(c, attribute, value))
         if bool(cmd0) == bool(cmd1):
             raise AssertionError(f"command field {attribute} is not in exactly one word")
@@ -434,16 +489,22 @@ def main():
         address_name = f"PLW_{register}"
         if not strides:
             got = expected.get(address_name)
-        else:
-            zero = (0,) * len(strides)
-            got = indexed.get((address_name, zero))
-            for i, stride in enumerate(strides):
-                step = tuple(1 if j == i else 0 for j in range(len(strides)))
-                if (address_name, step) in indexed and indexed[(address_name, step)] - got != stride:
-                    failures.append(f"{register}: specification stride {stride}, model "
-                                    f"{indexed[(address_name, step)] - got}")
-        if got != base:
-            failures.append(f"{register}: specification address {base:#05x}, model {got}")
+            if got != base:
+                failures.append(f"{register}: specification address {base:#05x}, model {got}")
+            continue
+
+        # Evaluate the specification's address at every index the model has
+        points = {indexes: value for (name, indexes), value in indexed.items() if name == address_name}
+        if not points:
+            failures.append(f"{register}: no indexed address in the model")
+        for indexes, got in sorted(points.items()):
+            if len(indexes) != len(strides):
+                failures.append(f"{register}: model has {len(indexes)} indexes, specification {len(strides)}")
+                continue
+            wanted = base + sum(stride * index for stride, index in zip(strides, indexes))
+            if got != wanted:
+                failures.append(f"{register}{list(indexes)}: specification address {wanted:#05x}, "
+                                f"model {got:#05x}")
     codes = spec_check_codes()
     if len(codes) != len(CONFIG_ERRORS):
         failures.append(f"{len(codes)} configuration checks read from the specification")
@@ -464,6 +525,8 @@ def main():
     for label, wanted in sorted(expected.items()) + sorted(
             (f"{n}({','.join(map(str, a))})", v) for (n, a), v in indexed.items()):
         got = values.get(label)
+        if got is None and label.split("(")[0] in OPTIONAL:
+            continue
         compared += 1
         if got is None:
             failures.append(f"{label} missing from the header")

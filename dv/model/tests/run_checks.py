@@ -440,7 +440,7 @@ def block_records_and_commit_order():
     model.apb_write(0x100, (cfg.to_registers()[0x100] & ~0xF0) | 8 << 4)
     expect(not model.apb_write(block.REG_CTRL, 1).pslverr, "second commit")
     expect(model.apb_write(block.REG_CTRL, 1).pslverr and model.cfg_error == (15, 0), "commit while pending")
-    model.apb_write(0x300, 60)
+    model.apb_write(config.REG_CLASS_BASE, 60)
     cmd2 = config.Command(tag=8, slot=6, coreset=0, search_space_mask=0b001, llr_base=100)
     expect(not _push(model, cmd2), "push after commit")
     model.drain()
@@ -466,7 +466,8 @@ def block_records_and_commit_order():
     expect(model.releases == [7, 8], "releases")
     status = model.apb_read(block.REG_STATUS).data
     expect(status == (2 << 8 | 1 << 1 | 8 << 16), f"STATUS {status:#x}")
-    expect(model.apb_read(0x300).data == 60 and model.active.size_classes[0].payload_size == 40, "shadow kept apart")
+    expect(model.apb_read(config.REG_CLASS_BASE).data == 60 and model.active.size_classes[0].payload_size == 40,
+           "shadow kept apart")
 
 
 @check
@@ -601,7 +602,7 @@ def block_ctrl_bits_together():
     expect(model.apb_read(block.REG_AXI_ERROR).data == 1 | 3 << 16, "halted on slot 3")
 
     # Flush the two youngest, commit a new size, abort tag 6 and clear, in one write
-    model.apb_write(0x300, 60 | 3 << 8)
+    model.apb_write(config.REG_CLASS_BASE, 60 | 3 << 8)
     every = block.CTRL_FLUSH | block.CTRL_COMMIT | block.CTRL_ABORT | block.CTRL_AXI_ERROR_CLEAR
     result = model.apb_write(block.REG_CTRL, every | 6 << 8, flush_in_queue=2, abort_completed=0)
     expect(not result.pslverr, "combined write accepted")
@@ -835,6 +836,499 @@ def block_occ_done_behind_halt():
     read = model.apb_read(block.REG_INT_STATUS)
     expect((read.mask & read.data) >> block.INT_OCC_DONE & 1, "OCC_DONE set after the clear")
     expect(model.apb_read(block.REG_RING_WR_PTR).data == 5, "pointer past every record")
+
+
+# Cross-carrier scheduling
+def _hash_by_formula(cfg, cmd):
+    """(set, entry, level log2, class, m, first CCE or None) of every raw candidate, in raw order,
+    from TS 38.213 section 10.1 with Y by its recursion and the floor taken on exact fractions."""
+    from fractions import Fraction
+    from math import floor
+
+    cs = cfg.coresets[cmd.coreset]
+    n_cce = cs.num_groups * cs.duration
+    rows = []
+    for s in range(config.NUM_SEARCH_SPACES):
+        if not cmd.search_space_mask >> s & 1:
+            continue
+        ss = cfg.search_spaces[s]
+        entries = [(0, 0, ss.num_candidates, ss.class_mask)]
+        entries += [(c, cfg.cells[c].n_ci, ss.cells[c].num_candidates, ss.cells[c].class_mask)
+                    for c in range(1, config.NUM_CELLS) if ss.cells[c].configured]
+        y = 0
+        if not ss.common:
+            y = cfg.c_rnti
+            for _ in range(cmd.slot + 1):
+                y = (39827, 39829, 39839)[cmd.coreset] * y % 65537
+        for c, n_ci, counts, classes in entries:
+            if not cmd.cell_mask >> c & 1:
+                continue
+            for j in range(5):
+                level = 1 << j
+                largest = max(entry[2][j] for entry in entries)
+                for k in range(config.NUM_SIZE_CLASSES):
+                    if not classes >> k & 1:
+                        continue
+                    for m in range(counts[j]):
+                        first = None
+                        if level <= n_cce and cfg.size_classes[k].payload_size + 24 <= 108 * level:
+                            offset = floor(Fraction(m * n_cce, level * largest))
+                            first = level * ((y + offset + n_ci) % (n_cce // level))
+                        rows.append((s, c, j, k, m, first))
+    return rows
+
+
+def _cross_config():
+    """UE-specific set 0 with entries 0, 1 (n_CI 3) and 2 (n_CI 5) on a 48-CCE CORESET."""
+    cfg = config.Config(list_size=2, cell_id=300, c_rnti=0x3A5C)
+    cfg.coresets[0] = config.CoresetCfg(enable=True, num_groups=24, duration=2, bundle_size=6,
+                                        scrambling_id_valid=True, scrambling_id=55)
+    cfg.cells[1] = config.CellCfg(configured=True, n_ci=3)
+    cfg.cells[2] = config.CellCfg(configured=True, n_ci=5)
+    cfg.search_spaces[0] = config.SearchSpaceCfg(enable=True, coreset=0, class_mask=0b1, rnti_mask=0b1,
+                                                 num_candidates=[0, 2, 2, 1, 0])
+    cfg.search_spaces[0].cells[1] = config.SsCellCfg(True, class_mask=0b10, num_candidates=[0, 2, 4, 1, 0])
+    cfg.search_spaces[0].cells[2] = config.SsCellCfg(True, class_mask=0b100, num_candidates=[0, 1, 2, 0, 0])
+    for k, size in enumerate((60, 60, 44)):
+        cfg.size_classes[k] = config.ClassCfg(payload_size=size, rnti_mask=0b1)
+    cfg.rntis[0] = config.RntiCfg(True, False, 0x3A5C)
+    return cfg
+
+
+@check
+def cross_carrier_hashing_against_formula():
+    expect([candidates.first_cce(4, m, 2, 24, 39827, 3) for m in range(2)] == [8, 20], "AL4 in 24 CCEs, n_CI 3")
+    rng = np.random.default_rng(SEED + 20)
+    occasions = moved = wrapped = 0
+    while occasions < 200:
+        cfg = scenario.random_config(rng, cells=True)
+        expect(block.check_config(cfg) == (0, 0), f"random configuration refused {block.check_config(cfg)}")
+        cmd = scenario.random_command(rng, cfg, occasions, cells=True)
+        occasion = candidates.generate(cfg, cmd)
+        if occasion.status != "OK":
+            continue
+        occasions += 1
+        got = [(c.ss_idx, c.cell, c.al_log2, c.size_class, c.m, c.first_cce if c.kind != "INFEASIBLE" else None)
+               for c in occasion.candidates]
+        expect(got == _hash_by_formula(cfg, cmd), f"occasion {occasions}: candidates differ from the formula")
+        for cand in occasion.candidates:
+            if cand.kind != "INFEASIBLE" and cand.n_ci:
+                moved += 1
+                cs = cfg.coresets[cmd.coreset]
+                unshifted = candidates.first_cce(cand.level, cand.m, candidates.m_max(cfg.search_spaces[cand.ss_idx],
+                                                                                     cand.al_log2),
+                                                 cs.num_cces, candidates.y_value(cmd.coreset, cmd.slot, cfg.c_rnti))
+                wrapped += cand.first_cce < unshifted
+    print(f"    200 occasions, {moved} candidates with n_CI, {wrapped} of them wrapped past the CORESET end")
+    expect(moved > 200 and wrapped > 20, "too few shifted or wrapped candidates")
+
+
+@check
+def cross_carrier_m_max_moves_entry_zero():
+    cfg = _cross_config()
+    cmd = config.Command(slot=7, coreset=0, search_space_mask=1, cell_mask=0b111)
+    y = candidates.y_value(0, 7, cfg.c_rnti)
+
+    # Entry 1 has four AL4 candidates, so entry 0 hashes with M_max 4
+    occasion = candidates.generate(cfg, cmd)
+    own = [c.first_cce for c in occasion.candidates if c.cell == 0 and c.level == 4]
+    expect(own == [4 * ((y + m * 48 // 16) % 12) for m in range(2)], f"entry 0 AL4 {own}")
+    expect(own != [candidates.first_cce(4, m, 2, 48, y) for m in range(2)], "M_max did not move entry 0")
+
+    # Leaving entry 1 out of the command keeps M_max
+    for mask in (0b001, 0b101):
+        narrow = candidates.generate(cfg, config.Command(slot=7, coreset=0, search_space_mask=1, cell_mask=mask))
+        expect([c.first_cce for c in narrow.candidates if c.cell == 0 and c.level == 4] == own,
+               f"cell mask {mask:#05b} moved entry 0")
+        expect(all(mask >> c.cell & 1 for c in narrow.candidates), "an entry outside the cell mask was searched")
+
+    # Without the entry, entry 0 hashes as in release 1.0
+    cfg.search_spaces[0].cells[1].configured = False
+    occasion = candidates.generate(cfg, config.Command(slot=7, coreset=0, search_space_mask=1, cell_mask=0b101))
+    expect([c.first_cce for c in occasion.candidates if c.cell == 0 and c.level == 4]
+           == [candidates.first_cce(4, m, 2, 48, y) for m in range(2)], "entry 0 without entry 1")
+
+
+@check
+def cross_carrier_order_and_raw_limit():
+    cfg = _cross_config()
+    cfg.search_spaces[1] = config.SearchSpaceCfg(enable=True, coreset=0, common=True, class_mask=0b100,
+                                                 rnti_mask=0b1, num_candidates=[0, 0, 1, 0, 0])
+    occasion = candidates.generate(cfg, config.Command(slot=2, coreset=0, search_space_mask=0b11, cell_mask=0b111))
+    keys = [(c.ss_idx, c.cell, c.al_log2, c.size_class, c.m) for c in occasion.candidates]
+    expect(keys == sorted(keys) and occasion.raw_count == 5 + 7 + 3 + 1, f"raw order {keys}")
+    expect([c.n_ci for c in occasion.candidates if c.ss_idx == 0] == [0] * 5 + [3] * 7 + [5] * 3, "n_CI per entry")
+
+    # Entries count toward the raw limit only when masked
+    cfg.search_spaces[0].cells[1].num_candidates = [8, 8, 8, 8, 0]
+    cfg.search_spaces[0].cells[1].class_mask = 0b111
+    expect(candidates.generate(cfg, config.Command(slot=2, search_space_mask=1, cell_mask=0b111)).error == 6,
+           "raw limit over the entries")
+    expect(candidates.generate(cfg, config.Command(slot=2, search_space_mask=1, cell_mask=0b101)).status == "OK",
+           "an unmasked entry counted toward the raw limit")
+
+
+@check
+def cross_carrier_cell_mask_command_error():
+    cfg = _cross_config()
+    cases = [
+        (config.Command(search_space_mask=1, cell_mask=0), 8),
+        (config.Command(search_space_mask=1, cell_mask=0b1000), 8),
+        (config.Command(search_space_mask=1, cell_mask=0b1001), 8),
+        (config.Command(search_space_mask=0, cell_mask=0), 5),
+        (config.Command(slot=10, search_space_mask=1, cell_mask=0), 4),
+        (config.Command(search_space_mask=0b10, cell_mask=0), 8),
+        (config.Command(search_space_mask=0b10, cell_mask=1), 2),
+        (config.Command(search_space_mask=1, cell_mask=0b110), 0),
+    ]
+    for cmd, code in cases:
+        got = candidates.generate(cfg, cmd)
+        expect(got.error == code and (got.status == "OK") == (code == 0), f"{cmd}: {got.status} {got.error}")
+
+    # Through the block: a summary with code 8, no candidates, and the command's cell mask
+    model = block.Block()
+    _program(model, cfg)
+    model.apb_write(block.REG_CTRL, block.CTRL_COMMIT)
+    model.drain()
+    _push(model, config.Command(tag=9, search_space_mask=1, cell_mask=0b1000))
+    model.drain()
+    words = model.records[-1].words
+    expect((words[0] >> 16) & 3 == 1 and (words[0] >> 20) & 0xF == 8 and (words[0] >> 40) & 0x7F == 0,
+           f"summary {words[0]:#x}")
+    expect((words[1] >> 12) & 0xF == 0b1000, "summary cell mask")
+
+
+@check
+def cross_carrier_duplicates_across_cells():
+    cfg = _cross_config()
+    cfg.coresets[0].num_groups = 8
+    cfg.coresets[0].duration = 2
+
+    # Sixteen CCEs hold one AL16 candidate, where entries 0 and 1 meet with equal payload sizes
+    cfg.search_spaces[0].num_candidates = [0, 0, 0, 0, 1]
+    cfg.search_spaces[0].cells[1] = config.SsCellCfg(True, class_mask=0b10, num_candidates=[0, 0, 0, 0, 1])
+    cfg.search_spaces[0].cells[2] = config.SsCellCfg(True, class_mask=0b100, num_candidates=[0, 0, 0, 0, 1])
+    cfg.rntis[1] = config.RntiCfg(True, False, 0x0101)
+    cfg.size_classes[1].rnti_mask = 0b11
+    cfg.search_spaces[0].rnti_mask = 0b11
+    cmd = config.Command(tag=4, slot=3, coreset=0, search_space_mask=1, cell_mask=0b111, llr_base=20)
+    occasion = candidates.generate(cfg, cmd)
+    kinds = [(c.cell, c.size_class, c.kind, c.first_cce) for c in occasion.candidates]
+    expect(kinds == [(0, 0, "NORMAL", 0), (1, 1, "DUPLICATE", 0), (2, 2, "NORMAL", 0)], f"candidates {kinds}")
+    owner = occasion.candidates[0]
+    expect(owner.cell_mask == 0b11 and owner.size_class == 0 and owner.rnti_mask == 0b11, f"owner {owner}")
+    expect(occasion.candidates[1].dup_of == 0 and occasion.candidates[1].cell_mask == 0b10, "duplicate keeps its own")
+
+    # One decode and one record carrying both cells
+    rng = np.random.default_rng(SEED + 21)
+    image = stimulus.noise_buffer(rng)
+    payload = rng.integers(0, 2, 60)
+    stimulus.place(image, cfg, cmd, owner, stimulus.candidate_soft_bits(cfg, occasion, owner, payload, 0x0101))
+    model = block.Block()
+    _program(model, cfg)
+    model.apb_write(block.REG_CTRL, block.CTRL_COMMIT)
+    model.drain()
+    model.llr_buffer = image
+    _push(model, cmd)
+    model.drain()
+    expect([(t.raw_idx, t.outcome.result) for t in model.trials][:1] == [(0, "HIT")] and len(model.trials) == 2,
+           f"trials {[(t.raw_idx, t.outcome.result) for t in model.trials]}")
+    dci = [r for r in model.records if r.kind == "DCI"]
+    expect(len(dci) == 1, f"{len(dci)} DCI records")
+    words = dci[0].words
+    expect((words[0] >> 32) & 0xF == 0 and (words[0] >> 56) & 7 == 1, "class of the owner and RNTI entry 1")
+    expect((words[7] >> 16) & 0xF == 0b11 and not (words[7] >> 20) & 0x1F, f"word 7 {words[7]:#x}")
+    summary = model.records[-1].words
+    expect((summary[0] >> 56) & 0x7F == 1 and _summary_dispositions(model.records[-1], 3)[1] == "DUPLICATE",
+           "one hit and a DUPLICATE")
+
+    # Different payload sizes in two classes do not merge
+    cfg.size_classes[1].payload_size = 61
+    kinds = [c.kind for c in candidates.generate(cfg, cmd).candidates]
+    expect(kinds == ["NORMAL"] * 3, f"different sizes merged {kinds}")
+
+
+@check
+def cross_carrier_wake_class_exception():
+    cfg = config.Config(list_size=1, cell_id=12, c_rnti=0x2222)
+    cfg.wake = config.WakeCfg(enable=True)
+    cfg.coresets[0] = config.CoresetCfg(enable=True, num_groups=4, duration=2, bundle_size=6)
+    cfg.search_spaces[0] = config.SearchSpaceCfg(enable=True, coreset=0, common=True, wake_up=True,
+                                                 class_mask=0b1, rnti_mask=0b1, num_candidates=[0, 0, 2, 1, 0])
+    cfg.search_spaces[1] = config.SearchSpaceCfg(enable=True, coreset=0, common=True, class_mask=0b110,
+                                                 rnti_mask=0b10, num_candidates=[0, 0, 2, 0, 0])
+    cfg.size_classes[0] = config.ClassCfg(payload_size=24, rnti_mask=0b11, wake_position=0, dormancy_bits=2)
+    cfg.size_classes[1] = config.ClassCfg(payload_size=24, rnti_mask=0b11)
+    cfg.size_classes[2] = config.ClassCfg(payload_size=24, rnti_mask=0b11)
+    cfg.rntis[0] = config.RntiCfg(True, True, 0x0ABC)
+    cfg.rntis[1] = config.RntiCfg(True, False, 0x0DEF)
+    expect(block.check_config(cfg) == (0, 0), f"configuration refused {block.check_config(cfg)}")
+
+    def kinds(wake_occasion, enable=True):
+        cfg.wake.enable = enable
+        occasion = candidates.generate(cfg, config.Command(search_space_mask=0b11, wake_occasion=wake_occasion))
+        return [(c.ss_idx, c.size_class, c.kind, c.dup_of, c.wake) for c in occasion.candidates]
+
+    # In a wake-up occasion, classes 1 and 2 stay apart from the wake-up set's class 0
+    expect(kinds(True) == [(0, 0, "NORMAL", None, True), (0, 0, "NORMAL", None, True),
+                           (0, 0, "NORMAL", None, True), (1, 1, "NORMAL", None, False),
+                           (1, 1, "NORMAL", None, False), (1, 2, "DUPLICATE", 3, False),
+                           (1, 2, "DUPLICATE", 4, False)], f"wake-up occasion {kinds(True)}")
+
+    # In a normal occasion, or with wake-up mode off, equal sizes merge across classes
+    for occasion in (kinds(False), kinds(True, enable=False)):
+        expect([k[2:4] for k in occasion] == [("NORMAL", None)] * 3 + [("DUPLICATE", 0), ("DUPLICATE", 1)]
+               + [("DUPLICATE", 0), ("DUPLICATE", 1)], f"normal occasion {occasion}")
+
+    # The same class merges as in release 1.0, and the merged candidate is searched normally
+    cfg.search_spaces[1].class_mask = 0b1
+    merged = kinds(True)
+    expect([k[2:] for k in merged] == [("NORMAL", None, False)] * 2 + [("NORMAL", None, True)]
+           + [("DUPLICATE", 0, False), ("DUPLICATE", 1, False)], f"same class {merged}")
+
+    # A wake-up set's candidate that lost its wake-up status in a merge still keeps other classes out,
+    # because the rule looks at each candidate's own set
+    cfg.search_spaces[1].class_mask = 0b11
+    merged = kinds(True)
+    expect([k[2:4] for k in merged] == [("NORMAL", None)] * 3 + [("DUPLICATE", 0), ("DUPLICATE", 1)]
+           + [("NORMAL", None)] * 2, f"class 1 behind a merged wake-up candidate {merged}")
+
+
+def _refusal(change, dec_cores=block.DEC_CORES):
+    cfg = _cross_config()
+    change(cfg)
+    return block.check_config(cfg, dec_cores=dec_cores)
+
+
+@check
+def cross_carrier_commit_refusals():
+    expect(_refusal(lambda c: None) == (0, 0), "base configuration refused")
+    cases = [
+        ("n_CI 0 on entry 3", lambda c: c.cells.__setitem__(3, config.CellCfg(True, 0)), (16, 3)),
+        ("n_CI 0 on an unconfigured entry", lambda c: c.cells.__setitem__(3, config.CellCfg(False, 0)), (0, 0)),
+        ("n_CI 3 twice", lambda c: c.cells.__setitem__(3, config.CellCfg(True, 3)), (17, 3)),
+        ("n_CI 5 twice, later entry", lambda c: (c.cells.__setitem__(1, config.CellCfg(True, 5)),
+                                                 c.cells.__setitem__(3, config.CellCfg(True, 1))), (17, 2)),
+        ("duplicate on an unconfigured entry", lambda c: c.cells.__setitem__(3, config.CellCfg(False, 3)), (0, 0)),
+        ("common set with an entry", lambda c: setattr(c.search_spaces[0], "common", True), (18, 0)),
+        ("disabled common set with an entry", lambda c: c.search_spaces.__setitem__(
+            4, config.SearchSpaceCfg(common=True, cells=[config.SsCellCfg(), config.SsCellCfg(True, 1, [1] * 5),
+                                                         config.SsCellCfg(), config.SsCellCfg()])), (0, 0)),
+        ("entry on an unconfigured cell", lambda c: setattr(c.cells[2], "configured", False), (19, 0)),
+        ("entry class without a payload size", lambda c: (setattr(c.search_spaces[0].cells[2], "class_mask", 0b1100),
+                                                          setattr(c.size_classes[3], "rnti_mask", 1)), (20, 0)),
+        ("entry class with neither payload size nor RNTI",
+         lambda c: setattr(c.search_spaces[0].cells[2], "class_mask", 0b1100), (11, 0)),
+        ("CIF past the payload", lambda c: (setattr(c.size_classes[2], "cif_valid", True),
+                                            setattr(c.size_classes[2], "cif_position", 42)), (21, 2)),
+        ("CIF at the payload end", lambda c: (setattr(c.size_classes[2], "cif_valid", True),
+                                              setattr(c.size_classes[2], "cif_position", 41)), (0, 0)),
+        ("CIF on an unmonitored class", lambda c: (setattr(c.size_classes[9], "cif_valid", True),
+                                                   setattr(c.size_classes[9], "cif_position", 200)), (0, 0)),
+        ("no cores", lambda c: setattr(c, "cores", 0), (22, 0)),
+        ("three cores", lambda c: setattr(c, "cores", 3), (22, 0)),
+        ("two cores", lambda c: setattr(c, "cores", 2), (0, 0)),
+        ("entry count 9", lambda c: c.search_spaces[0].cells[2].num_candidates.__setitem__(4, 9), (9, 0)),
+        ("unconfigured entry count 9", lambda c: (setattr(c.search_spaces[0].cells[2], "configured", False),
+                                                  c.search_spaces[0].cells[2].num_candidates.__setitem__(4, 9)),
+         (0, 0)),
+        ("entry class with no shared RNTI", lambda c: setattr(c.size_classes[2], "rnti_mask", 0b10), (11, 0)),
+        ("entry class field past the payload", lambda c: setattr(c.size_classes[2], "fields",
+                                                                 [config.FieldCfg(40, 5)] + [config.FieldCfg()] * 3),
+         (13, 2)),
+        ("entry class of a wake-up set", lambda c: (setattr(c.search_spaces[0], "wake_up", True),
+                                                    setattr(c.size_classes[1], "dormancy_bits", 6)), (14, 1)),
+        ("entry class size 141", lambda c: setattr(c.size_classes[2], "payload_size", 141), (20, 0)),
+        ("own class size 141", lambda c: setattr(c.size_classes[0], "payload_size", 141), (10, 0)),
+    ]
+    for name, change, wanted in cases:
+        got = _refusal(change)
+        expect(got == wanted, f"{name}: {got}, want {wanted}")
+    expect(_refusal(lambda c: setattr(c, "cores", 2), dec_cores=1) == (22, 0), "two cores on a one-core build")
+
+    # Order: the first failing check wins, 20 ahead of 21 and 22
+    def several(c):
+        c.search_spaces[0].cells[2].class_mask = 0b1100
+        c.size_classes[3].rnti_mask = 1
+        c.size_classes[0].cif_valid = True
+        c.size_classes[0].cif_position = 60
+        c.cores = 0
+    expect(_refusal(several) == (20, 0), f"order {_refusal(several)}")
+
+    # Through the block: CFG_ERROR and the interrupt, and the one-core build
+    for dec_cores, cores, wanted in ((1, 2, 22), (1, 1, 0), (2, 2, 0)):
+        model = block.Block(dec_cores=dec_cores)
+        cfg = _cross_config()
+        cfg.cores = cores
+        _program(model, cfg)
+        model.apb_write(block.REG_CTRL, block.CTRL_COMMIT)
+        expect(model.apb_read(block.REG_CFG_ERROR).data == wanted, f"{dec_cores} cores built, {cores} asked")
+        expect(model.apb_read(block.REG_STATUS).data & 1 == int(not wanted), "pending flag")
+    model = block.Block()
+    cfg = _cross_config()
+    cfg.cells[3] = config.CellCfg(True, 5)
+    _program(model, cfg)
+    model.apb_write(block.REG_CTRL, block.CTRL_COMMIT)
+    expect(model.apb_read(block.REG_CFG_ERROR).data == 17 | 3 << 8, "CFG_ERROR code 17, index 3")
+
+
+@check
+def cross_carrier_cif_and_mismatch():
+    rng = np.random.default_rng(SEED + 22)
+    cfg = _cross_config()
+    cfg.size_classes[1].cif_valid = True
+    cfg.size_classes[1].cif_position = 10
+    cfg.size_classes[2].cif_valid = True
+    cfg.size_classes[2].cif_position = 41
+    cfg.size_classes[2].payload_size = 44
+    model = block.Block()
+    _program(model, cfg)
+    model.apb_write(block.REG_CTRL, block.CTRL_COMMIT)
+    model.drain()
+    cmd = config.Command(tag=5, slot=4, coreset=0, search_space_mask=1, cell_mask=0b111, llr_base=7)
+    occasion = candidates.generate(cfg, cmd)
+
+    # One DCI per entry on CCEs that no other sent DCI uses
+    sends = {}
+    used = set()
+    image = stimulus.noise_buffer(rng)
+    cif_values = {0: None, 1: 3, 2: 6}
+    for cand in occasion.decodes():
+        cces = set(range(cand.first_cce, cand.first_cce + cand.level))
+        if cand.cell in sends or cces & used:
+            continue
+        used |= cces
+        payload = rng.integers(0, 2, cfg.size_classes[cand.size_class].payload_size)
+        cif = cif_values[cand.cell]
+        if cif is not None:
+            position = cfg.size_classes[cand.size_class].cif_position
+            payload[position:position + 3] = [cif >> 2 & 1, cif >> 1 & 1, cif & 1]
+        stimulus.place(image, cfg, cmd, cand, stimulus.candidate_soft_bits(cfg, occasion, cand, payload, 0x3A5C))
+        sends[cand.cell] = cand.raw_idx
+    expect(len(sends) == 3, f"DCIs placed for entries {sorted(sends)}")
+    model.llr_buffer = image
+    _push(model, cmd)
+    model.drain()
+
+    words = {(r.words[0] >> 16) & 0x7F: r.words[7] for r in model.records if r.kind == "DCI"}
+    expect(set(sends.values()) <= set(words), f"records {sorted(words)}, sent {sorted(sends.values())}")
+    expected = {0: (0b001, 0, 0, 0), 1: (0b010, 1, 3, 0), 2: (0b100, 1, 6, 1)}
+    for cell, raw_idx in sends.items():
+        word = words[raw_idx]
+        got = ((word >> 16) & 0xF, (word >> 20) & 1, (word >> 21) & 7, (word >> 24) & 1)
+        expect(got == expected[cell], f"entry {cell}: word 7 fields {got}, want {expected[cell]}")
+    summary = model.records[-1].words
+    expect((summary[1] >> 12) & 0xF == 0b111, "summary cell mask")
+
+    # A CIF matches any entry of a merged candidate, the scheduling cell's n_CI 0 included
+    for cell_mask, cif, wanted in ((0b011, 3, False), (0b011, 0, False), (0b011, 5, True), (0b110, 5, False),
+                                   (0b110, 0, True)):
+        expect(block.cif_mismatch(cfg, cell_mask, cif) == wanted, f"mismatch of {cif} in {cell_mask:#05b}")
+
+
+@check
+def cross_carrier_record_fields_above_release_one():
+    cfg = _cross_config()
+    cfg.search_spaces[0].cells[1].class_mask = 1 << 13
+    cfg.size_classes[13] = config.ClassCfg(payload_size=60, rnti_mask=0b1)
+    cfg.search_spaces[0].cells[1].num_candidates = [0, 0, 0, 8, 0]
+    cmd = config.Command(tag=6, slot=9, coreset=0, search_space_mask=1, cell_mask=0b010, llr_base=3)
+    occasion = candidates.generate(cfg, cmd)
+    target = [c for c in occasion.decodes() if c.m == 6][0]
+    rng = np.random.default_rng(SEED + 23)
+    image = stimulus.noise_buffer(rng)
+    payload = rng.integers(0, 2, 60)
+    stimulus.place(image, cfg, cmd, target, stimulus.candidate_soft_bits(cfg, occasion, target, payload, 0x3A5C))
+    model = block.Block()
+    _program(model, cfg)
+    model.apb_write(block.REG_CTRL, block.CTRL_COMMIT)
+    model.drain()
+    model.llr_buffer = image
+    _push(model, cmd)
+    model.drain()
+    dci = [r.words for r in model.records if r.kind == "DCI" and (r.words[0] >> 16) & 0x7F == target.raw_idx]
+    expect(len(dci) == 1, "DCI on class 13 not found")
+    expect((dci[0][0] >> 32) & 0xF == 13 and (dci[0][0] >> 36) & 7 == 6 and (dci[0][0] >> 28) & 7 == 3,
+           f"word 0 {dci[0][0]:#x}")
+    expect((dci[0][7] >> 16) & 0xF == 0b010, "cell mask of entry 1 alone")
+
+
+@check
+def cross_carrier_register_round_trip():
+    rng = np.random.default_rng(SEED + 24)
+    for _ in range(20):
+        cfg = scenario.random_config(rng, wake=bool(rng.random() < 0.5), cells=True)
+        expect(config.Config.from_registers(cfg.to_registers()) == cfg, "configuration round trip")
+        cmd = scenario.random_command(rng, cfg, int(rng.integers(0, 256)), cells=True)
+        expect(config.Command.from_registers(*cmd.to_registers()) == cmd, "command round trip")
+        model = block.Block()
+        _program(model, cfg)
+        expect(model.shadow_config() == cfg, "shadow read back through the block")
+    for change in (lambda c: c.cells.__setitem__(0, config.CellCfg(True, 2)),
+                   lambda c: setattr(c.search_spaces[3].cells[0], "configured", True)):
+        cfg = config.Config()
+        change(cfg)
+        try:
+            cfg.to_registers()
+        except ValueError:
+            continue
+        expect(False, "entry 0 of a cell table written to no register")
+    expect(config.Config().cores == 1 and config.Command().cell_mask == 1, "release 1.0 defaults")
+    model = block.Block()
+    expect(model.active.cores == 0 and model.apb_read(0x100).data == 0, "reset configuration")
+
+
+@check
+def cross_carrier_random_occasions():
+    rng = np.random.default_rng(SEED + 25)
+    sent_total = merged_total = 0
+    for trial in range(10):
+        cfg = scenario.random_config(rng, cells=True)
+        model = block.Block()
+        _program(model, cfg)
+        model.apb_write(block.REG_CTRL, block.CTRL_COMMIT)
+        expect(model.cfg_error == (0, 0), f"trial {trial}: commit refused {model.cfg_error}")
+        model.drain()
+        for k in range(3):
+            cmd = scenario.random_command(rng, cfg, 16 * trial + k, cells=True)
+            occasion = candidates.generate(cfg, cmd)
+            image = stimulus.noise_buffer(rng)
+            sent = []
+            used = set()
+            for cand in occasion.decodes() if occasion.status == "OK" else []:
+                merged_total += cand.cell_mask != 1 << cand.cell
+                cces = set(range(cand.first_cce, cand.first_cce + cand.level))
+                if cces & used or rng.random() < 0.5:
+                    continue
+                used |= cces
+                entry = int(rng.choice([r for r in range(8) if cand.rnti_mask >> r & 1]))
+                payload = scenario.random_payload(rng, cfg, cand)
+                stimulus.place(image, cfg, cmd, cand,
+                               stimulus.candidate_soft_bits(cfg, occasion, cand, payload, cfg.rntis[entry].value))
+                sent.append((cand, payload))
+            model.llr_buffer = image
+            _push(model, cmd)
+            model.drain()
+            records = {(r.words[0] >> 16) & 0x7F: r.words for r in model.records
+                       if r.kind == "DCI" and r.tag == cmd.tag}
+            summary = model.records[-1].words
+            expect((summary[1] >> 12) & 0xF == cmd.cell_mask, "summary cell mask")
+            for cand, payload in sent:
+                sent_total += 1
+                words = records.get(cand.raw_idx)
+                expect(words is not None, f"trial {trial}: DCI on raw {cand.raw_idx} not found")
+                cls = cfg.size_classes[cand.size_class]
+                cif = 0
+                if cls.cif_valid:
+                    cif = int("".join(str(int(b)) for b in payload[cls.cif_position:cls.cif_position + 3]), 2)
+                n_cis = {0 if c == 0 else cfg.cells[c].n_ci for c in range(4) if cand.cell_mask >> c & 1}
+                wanted = (cand.cell_mask | int(cls.cif_valid) << 4 | cif << 5
+                          | int(cls.cif_valid and cif not in n_cis) << 8)
+                expect((words[7] >> 16) & 0x1FF == wanted, f"word 7 {words[7]:#x}, want fields {wanted:#x}")
+                expect((words[0] >> 32) & 0xF == cand.size_class and (words[0] >> 36) & 7 == cand.m,
+                       "class and m")
+    print(f"    {sent_total} DCIs sent and found, {merged_total} decodes standing for several entries")
+    expect(sent_total >= 30 and merged_total > 0, "too few DCIs or no merged entries")
 
 
 def main():
