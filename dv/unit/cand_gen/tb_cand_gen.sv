@@ -107,7 +107,7 @@ module tb_cand_gen;
     int cand_percent;
     int occ_percent;
     int queue_gap;
-    int f[16];
+    int f[20];
 
     shadow = '0;
     cand_percent = 100;
@@ -142,6 +142,11 @@ module tb_cand_gen;
           shadow.wake.enable = f[4][0];
           shadow.wake.budget = 4'(f[5]);
           shadow.wake.default_wake = f[6][0];
+          shadow.cores = core_count_t'(f[7]);
+        end
+        "cell": begin
+          shadow.sched_cell[f[0]].configured = f[1][0];
+          shadow.sched_cell[f[0]].n_ci = n_ci_t'(f[2]);
         end
         "cs": begin
           shadow.coreset[f[0]].enable = f[1][0];
@@ -159,10 +164,17 @@ module tb_cand_gen;
           shadow.search_space[f[0]].coreset = 2'(f[2]);
           shadow.search_space[f[0]].common = f[3][0];
           shadow.search_space[f[0]].wake_up = f[4][0];
-          shadow.search_space[f[0]].class_mask = 4'(f[5]);
+          shadow.search_space[f[0]].class_mask = class_mask_t'(f[5]);
           shadow.search_space[f[0]].rnti_mask = 8'(f[6]);
           for (int j = 0; j < NUM_LEVELS; j++) begin
             shadow.search_space[f[0]].num_candidates[j] = 4'(f[7+j]);
+          end
+        end
+        "sscell": begin
+          shadow.ss_cell[f[0]][f[1]].configured = f[2][0];
+          shadow.ss_cell[f[0]][f[1]].class_mask = class_mask_t'(f[3]);
+          for (int j = 0; j < NUM_LEVELS; j++) begin
+            shadow.ss_cell[f[0]][f[1]].num_candidates[j] = 4'(f[4+j]);
           end
         end
         "class": begin
@@ -174,6 +186,8 @@ module tb_cand_gen;
             shadow.size_class[f[0]].fields[k].offset = 8'(f[5+2*k]);
             shadow.size_class[f[0]].fields[k].width  = 6'(f[6+2*k]);
           end
+          shadow.size_class[f[0]].cif_valid = f[13][0];
+          shadow.size_class[f[0]].cif_position = 8'(f[14]);
         end
         "rnti": begin
           shadow.rnti[f[0]].enable  = f[1][0];
@@ -211,11 +225,12 @@ module tb_cand_gen;
           entry.cmd.slot = 7'(f[2]);
           entry.cmd.coreset = 2'(f[3]);
           entry.cmd.search_space_mask = 10'(f[4]);
-          entry.cmd.llr_base = 10'(f[5]);
-          entry.cmd.wake_occasion = f[6][0];
-          entry.cmd.window_last = f[7][0];
-          entry.cmd.window_tag = 8'(f[8]);
-          entry.measure = f[9][0];
+          entry.cmd.cell_mask = cell_mask_t'(f[5]);
+          entry.cmd.llr_base = 10'(f[6]);
+          entry.cmd.wake_occasion = f[7][0];
+          entry.cmd.window_last = f[8][0];
+          entry.cmd.window_tag = 8'(f[9]);
+          entry.measure = f[10][0];
           entry.queue_gap = queue_gap;
           entries.push_back(entry);
           exp = '{default: 0, status: OCC_OK, error: CMD_ERR_NONE};
@@ -249,11 +264,13 @@ module tb_cand_gen;
           entry.ss_mask = 10'(f[4]);
           entry.al_log2 = 3'(f[5]);
           entry.m = 3'(f[6]);
-          entry.size_class = 2'(f[7]);
+          entry.size_class = class_idx_t'(f[7]);
           entry.first_cce = 8'(f[8]);
           entry.rnti_mask = 8'(f[9]);
           entry.ue_scrambling = f[10][0];
           entry.wake = f[11][0];
+          entry.cell_entry = cell_idx_t'(f[12]);
+          entry.cell_mask = cell_mask_t'(f[13]);
           cands.push_back(entry);
         end
         "end":   break;
@@ -280,17 +297,19 @@ module tb_cand_gen;
 
   function automatic int line_width(string keyword);
     case (keyword)
-      "cfg": return 8;
+      "cfg": return 9;
+      "cell": return 4;
       "cs": return 11;
       "ss": return 13;
-      "class": return 14;
+      "sscell": return 10;
+      "class": return 16;
       "rnti": return 5;
       "ready": return 4;
       "marker": return 2;
       "reset": return 2;
-      "cmd": return 11;
+      "cmd": return 12;
       "info": return 12;
-      "cand": return 13;
+      "cand": return 15;
       "end": return 1;
       default: return -1;
     endcase
@@ -302,6 +321,7 @@ module tb_cand_gen;
     text = {
       text, $sformatf(" mask %03h al %0d m %0d class %0d", c.ss_mask, c.al_log2, c.m, c.size_class)
     };
+    text = {text, $sformatf(" cell %0d cells %h", c.cell_entry, c.cell_mask)};
     text = {text, $sformatf(" cce %0d rnti %02h", c.first_cce, c.rnti_mask)};
     return {text, $sformatf(" ue %0d wake %0d", c.ue_scrambling, c.wake)};
   endfunction
@@ -352,6 +372,13 @@ module tb_cand_gen;
     end
     if (occ.size_class != cfg.size_class || occ.rnti != cfg.rnti || occ.wake != cfg.wake) begin
       mismatch("class, RNTI or wake configuration differs");
+    end
+    if (occ.cores != cfg.cores) begin
+      mismatch($sformatf("core count %0d, want %0d", occ.cores, cfg.cores));
+    end
+    if (occ.n_ci[0] != '0 || occ.n_ci[1] != cfg.sched_cell[1].n_ci
+        || occ.n_ci[2] != cfg.sched_cell[2].n_ci || occ.n_ci[3] != cfg.sched_cell[3].n_ci) begin
+      mismatch("n_CI table differs from the cell table");
     end
   endfunction
 
@@ -529,8 +556,9 @@ module tb_cand_gen;
           longint unsigned info_done;
           list_ready = first_valid_cycle - pop_cycle[expect_idx];
           info_done  = cycle - pop_cycle[expect_idx];
-          $display("measured: %0d candidates, %0d decodes", expects[expect_idx].raw_count,
-                   expects[expect_idx].distinct_count);
+          $display("measured: %0d candidates, %0d decodes, cell mask %b",
+                   expects[expect_idx].raw_count, expects[expect_idx].distinct_count,
+                   expects[expect_idx].cmd.cell_mask);
           $display("  list ready %0d cycles after the pop, budget %0d", list_ready, LIST_BUDGET);
           $display("  information accepted %0d cycles after the pop", info_done);
           if (list_ready > LIST_BUDGET || info_done > LIST_BUDGET) begin

@@ -3,7 +3,9 @@
 module tb_cand_gen_arith;
   import plw_pkg::*;
 
-  localparam int unsigned HASH_MAX = 65536;
+  // Largest Y plus largest n_CI
+  localparam int unsigned VALUE_MAX = 65543;
+  localparam int unsigned HASH_FIELDS = 9 + NUM_CELLS * NUM_LEVELS;
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned HASH_TIMEOUT = 100;
 
@@ -44,8 +46,9 @@ module tb_cand_gen_arith;
   slot_t hash_slot;
   rnti_t hash_c_rnti;
   cce_t hash_num_cces;
+  n_ci_t [NUM_CELLS-1:0] hash_n_ci;
   logic hash_done;
-  cce_t [NUM_LEVELS-1:0] hash_offset;
+  cce_t [NUM_CELLS-1:0][NUM_LEVELS-1:0] hash_offset;
 
   longint unsigned mod_sent;
   longint unsigned mod_checked;
@@ -100,6 +103,7 @@ module tb_cand_gen_arith;
     .slot_i    (hash_slot),
     .c_rnti_i  (hash_c_rnti),
     .num_cces_i(hash_num_cces),
+    .n_ci_i    (hash_n_ci),
     .done_o    (hash_done),
     .offset_o  (hash_offset)
   );
@@ -208,7 +212,7 @@ module tb_cand_gen_arith;
       mod_sent++;
       if (mod_in_valid) begin
         mod_in.value <= mod_in.value + 1'b1;
-        if (int'(mod_in.value) == HASH_MAX) begin
+        if (int'(mod_in.value) == VALUE_MAX) begin
           mod_in.value   <= '0;
           mod_in.divisor <= mod_in.divisor + 1'b1;
           if (int'(mod_in.divisor) % 27 == 0) begin
@@ -216,7 +220,7 @@ module tb_cand_gen_arith;
           end
         end
       end
-      if (int'(mod_in.value) == HASH_MAX - 1 && int'(mod_in.divisor) == MAX_CCES) begin
+      if (int'(mod_in.value) == VALUE_MAX - 1 && int'(mod_in.divisor) == MAX_CCES) begin
         mod_sweep_done <= 1'b1;
       end
     end else begin
@@ -277,7 +281,8 @@ module tb_cand_gen_arith;
     int c_rnti;
     int num_cces;
     int y;
-    int want[NUM_LEVELS];
+    int n_ci[NUM_CELLS];
+    int want[NUM_CELLS][NUM_LEVELS];
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $fatal(1, "cannot open %s", path);
@@ -291,16 +296,22 @@ module tb_cand_gen_arith;
       if (status == 0) break;
       split(line, tokens);
       if (tokens.size() == 1 && tokens[0] == "end") break;
-      if (tokens.size() != 11 || tokens[0] != "hash") begin
+      if (tokens.size() != HASH_FIELDS || tokens[0] != "hash") begin
         $fatal(1, "unparsed hashing line: %s", line);
       end
       coreset = tokens[1].atoi();
       slot = tokens[2].atoi();
       c_rnti = tokens[3].atoi();
       num_cces = tokens[4].atoi();
-      y = tokens[5].atoi();
-      for (int j = 0; j < NUM_LEVELS; j++) begin
-        want[j] = tokens[6+j].atoi();
+      n_ci[0] = 0;
+      for (int c = 1; c < NUM_CELLS; c++) begin
+        n_ci[c] = tokens[4+c].atoi();
+      end
+      y = tokens[8].atoi();
+      for (int c = 0; c < NUM_CELLS; c++) begin
+        for (int j = 0; j < NUM_LEVELS; j++) begin
+          want[c][j] = tokens[9+c*NUM_LEVELS+j].atoi();
+        end
       end
       @(negedge clk);
       hash_start = 1'b1;
@@ -308,18 +319,26 @@ module tb_cand_gen_arith;
       hash_slot = slot_t'(slot);
       hash_c_rnti = rnti_t'(c_rnti);
       hash_num_cces = cce_t'(num_cces);
+      for (int c = 0; c < NUM_CELLS; c++) begin
+        hash_n_ci[c] = n_ci_t'(n_ci[c]);
+      end
       @(negedge clk);
       hash_start = 1'b0;
       for (int t = 0; t < HASH_TIMEOUT && !hash_done; t++) begin
         @(negedge clk);
       end
       case_ok = check(hash_done, "hash finished", hash_done, 1);
-      for (int j = 0; j < NUM_LEVELS; j++) begin
-        if (want[j] >= 0) begin
-          string what;
-          what = $sformatf("CORESET %0d slot %0d C-RNTI %0d", coreset, slot, c_rnti);
-          what = {what, $sformatf(" N_CCE %0d level %0d (Y %0d)", num_cces, j, y)};
-          case_ok &= check(int'(hash_offset[j]) == want[j], what, hash_offset[j], want[j]);
+      for (int c = 0; c < NUM_CELLS; c++) begin
+        for (int j = 0; j < NUM_LEVELS; j++) begin
+          if (want[c][j] >= 0) begin
+            string what;
+            what = $sformatf("CORESET %0d slot %0d C-RNTI %0d", coreset, slot, c_rnti);
+            what = {what, $sformatf(" N_CCE %0d level %0d", num_cces, j)};
+            what = {what, $sformatf(" n_CI %0d (Y %0d)", n_ci[c], y)};
+            case_ok &= check(
+                int'(hash_offset[c][j]) == want[c][j], what, hash_offset[c][j], want[c][j]
+            );
+          end
         end
       end
       tally(case_ok);
@@ -346,12 +365,13 @@ module tb_cand_gen_arith;
     hash_slot = '0;
     hash_c_rnti = '0;
     hash_num_cces = '0;
+    hash_n_ci = '0;
     order_failures = 0;
     rst_n = 1'b0;
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
 
-    $display("remainder: every span 1 to %0d, every value 0 to %0d", MAX_CCES, HASH_MAX);
+    $display("remainder: every span 1 to %0d, every value 0 to %0d", MAX_CCES, VALUE_MAX);
     $display("first CCE: every N_CCE 1 to %0d, level, count 1 to 8, index and offset", MAX_CCES);
     mod_sweep = 1'b1;
     cce_sweep = 1'b1;

@@ -23,16 +23,15 @@ module tb_list_dec #(
     forever #1 clk = ~clk;
   end
 
-  // Context side
+  // Context pool of two, handed to the decoder oldest first
   logic                [              1:0] ctx_valid;
   plw_ctx_info_t       [              1:0] ctx_info;
-  logic                [              1:0] ctx_release;
+  logic                                    ctx_head;
+  logic                                    ctx_release;
   logic                                    llr_rd_en;
-  logic                                    llr_rd_sel;
   logic                [CTX_ROW_WIDTH-1:0] llr_rd_addr;
   llr_t                [LLRS_PER_BEAT-1:0] llr_rd_data;
   logic                                    pi_rd_en;
-  logic                                    pi_rd_sel;
   logic                [              7:0] pi_rd_addr;
   logic                [              7:0] pi_rd_data;
   logic                [NUM_OCC_BANKS-1:0] aborted;
@@ -41,7 +40,7 @@ module tb_list_dec #(
   logic                                    outcome_ready;
   logic                                    busy;
 
-  // Sorter and CRC check
+  // Sorter and CRC check inside the core
   logic                                    sort_valid;
   logic                [   CANDIDATES-1:0] sort_cand_valid;
   pm_t                 [   CANDIDATES-1:0] sort_metric;
@@ -66,89 +65,52 @@ module tb_list_dec #(
   logic                                    crc_result_valid;
   plw_dec_crc_result_t                     crc_result;
 
-  plw_list_dec #(
-    .LIST_MAX(LIST_MAX)
-  ) u_list_dec (
-    .clk_i                (clk),
-    .rst_ni               (rst_n),
-    .ctx_valid_i          (ctx_valid),
-    .ctx_info_i           (ctx_info),
-    .ctx_release_o        (ctx_release),
-    .ctx_llr_rd_en_o      (llr_rd_en),
-    .ctx_llr_rd_sel_o     (llr_rd_sel),
-    .ctx_llr_rd_addr_o    (llr_rd_addr),
-    .ctx_llr_rd_data_i    (llr_rd_data),
-    .ctx_pi_rd_en_o       (pi_rd_en),
-    .ctx_pi_rd_sel_o      (pi_rd_sel),
-    .ctx_pi_rd_addr_o     (pi_rd_addr),
-    .ctx_pi_rd_data_i     (pi_rd_data),
-    .aborted_i            (aborted),
-    .outcome_valid_o      (outcome_valid),
-    .outcome_o            (outcome),
-    .outcome_ready_i      (outcome_ready),
-    .busy_o               (busy),
-    .sort_valid_o         (sort_valid),
-    .sort_cand_valid_o    (sort_cand_valid),
-    .sort_metric_o        (sort_metric),
-    .sort_keep_o          (sort_keep),
-    .sort_valid_i         (sort_out_valid),
-    .sort_survivor_valid_i(sort_survivor_valid),
-    .sort_survivor_i      (sort_survivor),
-    .sort_metric_i        (sort_survivor_metric),
-    .crc_start_o          (crc_start),
-    .crc_clear_o          (crc_clear),
-    .crc_payload_size_o   (crc_payload_size),
-    .crc_k_o              (crc_k),
-    .crc_rnti_mask_o      (crc_rnti_mask),
-    .crc_rnti_value_o     (crc_rnti_value),
-    .crc_pi_rd_en_i       (crc_pi_rd_en),
-    .crc_pi_rd_addr_i     (crc_pi_rd_addr),
-    .crc_pi_rd_data_o     (crc_pi_rd_data),
-    .crc_event_valid_o    (crc_event_valid),
-    .crc_event_o          (crc_event),
-    .crc_event_ready_i    (crc_event_ready),
-    .crc_early_stop_i     (crc_early_stop),
-    .crc_result_valid_i   (crc_result_valid),
-    .crc_result_i         (crc_result)
+  plw_dec_core #(
+    .LIST_MAX       (LIST_MAX),
+    .CRC_QUEUE_DEPTH(CRC_QUEUE_DEPTH)
+  ) u_core (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .ctx_valid_i      (ctx_valid[ctx_head]),
+    .ctx_info_i       (ctx_info[ctx_head]),
+    .ctx_release_o    (ctx_release),
+    .ctx_llr_rd_en_o  (llr_rd_en),
+    .ctx_llr_rd_addr_o(llr_rd_addr),
+    .ctx_llr_rd_data_i(llr_rd_data),
+    .ctx_pi_rd_en_o   (pi_rd_en),
+    .ctx_pi_rd_addr_o (pi_rd_addr),
+    .ctx_pi_rd_data_i (pi_rd_data),
+    .aborted_i        (aborted),
+    .outcome_valid_o  (outcome_valid),
+    .outcome_o        (outcome),
+    .outcome_ready_i  (outcome_ready),
+    .busy_o           (busy)
   );
 
-  plw_pm_sort #(
-    .LIST_MAX(LIST_MAX)
-  ) u_pm_sort (
-    .clk_i           (clk),
-    .rst_ni          (rst_n),
-    .valid_i         (sort_valid),
-    .cand_valid_i    (sort_cand_valid),
-    .metric_i        (sort_metric),
-    .keep_i          (sort_keep),
-    .valid_o         (sort_out_valid),
-    .survivor_valid_o(sort_survivor_valid),
-    .survivor_o      (sort_survivor),
-    .metric_o        (sort_survivor_metric)
-  );
-
-  plw_crc_check #(
-    .LIST_MAX   (LIST_MAX),
-    .QUEUE_DEPTH(CRC_QUEUE_DEPTH)
-  ) u_crc_check (
-    .clk_i         (clk),
-    .rst_ni        (rst_n),
-    .start_i       (crc_start),
-    .clear_i       (crc_clear),
-    .payload_size_i(crc_payload_size),
-    .k_i           (crc_k),
-    .rnti_mask_i   (crc_rnti_mask),
-    .rnti_value_i  (crc_rnti_value),
-    .pi_rd_en_o    (crc_pi_rd_en),
-    .pi_rd_addr_o  (crc_pi_rd_addr),
-    .pi_rd_data_i  (crc_pi_rd_data),
-    .event_valid_i (crc_event_valid),
-    .event_i       (crc_event),
-    .event_ready_o (crc_event_ready),
-    .early_stop_o  (crc_early_stop),
-    .result_valid_o(crc_result_valid),
-    .result_o      (crc_result)
-  );
+  // Watch the decoder, sorter and CRC check inside the core
+  assign sort_valid           = u_core.sort_valid;
+  assign sort_cand_valid      = u_core.sort_cand_valid;
+  assign sort_metric          = u_core.sort_metric;
+  assign sort_keep            = u_core.sort_keep;
+  assign sort_out_valid       = u_core.sort_out_valid;
+  assign sort_survivor_valid  = u_core.sort_survivor_valid;
+  assign sort_survivor        = u_core.sort_survivor;
+  assign sort_survivor_metric = u_core.sort_survivor_metric;
+  assign crc_start            = u_core.crc_start;
+  assign crc_clear            = u_core.crc_clear;
+  assign crc_payload_size     = u_core.crc_payload_size;
+  assign crc_k                = u_core.crc_k;
+  assign crc_rnti_mask        = u_core.crc_rnti_mask;
+  assign crc_rnti_value       = u_core.crc_rnti_value;
+  assign crc_pi_rd_en         = u_core.crc_pi_rd_en;
+  assign crc_pi_rd_addr       = u_core.crc_pi_rd_addr;
+  assign crc_pi_rd_data       = u_core.crc_pi_rd_data;
+  assign crc_event_valid      = u_core.crc_event_valid;
+  assign crc_event            = u_core.crc_event;
+  assign crc_event_ready      = u_core.crc_event_ready;
+  assign crc_early_stop       = u_core.crc_early_stop;
+  assign crc_result_valid     = u_core.crc_result_valid;
+  assign crc_result           = u_core.crc_result;
 
   // Trials read from the vector file
   typedef struct {
@@ -360,12 +322,12 @@ module tb_list_dec #(
 
   always_ff @(posedge clk) begin
     if (llr_rd_en) begin
-      llr_rd_data <= ctx_llr[llr_rd_sel][int'(llr_rd_addr)*LLR_BEAT_WIDTH+:LLR_BEAT_WIDTH];
+      llr_rd_data <= ctx_llr[ctx_head][int'(llr_rd_addr)*LLR_BEAT_WIDTH+:LLR_BEAT_WIDTH];
     end else begin
       llr_rd_data <= 'x;
     end
     if (pi_rd_en) begin
-      pi_rd_data <= ctx_pi[pi_rd_sel][int'(pi_rd_addr)*8+:8];
+      pi_rd_data <= ctx_pi[ctx_head][int'(pi_rd_addr)*8+:8];
     end else begin
       pi_rd_data <= 'x;
     end
@@ -394,11 +356,11 @@ module tb_list_dec #(
   plw_dec_instr_t seen_instr[$];
 
   always @(posedge clk) begin
-    if (rst_n !== 1'b1 || u_list_dec.u_sched.start_i === 1'b1) begin
+    if (rst_n !== 1'b1 || u_core.u_list_dec.u_sched.start_i === 1'b1) begin
       seen_instr.delete();
-    end else if (u_list_dec.u_sched.instr_valid_o === 1'b1
-                 && u_list_dec.u_sched.instr_ready_i === 1'b1) begin
-      seen_instr.push_back(u_list_dec.u_sched.instr_o);
+    end else if (u_core.u_list_dec.u_sched.instr_valid_o === 1'b1
+                 && u_core.u_list_dec.u_sched.instr_ready_i === 1'b1) begin
+      seen_instr.push_back(u_core.u_list_dec.u_sched.instr_o);
     end
   end
 
@@ -527,13 +489,13 @@ module tb_list_dec #(
   // way shows even where the winner stays the same
   function automatic void check_final_list(trial_t trial);
     bit good;
-    good = (int'(u_list_dec.active) == trial.final_count);
+    good = (int'(u_core.u_list_dec.active) == trial.final_count);
     for (int p = 0; p < trial.final_count; p++) begin
-      if (int'(u_list_dec.pm[p]) != trial.final_metric[p]
-          || u_list_dec.bits[p] != trial.final_bits[p]) begin
+      if (int'(u_core.u_list_dec.pm[p]) != trial.final_metric[p]
+          || u_core.u_list_dec.bits[p] != trial.final_bits[p]) begin
         if (good) begin
           $display("  final list differs from path %0d: metric %0d, model %0d", p,
-                   u_list_dec.pm[p], trial.final_metric[p]);
+                   u_core.u_list_dec.pm[p], trial.final_metric[p]);
         end
         good = 1'b0;
       end
@@ -553,7 +515,7 @@ module tb_list_dec #(
     end else if (crc_start === 1'b1) begin
       trial_start <= cycle;
       stop_seen   <= 1'b0;
-    end else if (!stop_seen && u_list_dec.running === 1'b1 && crc_early_stop === 1'b1) begin
+    end else if (!stop_seen && u_core.u_list_dec.running === 1'b1 && crc_early_stop === 1'b1) begin
       stop_offset <= int'(cycle - trial_start);
       stop_seen   <= 1'b1;
     end
@@ -571,7 +533,7 @@ module tb_list_dec #(
         && cycle - trial_start == longint'(stop_abort_offset - 1)) begin
       aborted[stop_abort_bank] <= 1'b1;
     end
-    if (stop_abort_armed && u_list_dec.running === 1'b1 && crc_early_stop === 1'b1
+    if (stop_abort_armed && u_core.u_list_dec.running === 1'b1 && crc_early_stop === 1'b1
         && aborted[stop_abort_bank] === 1'b1) begin
       stop_abort_met <= 1'b1;
     end
@@ -611,6 +573,7 @@ module tb_list_dec #(
     reset_count++;
     @(posedge clk);
     ctx_valid <= '0;
+    ctx_head  <= 1'b0;
     aborted   <= '0;
     repeat (3) @(posedge clk);
     check(busy === 1'b0 && outcome_valid === 1'b0 && crc_event_ready === 1'b0, $sformatf(
@@ -622,11 +585,12 @@ module tb_list_dec #(
              trials[index].label, -trials[index].abort_delay);
   endtask
 
+  // Free the released context and hand over the other one. Ignore the release in reset, where
+  // the decoder state is not yet defined at the first edge.
   always @(posedge clk) begin
-    for (int s = 0; s < 2; s++) begin
-      if (ctx_release[s]) begin
-        ctx_valid[s] <= 1'b0;
-      end
+    if (rst_n === 1'b1 && ctx_release === 1'b1) begin
+      ctx_valid[ctx_head] <= 1'b0;
+      ctx_head <= !ctx_head;
     end
   end
 
@@ -771,6 +735,7 @@ module tb_list_dec #(
     cycle = 0;
     ctx_valid = '0;
     ctx_info = '0;
+    ctx_head = 1'b0;
     aborted = '0;
     stop_abort_armed = 1'b0;
     stop_abort_met = 1'b0;

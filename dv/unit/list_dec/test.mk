@@ -4,7 +4,8 @@ LIST_DEC_BUILD := $(BUILD)/list_dec
 LIST_DEC_TB := dv/unit/list_dec/tb_list_dec.sv
 LIST_DEC_RTL := rtl/plw_pkg.sv rtl/plw_dec_pkg.sv rtl/plw_crc_rom.sv rtl/plw_pm_sort.sv \
   rtl/plw_crc_check.sv rtl/plw_list_dec_sched.sv rtl/plw_list_dec_bank.sv \
-  rtl/plw_list_dec_fg.sv rtl/plw_list_dec_leaf.sv rtl/plw_list_dec_psum.sv rtl/plw_list_dec_paths.sv rtl/plw_list_dec.sv
+  rtl/plw_list_dec_fg.sv rtl/plw_list_dec_leaf.sv rtl/plw_list_dec_psum.sv rtl/plw_list_dec_paths.sv rtl/plw_list_dec.sv \
+  rtl/plw_dec_core.sv
 LIST_DEC_LISTS ?= 1,2,4,8
 LIST_DEC_RANDOM ?= 24
 LIST_DEC_CODE_DEPTHS ?= 4

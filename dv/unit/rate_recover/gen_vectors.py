@@ -18,6 +18,8 @@ PAYLOAD_MIN = 12
 PAYLOAD_MAX = 140
 LLR_MAX = 127
 MODE_CODES = {"repetition": 0, "puncturing": 1, "shortening": 2}
+# Back-to-back worst trials for the steady-state interval
+STEADY_TRIALS = 12
 
 
 def py3gpp_repetition(llrs, K, N):
@@ -41,13 +43,16 @@ def make_llrs(rng, E, style):
 
 
 def case_list(rng):
-    """(al_log2, payload, llr style) in run order."""
+    """(al_log2, payload, llr style) in run order, with the sizes of the first two blocks."""
     cases = []
     # Isolated worst-case trials for the cycle counts, AL1, AL4 and AL16 first
     for al_log2 in (0, 2, 4, 1, 3):
         E = E_PER_CCE << al_log2
         payload = min(PAYLOAD_MAX, E - CRC_LENGTH)
         cases.append((al_log2, payload, "random"))
+    clean = len(cases)
+    # Worst trials back to back (A = 140, AL16, E = 1,728, N = 512)
+    cases += [(4, PAYLOAD_MAX, "random")] * STEADY_TRIALS
     # Mode boundaries: 16 K <= 7 E is puncturing, so K = 47 and 94 are the last ones
     for al_log2, k_edge in ((0, 47), (1, 94)):
         for K in (k_edge - 1, k_edge, k_edge + 1, k_edge + 2):
@@ -65,7 +70,7 @@ def case_list(rng):
                 sweep.append((al_log2, payload, "random" if payload % 5 else "small"))
     order = rng.permutation(len(sweep))
     cases += [sweep[i] for i in order]
-    return cases
+    return cases, clean, STEADY_TRIALS
 
 
 def write_code_params(path):
@@ -91,11 +96,11 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
 
-    cases = case_list(rng)
+    cases, clean, steady = case_list(rng)
     counts = {name: 0 for name in MODE_CODES}
     cross_checked = 0
     with open(args.output, "w", encoding="ascii") as out:
-        out.write(f"{len(cases)}\n")
+        out.write(f"{len(cases)} {clean} {steady}\n")
         for index, (al_log2, payload, style) in enumerate(cases):
             E = E_PER_CCE << al_log2
             K, N, mode = polar.code_params(payload, E)
@@ -120,7 +125,7 @@ def main():
     if args.code_params:
         write_code_params(args.code_params)
     summary = ", ".join(f"{counts[name]} {name}" for name in MODE_CODES)
-    print(f"gen_vectors: {len(cases)} trials ({summary}), "
+    print(f"gen_vectors: {len(cases)} trials ({summary}, {steady} worst trials back to back), "
           f"{cross_checked} repetition trials taken from py3gpp and matched by the model")
     return 0
 

@@ -3,9 +3,13 @@
 module tb_rate_recover;
   import plw_pkg::*;
 
-  localparam int unsigned CLEAN_TRIALS = 5;
+  localparam int unsigned DEC_CORES = 2;
   localparam int unsigned WATCHDOG_CYCLES = 20000;
   localparam int unsigned LONG_HOLD_CYCLES = 400;
+  // Front throughput target: a worst trial at least every 534 cycles
+  localparam int unsigned FRONT_INTERVAL_LIMIT = 534;
+  // Back-to-back trials before the interval counts as steady
+  localparam int unsigned STEADY_WARMUP = 4;
 
   class trial_case;
     int index;
@@ -39,19 +43,21 @@ module tb_rate_recover;
   logic beat_valid = 1'b0;
   plw_llr_beat_t beat_data = '0;
   logic beat_ready;
-  logic [1:0] ctx_valid;
-  plw_ctx_info_t [1:0] ctx_info;
-  logic [1:0] ctx_release = '0;
-  logic llr_rd_en = 1'b0;
-  logic llr_rd_sel = 1'b0;
-  logic [CTX_ROW_WIDTH-1:0] llr_rd_addr = '0;
-  llr_t [LLRS_PER_BEAT-1:0] llr_rd_data;
-  logic pi_rd_en = 1'b0;
-  logic pi_rd_sel = 1'b0;
-  logic [7:0] pi_rd_addr = '0;
-  logic [7:0] pi_rd_data;
+  logic [NUM_CONTEXTS-1:0] ctx_valid;
+  plw_ctx_info_t [NUM_CONTEXTS-1:0] ctx_info;
+  logic [NUM_CONTEXTS-1:0] ctx_release = '0;
+  logic [DEC_CORES-1:0] llr_rd_en = '0;
+  ctx_idx_t [DEC_CORES-1:0] llr_rd_sel = '0;
+  logic [DEC_CORES-1:0][CTX_ROW_WIDTH-1:0] llr_rd_addr = '0;
+  llr_t [DEC_CORES-1:0][LLRS_PER_BEAT-1:0] llr_rd_data;
+  logic [DEC_CORES-1:0] pi_rd_en = '0;
+  ctx_idx_t [DEC_CORES-1:0] pi_rd_sel = '0;
+  logic [DEC_CORES-1:0][7:0] pi_rd_addr = '0;
+  logic [DEC_CORES-1:0][7:0] pi_rd_data;
 
-  plw_rate_recover u_dut (
+  plw_rate_recover #(
+    .DEC_CORES(DEC_CORES)
+  ) u_dut (
     .clk_i            (clk),
     .rst_ni           (rst_n),
     .trial_valid_i    (trial_valid),
@@ -74,18 +80,25 @@ module tb_rate_recover;
   );
 
   trial_case cases[$];
+  int clean_trials = 0;
+  int steady_trials = 0;
   int trials_accepted = 0;
   int trials_released = 0;
+  int next_claim = 0;
   int passed = 0;
   int failed = 0;
   longint unsigned last_progress = 0;
   longint unsigned accept_cycle[int];
   longint unsigned first_beat_cycle[int];
   longint unsigned valid_cycle[int];
-  int valid_rises[2] = '{0, 0};
+  bit released[];
+  int valid_rises[NUM_CONTEXTS];
   int stall_cycles = 0;
   int beats_while_full = 0;
-  int both_full_cycles = 0;
+  int pool_full_cycles = 0;
+  int shared_read_cycles = 0;
+  int early_releases = 0;
+  int reader_trials[DEC_CORES];
 
   // Read the vectors
   task automatic load_vectors(string path);
@@ -96,8 +109,8 @@ module tb_rate_recover;
     if (fd == 0) begin
       $fatal(1, "tb_rate_recover: cannot open %s", path);
     end
-    code = $fscanf(fd, "%d", count);
-    if (code != 1) begin
+    code = $fscanf(fd, "%d %d %d", count, clean_trials, steady_trials);
+    if (code != 3) begin
       $fatal(1, "tb_rate_recover: bad vector header");
     end
     for (int t = 0; t < count; t++) begin
@@ -133,7 +146,8 @@ module tb_rate_recover;
       cases.push_back(c);
     end
     $fclose(fd);
-    $display("tb_rate_recover: loaded %0d trials from %s", cases.size(), path);
+    $display("tb_rate_recover: loaded %0d trials from %s (%0d isolated, %0d back to back)",
+             cases.size(), path, clean_trials, steady_trials);
   endtask
 
   // Code length and mode over every (E, K) pair of the sweep
@@ -172,10 +186,18 @@ module tb_rate_recover;
     end
   endtask
 
+  function automatic bit isolated(int t);
+    return t < clean_trials;
+  endfunction
+
+  function automatic bit back_to_back(int t);
+    return t >= clean_trials && t < clean_trials + steady_trials;
+  endfunction
+
   // Trial driver
   task automatic drive_trials();
     foreach (cases[t]) begin
-      if (t < CLEAN_TRIALS) begin
+      if (isolated(t) || t == clean_trials) begin
         while (trials_released < t) @(negedge clk);
       end
       @(negedge clk);
@@ -188,13 +210,13 @@ module tb_rate_recover;
       @(negedge clk);
       trial_valid = 1'b0;
       trial_data = 'x;
-      if (t >= CLEAN_TRIALS && $urandom_range(0, 3) == 0) begin
+      if (!isolated(t) && !back_to_back(t) && $urandom_range(0, 3) == 0) begin
         repeat ($urandom_range(1, 20)) @(negedge clk);
       end
     end
   endtask
 
-  // Beat driver with random gaps
+  // Beat driver with random gaps outside the measured trials
   task automatic drive_beats();
     foreach (cases[t]) begin
       int beats;
@@ -204,7 +226,7 @@ module tb_rate_recover;
         plw_llr_beat_t beat;
         int count;
         @(negedge clk);
-        if (t >= CLEAN_TRIALS && $urandom_range(0, 4) == 0) begin
+        if (!isolated(t) && !back_to_back(t) && $urandom_range(0, 4) == 0) begin
           beat_valid = 1'b0;
           beat_data = 'x;
           repeat ($urandom_range(1, 6)) @(negedge clk);
@@ -232,7 +254,7 @@ module tb_rate_recover;
         if (b == 0) begin
           first_beat_cycle[t] = cycle + 1;
         end
-        if (ctx_valid == 2'b11) begin
+        if (&ctx_valid) begin
           beats_while_full++;
         end
         @(posedge clk);
@@ -244,13 +266,31 @@ module tb_rate_recover;
     end
   endtask
 
-  // Decoder side: check each context in order and release it
-  task automatic check_context(int t);
+  // Shuffle 0 to count - 1
+  function automatic void shuffle(ref int order[], input int count);
+    order = new[count];
+    foreach (order[i]) order[i] = i;
+    for (int i = count - 1; i > 0; i--) begin
+      int j = $urandom_range(0, i);
+      int held = order[i];
+      order[i] = order[j];
+      order[j] = held;
+    end
+  endfunction
+
+  // Read one context through a core's port, rows and pattern in random order with idle cycles
+  task automatic check_context(int core, int t);
     trial_case c = cases[t];
-    int slot = t % 2;
+    int slot = t % NUM_CONTEXTS;
     int rows = c.n / LLRS_PER_BEAT;
-    int steps = (rows > c.k) ? rows : c.k;
     int errors = 0;
+    int row_order[];
+    int pi_order[];
+    int row_next = 0;
+    int pi_next = 0;
+    int row_pending[2] = '{-1, -1};
+    int pi_pending[2] = '{-1, -1};
+    bit quick = isolated(t) || back_to_back(t);
 
     if (c.trial !== ctx_info[slot].trial) begin
       $display("tb_rate_recover: trial %0d trial descriptor differs", t);
@@ -271,38 +311,58 @@ module tb_rate_recover;
       end
     end
 
-    for (int step = 0; step <= steps; step++) begin
-      if (step > 0 && step - 1 < rows) begin
+    // Take each word from the edge that ends its cycle, two falling edges after its read, so
+    // that the next read of the core is already driven while the word is held
+    shuffle(row_order, rows);
+    shuffle(pi_order, c.k);
+    while (row_pending[0] >= 0 || row_pending[1] >= 0 || pi_pending[0] >= 0 || pi_pending[1] >= 0
+           || row_next < rows || pi_next < c.k) begin
+      // Check the words read two falling edges ago
+      if (row_pending[1] >= 0) begin
         for (int lane = 0; lane < LLRS_PER_BEAT; lane++) begin
-          int position = (step - 1) * LLRS_PER_BEAT + lane;
-          if (llr_rd_data[lane] !== llr_t'(c.channel[position])) begin
+          int position = row_pending[1] * LLRS_PER_BEAT + lane;
+          if (llr_taken[core][lane] !== llr_t'(c.channel[position])) begin
             if (errors < 8) begin
-              $display("tb_rate_recover: trial %0d LLR %0d is %0d, expected %0d", t, position,
-                       llr_rd_data[lane], c.channel[position]);
+              $display("tb_rate_recover: trial %0d core %0d LLR %0d is %0d, expected %0d", t, core,
+                       position, llr_taken[core][lane], c.channel[position]);
             end
             errors++;
           end
         end
       end
-      if (step > 0 && step - 1 < c.k) begin
-        if (pi_rd_data !== 8'(c.pattern[step-1])) begin
-          if (errors < 8) begin
-            $display("tb_rate_recover: trial %0d pattern %0d is %0d, expected %0d", t, step - 1,
-                     pi_rd_data, c.pattern[step-1]);
-          end
-          errors++;
+      if (pi_pending[1] >= 0 && pi_taken[core] !== 8'(c.pattern[pi_pending[1]])) begin
+        if (errors < 8) begin
+          $display("tb_rate_recover: trial %0d core %0d pattern %0d is %0d, expected %0d", t, core,
+                   pi_pending[1], pi_taken[core], c.pattern[pi_pending[1]]);
         end
+        errors++;
       end
-      llr_rd_en = step < rows;
-      llr_rd_sel = 1'(slot);
-      llr_rd_addr = CTX_ROW_WIDTH'(step);
-      pi_rd_en = step < c.k;
-      pi_rd_sel = 1'(slot);
-      pi_rd_addr = 8'(step);
+
+      // Issue the next reads, or idle for a cycle with another context selected
+      row_pending[1] = row_pending[0];
+      pi_pending[1] = pi_pending[0];
+      row_pending[0] = -1;
+      pi_pending[0] = -1;
+      llr_rd_en[core] = 1'b0;
+      pi_rd_en[core] = 1'b0;
+      llr_rd_sel[core] = ctx_idx_t'($urandom_range(0, NUM_CONTEXTS - 1));
+      pi_rd_sel[core] = ctx_idx_t'($urandom_range(0, NUM_CONTEXTS - 1));
+      llr_rd_addr[core] = CTX_ROW_WIDTH'($urandom_range(0, CTX_ROWS - 1));
+      pi_rd_addr[core] = 8'($urandom_range(0, 255));
+      if (row_next < rows && (quick || $urandom_range(0, 3) != 0)) begin
+        row_pending[0] = row_order[row_next++];
+        llr_rd_en[core] = 1'b1;
+        llr_rd_sel[core] = ctx_idx_t'(slot);
+        llr_rd_addr[core] = CTX_ROW_WIDTH'(row_pending[0]);
+      end
+      if (pi_next < c.k && (quick || $urandom_range(0, 3) != 0)) begin
+        pi_pending[0] = pi_order[pi_next++];
+        pi_rd_en[core] = 1'b1;
+        pi_rd_sel[core] = ctx_idx_t'(slot);
+        pi_rd_addr[core] = 8'(pi_pending[0]);
+      end
       @(negedge clk);
     end
-    llr_rd_en = 1'b0;
-    pi_rd_en = 1'b0;
 
     if (errors == 0) begin
       passed++;
@@ -313,25 +373,52 @@ module tb_rate_recover;
     end
   endtask
 
-  task automatic run_decoder();
-    foreach (cases[t]) begin
-      int slot = t % 2;
+  // One core: claim the oldest context not yet taken, check it, hold it and release it
+  task automatic run_core(int core);
+    forever begin
+      int t;
+      int slot;
       int hold;
+      bit older_held;
       @(negedge clk);
-      while (!ctx_valid[slot]) @(negedge clk);
-      check_context(t);
+      if (next_claim >= cases.size()) begin
+        break;
+      end
+      if (!isolated(next_claim) && !back_to_back(next_claim) && $urandom_range(0, 2) == 0) begin
+        repeat ($urandom_range(1, 3)) @(negedge clk);
+        continue;
+      end
+      t = next_claim;
+      slot = t % NUM_CONTEXTS;
+
+      // Wait for the fill of the context that follows the release of trial t - 4
+      if (!ctx_valid[slot] || valid_rises[slot] <= t / NUM_CONTEXTS) begin
+        continue;
+      end
+      next_claim++;
+      reader_trials[core]++;
+      check_context(core, t);
       last_progress = cycle;
-      if (t < CLEAN_TRIALS) begin
+      if (isolated(t) || back_to_back(t)) begin
         hold = 0;
       end else if ($urandom_range(0, 9) == 0) begin
         hold = LONG_HOLD_CYCLES;
       end else begin
-        hold = $urandom_range(0, 40);
+        hold = $urandom_range(0, 300);
       end
       repeat (hold) @(negedge clk);
       if (!ctx_valid[slot]) begin
         $display("tb_rate_recover: trial %0d context %0d dropped before release", t, slot);
         failed++;
+      end
+      older_held = 1'b0;
+      for (int older = 0; older < t; older++) begin
+        if (!released[older]) begin
+          older_held = 1'b1;
+        end
+      end
+      if (older_held) begin
+        early_releases++;
       end
       ctx_release[slot] = 1'b1;
       @(negedge clk);
@@ -340,6 +427,7 @@ module tb_rate_recover;
         $display("tb_rate_recover: trial %0d context %0d still valid after release", t, slot);
         failed++;
       end
+      released[t] = 1'b1;
       trials_released++;
       if (trials_released % 100 == 0) begin
         $display("tb_rate_recover: %0d trials checked, %0d failed", trials_released, failed);
@@ -347,19 +435,35 @@ module tb_rate_recover;
     end
   endtask
 
+  // Words as the cores take them
+  llr_t [DEC_CORES-1:0][LLRS_PER_BEAT-1:0] llr_taken;
+  logic [DEC_CORES-1:0][7:0] pi_taken;
+
+  always @(posedge clk) begin
+    llr_taken <= llr_rd_data;
+    pi_taken  <= pi_rd_data;
+  end
+
+  // Count cycles in which both cores read
+  always @(posedge clk) begin
+    if (&llr_rd_en || &pi_rd_en) begin
+      shared_read_cycles++;
+    end
+  end
+
   // Record the cycle each context becomes valid, sampled between edges
-  logic [1:0] ctx_valid_q = '0;
+  logic [NUM_CONTEXTS-1:0] ctx_valid_q = '0;
 
   always @(negedge clk) begin
-    logic [1:0] previous;
+    logic [NUM_CONTEXTS-1:0] previous;
     previous = ctx_valid_q;
     ctx_valid_q = ctx_valid;
-    if (ctx_valid == 2'b11) begin
-      both_full_cycles++;
+    if (&ctx_valid) begin
+      pool_full_cycles++;
     end
-    for (int slot = 0; slot < 2; slot++) begin
+    for (int slot = 0; slot < NUM_CONTEXTS; slot++) begin
       if (ctx_valid[slot] && !previous[slot]) begin
-        valid_cycle[2*valid_rises[slot]+slot] = cycle;
+        valid_cycle[NUM_CONTEXTS*valid_rises[slot]+slot] = cycle;
         valid_rises[slot] = valid_rises[slot] + 1;
       end
     end
@@ -374,15 +478,42 @@ module tb_rate_recover;
     end
   end
 
+  // Steady-state interval of the back-to-back worst trials
+  task automatic report_interval();
+    longint unsigned worst = 0;
+    longint unsigned span;
+    int first = clean_trials + STEADY_WARMUP;
+    int last = clean_trials + steady_trials - 1;
+    if (last - first < 2) begin
+      $display("tb_rate_recover: too few back-to-back trials to measure the interval");
+      failed++;
+      return;
+    end
+    for (int t = first + 1; t <= last; t++) begin
+      if (valid_cycle[t] - valid_cycle[t-1] > worst) begin
+        worst = valid_cycle[t] - valid_cycle[t-1];
+      end
+    end
+    span = valid_cycle[last] - valid_cycle[first];
+    $display("tb_rate_recover: worst trials back to back (A = 140, AL16, N = 512): context valid",
+             " every %0d.%0d cycles on average, at most %0d, over trials %0d to %0d (limit %0d)",
+             span / (last - first), (10 * span / (last - first)) % 10, worst, first, last,
+             FRONT_INTERVAL_LIMIT);
+    if (worst > FRONT_INTERVAL_LIMIT) begin
+      $display("tb_rate_recover: steady-state interval above %0d cycles", FRONT_INTERVAL_LIMIT);
+      failed++;
+    end else begin
+      passed++;
+    end
+  endtask
+
   // Cycle report
   task automatic report_cycles();
     longint unsigned worst_beat[5];
-    longint unsigned worst_trial[5];
     for (int al = 0; al < 5; al++) begin
       worst_beat[al] = 0;
-      worst_trial[al] = 0;
     end
-    for (int t = 0; t < CLEAN_TRIALS; t++) begin
+    for (int t = 0; t < clean_trials; t++) begin
       $display("tb_rate_recover: cycles AL%0d K=%0d N=%0d isolated: first beat to valid %0d,",
                1 << cases[t].al_log2, cases[t].k, cases[t].n,
                valid_cycle[t] - first_beat_cycle[t], " trial to valid %0d",
@@ -407,10 +538,18 @@ module tb_rate_recover;
                1 << al, worst_beat[al]);
     end
     $display("tb_rate_recover: %0d cycles with a beat offered and not accepted", stall_cycles);
-    $display("tb_rate_recover: %0d cycles with both contexts valid, %0d beats taken meanwhile",
-             both_full_cycles, beats_while_full);
-    if (stall_cycles == 0 || both_full_cycles == 0) begin
+    $display("tb_rate_recover: %0d cycles with all %0d contexts valid, %0d beats taken meanwhile",
+             pool_full_cycles, NUM_CONTEXTS, beats_while_full);
+    $display("tb_rate_recover: %0d cycles with both cores reading, %0d releases ahead of an",
+             shared_read_cycles, early_releases, " older context, trials per core %0d and %0d",
+             reader_trials[0], reader_trials[1]);
+    if (stall_cycles == 0 || pool_full_cycles == 0 || beats_while_full == 0) begin
       $display("tb_rate_recover: backpressure was not exercised");
+      failed++;
+    end
+    if (shared_read_cycles == 0 || early_releases == 0 || reader_trials[0] == 0 ||
+        reader_trials[1] == 0) begin
+      $display("tb_rate_recover: the two cores did not overlap or release out of order");
       failed++;
     end
   endtask
@@ -426,17 +565,20 @@ module tb_rate_recover;
     end
     check_code_params(code_path);
     load_vectors(path);
+    released = new[cases.size()];
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     last_progress = cycle;
     fork
       drive_trials();
       drive_beats();
-      run_decoder();
+      run_core(0);
+      run_core(1);
     join
+    report_interval();
     report_cycles();
     $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0 || passed != cases.size() + 1) begin
+    if (failed != 0 || passed != cases.size() + 2) begin
       $fatal(1, "tb_rate_recover: FAILED");
     end
     $finish;

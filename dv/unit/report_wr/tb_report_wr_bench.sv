@@ -1,7 +1,8 @@
 // Report writer bench at one outstanding limit
 
 module tb_report_wr_bench #(
-  parameter int unsigned AXI_MAX_OUTSTANDING = 4
+  parameter int unsigned AXI_MAX_OUTSTANDING = 4,
+  parameter int unsigned DEC_CORES = 2
 );
   import plw_pkg::*;
 
@@ -37,10 +38,15 @@ module tb_report_wr_bench #(
   logic axi_error;
   ring_ptr_t axi_error_index;
   logic occ_done;
-  logic dec_clk_en;
+  logic [DEC_CORES-1:0] dec_busy = '0;
+  logic [DEC_CORES-1:0] ctx_held = '0;
+  logic dec_abort = 1'b0;
+  plw_clock_ctrl_t clock_ctrl = '0;
+  logic [DEC_CORES-1:0] dec_clk_en;
 
   plw_report_wr #(
-    .AXI_MAX_OUTSTANDING(AXI_MAX_OUTSTANDING)
+    .AXI_MAX_OUTSTANDING(AXI_MAX_OUTSTANDING),
+    .DEC_CORES          (DEC_CORES)
   ) u_dut (
     .clk_i            (clk),
     .rst_ni           (rst_n),
@@ -58,10 +64,10 @@ module tb_report_wr_bench #(
     .axi_error_o      (axi_error),
     .axi_error_index_o(axi_error_index),
     .occ_done_o       (occ_done),
-    .clock_ctrl_i     ('0),
-    .dec_busy_i       (1'b0),
-    .ctx_full_i       (1'b0),
-    .dec_abort_i      (1'b0),
+    .clock_ctrl_i     (clock_ctrl),
+    .dec_busy_i       (dec_busy),
+    .ctx_held_i       (ctx_held),
+    .dec_abort_i      (dec_abort),
     .dec_clk_en_o     (dec_clk_en)
   );
 
@@ -129,6 +135,18 @@ module tb_report_wr_bench #(
   int unsigned aw_stalls;
   int unsigned w_stalls;
 
+  // Decoder clock stimulus and expectation, per core
+  bit core_working[DEC_CORES];
+  int unsigned phase_left[DEC_CORES];
+  int unsigned holdoff_sampled[DEC_CORES];
+  int unsigned idle_cycles[DEC_CORES];
+  longint unsigned clock_checks;
+  longint unsigned clock_closed[DEC_CORES];
+  longint unsigned clock_holdoff_open[DEC_CORES];
+  longint unsigned clock_abort_open[DEC_CORES];
+  longint unsigned clock_forced_idle;
+  longint unsigned clock_cores_differ;
+
   // Slave state
   logic [63:0] memory[longint unsigned];
   logic [AXI_ADDR_BITS-1:0] aw_queue[$];
@@ -176,9 +194,95 @@ module tb_report_wr_bench #(
     ring_reset = 1'b0;
     error_clear = 1'b0;
     axi_rsp = '0;
+    dec_busy = '0;
+    ctx_held = '0;
+    dec_abort = 1'b0;
+    clock_ctrl = '0;
+    for (int unsigned core = 0; core < DEC_CORES; core++) begin
+      core_working[core] = 1'b0;
+      phase_left[core] = 0;
+      holdoff_sampled[core] = 0;
+      idle_cycles[core] = 0;
+    end
     repeat (RESET_CYCLES) @(posedge clk);
+    #1 check(dec_clk_en == '0, "decoder clock enabled in reset");
     @(negedge clk);
     rst_n = 1'b1;
+  endtask
+
+  // Drive core work in bursts, with idle gaps around the hold-off, rare aborts and
+  // occasional changes of HOLDOFF and FORCE_CLOCK
+  task automatic drive_clock();
+    for (int unsigned core = 0; core < DEC_CORES; core++) begin
+      logic [1:0] kind;
+      if (phase_left[core] == 0) begin
+        core_working[core] = !core_working[core];
+        phase_left[core] = core_working[core] ? $urandom_range(1, 30) :
+            $urandom_range(1, 2 * int'(clock_ctrl.holdoff) + 4);
+      end
+      phase_left[core]--;
+      kind = 2'($urandom_range(1, 3));
+      dec_busy[core] = core_working[core] && kind[0];
+      ctx_held[core] = core_working[core] && kind[1];
+    end
+    dec_abort = $urandom_range(0, 999) < 4;
+    if ($urandom_range(0, 99) == 0) begin
+      clock_ctrl.holdoff = $urandom_range(0, 3) == 0 ? 8'($urandom_range(13, 255)) :
+          8'($urandom_range(0, 12));
+    end
+    if ($urandom_range(0, 999) < 3) begin
+      clock_ctrl.force_clock = !clock_ctrl.force_clock;
+    end
+  endtask
+
+  // Expect each core's enable from its own work and the hold-off sampled in its last cycle
+  // with work
+  task automatic sample_clock();
+    for (int unsigned core = 0; core < DEC_CORES; core++) begin
+      bit work;
+      bit expected;
+      work = dec_busy[core] || ctx_held[core] || dec_abort;
+      if (work) begin
+        holdoff_sampled[core] = int'(clock_ctrl.holdoff);
+        idle_cycles[core] = 0;
+        expected = 1'b1;
+      end else begin
+        if (idle_cycles[core] <= 256) begin
+          idle_cycles[core]++;
+        end
+        expected = clock_ctrl.force_clock || idle_cycles[core] <= holdoff_sampled[core];
+        clock_holdoff_open[core] += !clock_ctrl.force_clock && expected;
+        clock_forced_idle += clock_ctrl.force_clock && idle_cycles[core] > holdoff_sampled[core];
+      end
+      clock_closed[core] += !expected;
+      clock_abort_open[core] += dec_abort && !dec_busy[core] && !ctx_held[core];
+      check(dec_clk_en[core] == expected, $sformatf(
+            "core %0d clock enable %b, expected %b (work %b, idle %0d, hold-off %0d, force %b)",
+            core, dec_clk_en[core], expected, work, idle_cycles[core], holdoff_sampled[core],
+            clock_ctrl.force_clock));
+      clock_checks++;
+    end
+    if (DEC_CORES > 1 && dec_clk_en[0] != dec_clk_en[DEC_CORES-1]) begin
+      clock_cores_differ++;
+    end
+  endtask
+
+  // Require that every case of the clock rule was met
+  task automatic finish_clock();
+    for (int unsigned core = 0; core < DEC_CORES; core++) begin
+      check(clock_closed[core] != 0 && clock_holdoff_open[core] != 0 &&
+            clock_abort_open[core] != 0, $sformatf(
+            "core %0d saw %0d closed, %0d hold-off and %0d abort-only cycles", core,
+            clock_closed[core], clock_holdoff_open[core], clock_abort_open[core]));
+      $display("tb_report_wr: core %0d clock closed %0d, open by hold-off %0d, by abort alone %0d",
+               core, clock_closed[core], clock_holdoff_open[core], clock_abort_open[core]);
+    end
+    check(clock_forced_idle != 0, "FORCE_CLOCK never held an idle core's clock open");
+    if (DEC_CORES > 1) begin
+      check(clock_cores_differ != 0, "the core clock enables never differed");
+    end
+    $display("tb_report_wr: %0d cores, %0d clock enables checked, %0d cycles with the cores apart",
+             DEC_CORES, clock_checks, clock_cores_differ);
   endtask
 
   // Set up one run from the seed in force
@@ -285,6 +389,8 @@ module tb_report_wr_bench #(
     axi_rsp.b_valid = b_active;
     axi_rsp.b.id = '0;
     axi_rsp.b.resp = b_active ? b_resp[0] : 2'($urandom());
+
+    drive_clock();
   endtask
 
   // Pair W beats with addresses and store each burst
@@ -412,6 +518,7 @@ module tb_report_wr_bench #(
       occ_seen++;
     end
     full_events += ring_full_event;
+    sample_clock();
 
     // Reset the ring when the writer is idle in this cycle, as the register block does
     if (!reset_next && !ring_reset && ring_idle && !rec_valid &&
@@ -472,6 +579,14 @@ module tb_report_wr_bench #(
       void'($urandom(seed));
       active = 1'b1;
       cycle = 0;
+      clock_checks = 0;
+      clock_forced_idle = 0;
+      clock_cores_differ = 0;
+      for (int unsigned core = 0; core < DEC_CORES; core++) begin
+        clock_closed[core] = 0;
+        clock_holdoff_open[core] = 0;
+        clock_abort_open[core] = 0;
+      end
 
       // Run short stretches with ring resets, then one that wraps the 16-bit pointers
       for (int unsigned run = 0; run < SHORT_RUNS; run++) begin
@@ -484,6 +599,7 @@ module tb_report_wr_bench #(
         run_cycles();
         finish_run();
       end
+      finish_clock();
       $display("%0d passed, %0d failed", passed, failed);
       $finish;
     end

@@ -20,7 +20,7 @@ $(REPORT_WR_BIN): $(REPORT_WR_RTL) $(REPORT_WR_TB) $(REPORT_WR_DIR)/test.mk
 test-report_wr: $(REPORT_WR_BIN)
 	@for run in 2: 4:+wrap 8:; do \
 	  outstanding=$${run%%:*}; extra=$${run#*:}; \
-	  echo "== report writer test, $$outstanding bursts outstanding"; \
+	  echo "== report writer test, $$outstanding bursts outstanding, decoder clock enables checked"; \
 	  set -o pipefail; $(REPORT_WR_BIN) +outstanding=$$outstanding +seed=$(SEED) $$extra \
 	    $(VSIM_RUN_FLAGS) 2>&1 | tee $(REPORT_WR_BUILD)/sim_outstanding$$outstanding.log || exit 1; \
 	  grep -Eq $(TEST_PASSED) $(REPORT_WR_BUILD)/sim_outstanding$$outstanding.log || \
