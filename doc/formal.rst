@@ -286,7 +286,7 @@ carry that bank.
      - no trial of the occasion is still in flight at its summary
      - ``plw_skip_disposition``
    * - ``plw_formal_skip_trial_depth``
-     - the decoder abstraction never holds more than eight trials
+     - the decoder abstraction never holds more than sixteen trials
      - ``plw_skip_trial_room``
 
 The allowed disposition depends on the history of the candidate:

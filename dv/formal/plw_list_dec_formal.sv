@@ -31,16 +31,20 @@ module plw_list_dec_formal
   input plw_dec_crc_result_t                    crc_result_i
 );
 
-  // Hold each context until the decoder releases it
+  // Hold each context until the decoder releases it, and hand the decoder the older one
   logic          [1:0] ctx_full_q;
-  logic          [1:0] ctx_release;
+  logic                ctx_release;
+  logic          [1:0] ctx_release_mask;
   plw_ctx_info_t [1:0] ctx_info_q;
+  logic                selected_q;
+
+  assign ctx_release_mask = ctx_release ? (2'b01 << selected_q) : 2'b00;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_full_q <= '0;
     end else begin
-      ctx_full_q <= (ctx_full_q & ~ctx_release) | (ctx_fill_i & ~ctx_full_q);
+      ctx_full_q <= (ctx_full_q & ~ctx_release_mask) | (ctx_fill_i & ~ctx_full_q);
     end
   end
 
@@ -54,10 +58,8 @@ module plw_list_dec_formal
 
   // Unit under proof
   logic                                   ctx_llr_rd_en;
-  logic                                   ctx_llr_rd_sel;
   logic               [CTX_ROW_WIDTH-1:0] ctx_llr_rd_addr;
   logic                                   ctx_pi_rd_en;
-  logic                                   ctx_pi_rd_sel;
   logic               [              7:0] ctx_pi_rd_addr;
   logic                                   outcome_valid;
   plw_outcome_t                           outcome;
@@ -83,15 +85,13 @@ module plw_list_dec_formal
   ) u_dec (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
-    .ctx_valid_i          (ctx_full_q),
-    .ctx_info_i           (ctx_info_q),
+    .ctx_valid_i          (ctx_full_q[selected_q]),
+    .ctx_info_i           (ctx_info_q[selected_q]),
     .ctx_release_o        (ctx_release),
     .ctx_llr_rd_en_o      (ctx_llr_rd_en),
-    .ctx_llr_rd_sel_o     (ctx_llr_rd_sel),
     .ctx_llr_rd_addr_o    (ctx_llr_rd_addr),
     .ctx_llr_rd_data_i    (ctx_llr_rd_data_i),
     .ctx_pi_rd_en_o       (ctx_pi_rd_en),
-    .ctx_pi_rd_sel_o      (ctx_pi_rd_sel),
     .ctx_pi_rd_addr_o     (ctx_pi_rd_addr),
     .ctx_pi_rd_data_i     (ctx_pi_rd_data_i),
     .aborted_i            (aborted_i),
@@ -125,7 +125,6 @@ module plw_list_dec_formal
   );
 
   // Follow the running trial
-  logic      selected_q;
   logic      running_q;
   occ_tag_t  running_tag_q;
   occ_bank_t running_bank_q;

@@ -34,16 +34,20 @@ module plw_list_dec_step_formal
 
   typedef logic [7:0] cycles_t;
 
-  // Hold each context until the decoder releases it
+  // Hold each context until the decoder releases it, and hand the decoder the older one
   logic          [1:0] ctx_full_q;
-  logic          [1:0] ctx_release;
+  logic                ctx_release;
+  logic          [1:0] ctx_release_mask;
   plw_ctx_info_t [1:0] ctx_info_q;
+  logic                selected_q;
+
+  assign ctx_release_mask = ctx_release ? (2'b01 << selected_q) : 2'b00;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_full_q <= '0;
     end else begin
-      ctx_full_q <= (ctx_full_q & ~ctx_release) | (ctx_fill_i & ~ctx_full_q);
+      ctx_full_q <= (ctx_full_q & ~ctx_release_mask) | (ctx_fill_i & ~ctx_full_q);
     end
   end
 
@@ -57,10 +61,8 @@ module plw_list_dec_step_formal
 
   // Unit under proof
   logic                                   ctx_llr_rd_en;
-  logic                                   ctx_llr_rd_sel;
   logic               [CTX_ROW_WIDTH-1:0] ctx_llr_rd_addr;
   logic                                   ctx_pi_rd_en;
-  logic                                   ctx_pi_rd_sel;
   logic               [              7:0] ctx_pi_rd_addr;
   logic                                   outcome_valid;
   plw_outcome_t                           outcome;
@@ -89,7 +91,6 @@ module plw_list_dec_step_formal
   logic               [              3:0] dec_n_log2;
   path_count_t                            dec_list_size;
   logic                                   root;
-  logic                                   dec_selected;
 
   plw_list_dec #(
 `ifndef FORMAL
@@ -98,15 +99,13 @@ module plw_list_dec_step_formal
   ) u_dec (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
-    .ctx_valid_i          (ctx_full_q),
-    .ctx_info_i           (ctx_info_q),
+    .ctx_valid_i          (ctx_full_q[selected_q]),
+    .ctx_info_i           (ctx_info_q[selected_q]),
     .ctx_release_o        (ctx_release),
     .ctx_llr_rd_en_o      (ctx_llr_rd_en),
-    .ctx_llr_rd_sel_o     (ctx_llr_rd_sel),
     .ctx_llr_rd_addr_o    (ctx_llr_rd_addr),
     .ctx_llr_rd_data_i    (ctx_llr_rd_data_i),
     .ctx_pi_rd_en_o       (ctx_pi_rd_en),
-    .ctx_pi_rd_sel_o      (ctx_pi_rd_sel),
     .ctx_pi_rd_addr_o     (ctx_pi_rd_addr),
     .ctx_pi_rd_data_i     (ctx_pi_rd_data_i),
     .aborted_i            (aborted_i),
@@ -147,7 +146,6 @@ module plw_list_dec_step_formal
     .n_log2_q             (dec_n_log2),
     .list_size_q          (dec_list_size),
     .root_q               (root),
-    .ctx_sel_q            (dec_selected),
 `endif
     .crc_result_valid_i   (crc_result_valid_i),
     .crc_result_i         (crc_result_i)
@@ -166,11 +164,9 @@ module plw_list_dec_step_formal
   assign dec_n_log2    = u_dec.n_log2_q;
   assign dec_list_size = u_dec.list_size_q;
   assign root          = u_dec.root_q;
-  assign dec_selected  = u_dec.ctx_sel_q;
 `endif
 
   // Follow the running trial and its code
-  logic        selected_q;
   logic        start;
   logic        dispatch;
   logic        outcome_fire;
@@ -397,7 +393,7 @@ module plw_list_dec_step_formal
 
   // Lemmas that tie the cycle count to the decoder state
   plw_formal_dec_cost_state :
-  assert property (@(posedge clk_i) !rst_ni || (state <= DEC_OUTCOME && dec_selected == selected_q
+  assert property (@(posedge clk_i) !rst_ni || (state <= DEC_OUTCOME
     && n_log2_q >= 4'(N_MIN_LOG2) && n_log2_q <= 4'(N_LOG2_MAX)
     && list_size_q <= path_count_t'(LIST_MAX) && $countones(list_size_q) == 1
     && (!ctx_full_q[0] || (ctx_info_q[0].n_log2 >= 4'(N_MIN_LOG2) && ctx_info_q[0].n_log2 <= 4'(N_LOG2_MAX)

@@ -6,7 +6,7 @@ module plw_skip_ctrl_formal
   // Candidates per occasion from the abstract generator
   parameter  int unsigned CANDS        = 3,
   localparam int unsigned CAND_WIDTH   = $clog2(CANDS + 1),
-  localparam int unsigned TRIAL_DEPTH  = 8,
+  localparam int unsigned TRIAL_DEPTH  = 16,
   localparam int unsigned TRIAL_WIDTH  = $clog2(TRIAL_DEPTH + 1)
 ) (
   input logic                  clk_i,

@@ -77,8 +77,12 @@ def describe(sby, task, workdir):
             properties += [p for p, k in PROPERTY.findall(path.read_text()) if k == wanted]
     # Keep only the properties in the task's model, where the harness selects them per task
     model = workdir / "model" / "design_smt2.smt2"
+    witness_map = workdir / "model" / "design_aiger.ywa"
     if model.exists():
         present = {p for k, p in MODEL_PROPERTY.findall(model.read_text()) if k == wanted}
+        properties = [p for p in properties if p in present]
+    elif witness_map.exists():
+        present = set(re.findall(r"plw_formal_\w+", witness_map.read_text()))
         properties = [p for p in properties if p in present]
     return engine, kind, properties
 
