@@ -10,8 +10,9 @@ REG_RING_RD_PTR = 0x048
 class ModelBlock:
     """Feeds the scenario's operations to the block model and hands back its outputs."""
 
-    def __init__(self, list_max=block.LIST_MAX, queue_depth=block.OCC_QUEUE_DEPTH):
-        self.block = block.Block(queue_depth=queue_depth, list_max=list_max)
+    def __init__(self, list_max=block.LIST_MAX, queue_depth=block.OCC_QUEUE_DEPTH,
+                 dec_cores=block.DEC_CORES):
+        self.block = block.Block(queue_depth=queue_depth, list_max=list_max, dec_cores=dec_cores)
         self.buffer = fetch.new_buffer()
         self.reading = True
         self.taken = [0, 0, 0]

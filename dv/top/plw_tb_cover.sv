@@ -1,7 +1,8 @@
 // Top-level cover points
 
 module plw_tb_cover #(
-  parameter int unsigned QUEUE_DEPTH = 8
+  parameter int unsigned QUEUE_DEPTH = 8,
+  parameter int unsigned DEC_CORES = 2
 ) (
   input logic clk,
   input logic rst_n
@@ -66,6 +67,14 @@ module plw_tb_cover #(
     EVENT_COMMIT_IN_DECODE
   } event_e;
 
+  // Order in which a core finishes, against the older trial of the other core
+  typedef enum int {
+    ORDER_ONE_CORE,
+    ORDER_TWO_CORES_IN_ORDER,
+    ORDER_CORE1_FIRST,
+    ORDER_CORE0_FIRST
+  } order_e;
+
   covergroup plw_cg_disposition with function sample (plw_disp_e disposition, logic [1:0] list_log2);
     cp_disposition: coverpoint disposition {
       bins hit = {DISP_HIT};
@@ -116,6 +125,7 @@ module plw_tb_cover #(
       bins class1 = {1};
       bins class2 = {2};
       bins class3 = {3};
+      bins class4_15 = {[4 : 15]};
     }
     x_level_class: cross cp_level, cp_class;
   endgroup
@@ -188,6 +198,56 @@ module plw_tb_cover #(
     }
   endgroup
 
+  covergroup plw_cg_core_order with function sample (order_e order);
+    cp_order: coverpoint order {
+      bins one_core = {ORDER_ONE_CORE};
+      bins two_cores_in_order = {ORDER_TWO_CORES_IN_ORDER};
+      bins core1_first = {ORDER_CORE1_FIRST};
+      bins core0_first = {ORDER_CORE0_FIRST};
+    }
+  endgroup
+
+  // Sets and scheduled cells that one decode stands for after duplicate merging
+  covergroup plw_cg_merge with function sample (int unsigned sets, int unsigned cells);
+    cp_sets: coverpoint sets {
+      bins one = {1};
+      bins several = {[2 : 10]};
+    }
+    cp_cells: coverpoint cells {
+      bins one = {1};
+      bins two = {2};
+      bins three = {3};
+      bins four = {4};
+    }
+  endgroup
+
+  // Error codes of the cross-carrier and core checks at commit, as read from CFG_ERROR, and
+  // every command check code in the summaries
+  covergroup plw_cg_cfg_error with function sample (logic [4:0] code);
+    cp_code: coverpoint code {
+      bins cell_nci_zero = {CFG_ERR_CELL_NCI_ZERO};
+      bins cell_nci_dup = {CFG_ERR_CELL_NCI_DUP};
+      bins set_cell_common = {CFG_ERR_SET_CELL_COMMON};
+      bins set_cell_unconfigured = {CFG_ERR_SET_CELL_UNCONFIGURED};
+      bins cell_class = {CFG_ERR_CELL_CLASS};
+      bins cif_position = {CFG_ERR_CIF_POSITION};
+      bins cores = {CFG_ERR_CORES};
+    }
+  endgroup
+
+  covergroup plw_cg_cmd_error with function sample (plw_cmd_error_e code);
+    cp_code: coverpoint code {
+      bins coreset_disabled = {CMD_ERR_CORESET_DISABLED};
+      bins set_not_on_coreset = {CMD_ERR_SET_NOT_ON_CORESET};
+      bins footprint = {CMD_ERR_FOOTPRINT};
+      bins slot_range = {CMD_ERR_SLOT_RANGE};
+      bins empty_mask = {CMD_ERR_EMPTY_MASK};
+      bins raw_limit = {CMD_ERR_RAW_LIMIT};
+      bins candidate_limit = {CMD_ERR_CANDIDATE_LIMIT};
+      bins cell_mask = {CMD_ERR_CELL_MASK};
+    }
+  endgroup
+
   plw_cg_disposition disposition_cg = new();
   plw_cg_node node_cg = new();
   plw_cg_level level_cg = new();
@@ -196,6 +256,10 @@ module plw_tb_cover #(
   plw_cg_abort abort_cg = new();
   plw_cg_flush flush_cg = new();
   plw_cg_event event_cg = new();
+  plw_cg_core_order core_order_cg = new();
+  plw_cg_merge merge_cg = new();
+  plw_cg_cfg_error cfg_error_cg = new();
+  plw_cg_cmd_error cmd_error_cg = new();
 
   // Dispositions of every summary of an accepted, checked command
   logic retire_bank;
@@ -211,13 +275,20 @@ module plw_tb_cover #(
                               retire_occ.list_log2);
       end
     end
+    if (rst_n && plw_tb_top.u_dut.u_skip_ctrl.summary_fire && retire_occ.status == OCC_CMD_ERROR)
+    begin
+      cmd_error_cg.sample(retire_occ.error);
+    end
   end
 
-  // Decoder nodes as dispatched
-  always @(posedge clk) begin
-    if (rst_n && plw_tb_top.u_dut.u_list_dec.state_q == DEC_DISPATCH &&
-        plw_tb_top.u_dut.u_list_dec.instr_valid) begin
-      node_cg.sample(plw_tb_top.u_dut.u_list_dec.instr.op, plw_tb_top.u_dut.u_list_dec.list_size_q);
+  // Decoder nodes as dispatched in each core
+  for (genvar core = 0; core < DEC_CORES; core++) begin : gen_core_nodes
+    always @(posedge clk) begin
+      if (rst_n && plw_tb_top.u_dut.g_core[core].u_dec_core.u_list_dec.state_q == DEC_DISPATCH &&
+          plw_tb_top.u_dut.g_core[core].u_dec_core.u_list_dec.instr_valid) begin
+        node_cg.sample(plw_tb_top.u_dut.g_core[core].u_dec_core.u_list_dec.instr.op,
+                       plw_tb_top.u_dut.g_core[core].u_dec_core.u_list_dec.list_size_q);
+      end
     end
   end
 
@@ -227,6 +298,47 @@ module plw_tb_cover #(
       level_cg.sample(plw_tb_top.u_dut.u_skip_ctrl.trial_side_q.cand.al_log2,
                       plw_tb_top.u_dut.u_skip_ctrl.trial_side_q.cand.size_class);
       mapping_cg.sample(plw_tb_top.u_dut.u_skip_ctrl.trial_q.geom);
+      merge_cg.sample($countones(plw_tb_top.u_dut.u_skip_ctrl.trial_side_q.cand.ss_mask),
+                      $countones(plw_tb_top.u_dut.u_skip_ctrl.trial_side_q.cand.cell_mask));
+    end
+  end
+
+  // Codes read from CFG_ERROR
+  always @(posedge clk) begin
+    if (rst_n && plw_tb_top.bus_if.apb_req.psel && plw_tb_top.bus_if.apb_req.penable &&
+        plw_tb_top.bus_if.apb_rsp.pready && !plw_tb_top.bus_if.apb_req.pwrite &&
+        plw_tb_top.bus_if.apb_req.paddr == REG_CFG_ERROR) begin
+      cfg_error_cg.sample(plw_tb_top.bus_if.apb_rsp.prdata[4:0]);
+    end
+  end
+
+  // Outcomes of each core as they appear, against the trial of the other core. Hand-over
+  // order is issue order, so a trial handed over earlier whose outcome is still missing is an
+  // older one.
+  longint unsigned handed_over[DEC_CORES];
+
+  for (genvar core = 0; core < DEC_CORES; core++) begin : gen_core_order
+    always @(posedge clk) begin
+      order_e order;
+      int unsigned other;
+      other = 1 - core;
+      if (rst_n && plw_tb_top.u_dut.core_ctx_valid[core] &&
+          !$past(plw_tb_top.u_dut.core_ctx_valid[core])) begin
+        handed_over[core] = plw_tb_pkg::cycle;
+      end
+      if (rst_n && plw_tb_top.u_dut.core_outcome_valid[core] &&
+          !$past(plw_tb_top.u_dut.core_outcome_valid[core])) begin
+        if (plw_tb_top.u_dut.core_ctx_info[core].trial.one_core) begin
+          order = ORDER_ONE_CORE;
+        end else if (DEC_CORES > 1 && plw_tb_top.u_dut.core_ctx_valid[other] &&
+                     !plw_tb_top.u_dut.core_outcome_valid[other] &&
+                     handed_over[other] < handed_over[core]) begin
+          order = core == 1 ? ORDER_CORE1_FIRST : ORDER_CORE0_FIRST;
+        end else begin
+          order = ORDER_TWO_CORES_IN_ORDER;
+        end
+        core_order_cg.sample(order);
+      end
     end
   end
 
@@ -354,7 +466,7 @@ module plw_tb_cover #(
         event_cg.sample(EVENT_DECISION_QUEUE_FULL);
       end
       if (plw_tb_top.u_dut.u_regs.u_queue.pop && plw_tb_top.u_dut.u_regs.u_queue.entry_o.marker &&
-          plw_tb_top.u_dut.dec_busy) begin
+          |plw_tb_top.u_dut.core_busy) begin
         event_cg.sample(EVENT_COMMIT_IN_DECODE);
       end
     end
@@ -365,7 +477,7 @@ module plw_tb_cover #(
   // power-on reset, which comes before any edge, is left out.
   logic dec_busy_q;
 
-  always @(posedge clk) dec_busy_q <= rst_n && plw_tb_top.u_dut.dec_busy;
+  always @(posedge clk) dec_busy_q <= rst_n && |plw_tb_top.u_dut.core_busy;
 
   always @(negedge rst_n) begin
     if (plw_tb_pkg::cycle > 0 && dec_busy_q === 1'b1) event_cg.sample(EVENT_RESET_IN_DECODE);
@@ -374,7 +486,8 @@ module plw_tb_cover #(
 endmodule
 
 bind plw_tb_top plw_tb_cover #(
-  .QUEUE_DEPTH(OCC_QUEUE_DEPTH)
+  .QUEUE_DEPTH(OCC_QUEUE_DEPTH),
+  .DEC_CORES  (DEC_CORES)
 ) u_cover (
   .clk  (clk),
   .rst_n(rst_n)

@@ -40,6 +40,129 @@ package plw_tb_pkg;
     return {$urandom(), $urandom(), $urandom(), $urandom()};
   endfunction
 
+  // Decoder clock gate activity of each core, per segment of the program and in all
+  localparam int unsigned CORES_MAX = plw_pkg::DEC_CORES_MAX;
+
+  typedef struct {
+    longint unsigned open_cycles;
+    longint unsigned closed_cycles;
+    longint unsigned forced_cycles;
+    int unsigned closings;
+    int unsigned expiries;
+    int unsigned reopens;
+    int unsigned changes;
+    longint unsigned scan_idle_cycles;
+    longint unsigned scan_busy_cycles;
+    longint unsigned scan_alone_cycles;
+    int unsigned scan_busy_changes;
+  } gate_activity_t;
+
+  gate_activity_t gate_segment[CORES_MAX];
+  gate_activity_t gate_total[CORES_MAX];
+  int unsigned gate_cores;
+
+  // Work of each core in the cycle of the last abort written, without the abort term
+  bit abort_seen;
+  bit abort_work[CORES_MAX];
+  longint unsigned abort_cycle;
+
+  // Contexts handed to each core, and the longest decode from hand-over to outcome
+  int unsigned core_contexts[CORES_MAX];
+  int unsigned core_decodes[CORES_MAX];
+  longint unsigned core_longest[CORES_MAX];
+  longint unsigned core_longest_total[CORES_MAX];
+
+  function automatic gate_activity_t gate_sum(gate_activity_t activity[CORES_MAX]);
+    gate_activity_t sum = '{default: 0};
+    for (int unsigned core = 0; core < gate_cores; core++) begin
+      sum.open_cycles += activity[core].open_cycles;
+      sum.closed_cycles += activity[core].closed_cycles;
+      sum.forced_cycles += activity[core].forced_cycles;
+      sum.closings += activity[core].closings;
+      sum.expiries += activity[core].expiries;
+      sum.reopens += activity[core].reopens;
+      sum.changes += activity[core].changes;
+      sum.scan_idle_cycles += activity[core].scan_idle_cycles;
+      sum.scan_busy_cycles += activity[core].scan_busy_cycles;
+      sum.scan_alone_cycles += activity[core].scan_alone_cycles;
+      sum.scan_busy_changes += activity[core].scan_busy_changes;
+    end
+    return sum;
+  endfunction
+
+  function automatic string gate_describe(gate_activity_t activity);
+    return $sformatf(
+        "%0d open, %0d closed, %0d forced, %0d closings, %0d after hold-off, %0d reopened in hold-off, %0d HOLDOFF changes in hold-off, test_enable_i high in %0d idle and %0d busy cycles, %0d open for it alone, %0d changes of it in busy cycles",
+        activity.open_cycles, activity.closed_cycles, activity.forced_cycles, activity.closings,
+        activity.expiries, activity.reopens, activity.changes, activity.scan_idle_cycles,
+        activity.scan_busy_cycles, activity.scan_alone_cycles, activity.scan_busy_changes);
+  endfunction
+
+  // Program check: the gates of all cores together were seen working since the last one
+  function automatic void gate_expect_activity(int unsigned line, int unsigned closings,
+                                               int unsigned expiries, int unsigned reopens,
+                                               int unsigned forced, int unsigned changes,
+                                               int unsigned scan_idle, int unsigned scan_busy,
+                                               int unsigned scan_alone,
+                                               int unsigned scan_changes);
+    gate_activity_t sum;
+    sum = gate_sum(gate_segment);
+    for (int unsigned core = 0; core < gate_cores; core++) begin
+      $display("[%0d] clock gate of core %0d: %s", cycle, core, gate_describe(gate_segment[core]));
+    end
+
+    // Only restart the count when no minimum is given, because a check of zeros cannot fail
+    if ((closings | expiries | reopens | forced | changes | scan_idle | scan_busy | scan_alone |
+         scan_changes) != 0) begin
+      check(
+          sum.closings >= closings && sum.expiries >= expiries && sum.reopens >= reopens &&
+              sum.forced_cycles >= forced && sum.changes >= changes &&
+              sum.scan_idle_cycles >= scan_idle && sum.scan_busy_cycles >= scan_busy &&
+              sum.scan_alone_cycles >= scan_alone && sum.scan_busy_changes >= scan_changes,
+          $sformatf(
+          "line %0d: clock gate activity of all cores below %0d closings, %0d after hold-off, %0d reopened, %0d forced, %0d changes, %0d idle and %0d busy cycles with test_enable_i high, %0d open for it alone, %0d changes of it in busy cycles",
+          line,
+          closings,
+          expiries,
+          reopens,
+          forced,
+          changes,
+          scan_idle,
+          scan_busy,
+          scan_alone,
+          scan_changes
+          ));
+    end
+    foreach (gate_segment[core]) gate_segment[core] = '{default: 0};
+  endfunction
+
+  // Program check: some core had work, or none had, when the last abort was written
+  function automatic void gate_expect_abort_work(int unsigned line, bit expected);
+    string state;
+    bit work;
+    work = 1'b0;
+    state = "";
+    for (int unsigned core = 0; core < gate_cores; core++) begin
+      work |= abort_work[core];
+      state = {state, $sformatf(" %0b", abort_work[core])};
+    end
+    $display("[%0d] abort written at cycle %0d, %s, work of each core:%s", cycle, abort_cycle,
+             abort_seen ? "seen" : "not seen", state);
+    check(abort_seen && work == expected, $sformatf(
+          "line %0d: the decoder cores had %s work when the abort was written", line,
+          expected ? "no" : "some"));
+    abort_seen = 1'b0;
+  endfunction
+
+  function automatic void gate_report();
+    for (int unsigned core = 0; core < gate_cores; core++) begin
+      $display("clock gate of core %0d checked every cycle: %s", core,
+               gate_describe(gate_total[core]));
+      $display("core %0d: %0d contexts handed over, %0d outcomes, longest decode %0d cycles",
+               core, core_contexts[core], core_decodes[core], core_longest_total[core]);
+    end
+  endfunction
+
   // Expected results, one segment per reset
   class scoreboard;
     localparam int DROPPED = -1;
@@ -49,9 +172,11 @@ package plw_tb_pkg;
     int exp_record_group[$];
     int exp_record_index[$];
     int exp_record_key[$];
+    int exp_record_key_high[$];
     logic [31:0] exp_record_value[$];
     logic [511:0] alternatives[int][$];
     int alternative_key[int][$];
+    int alternative_key_high[int][$];
     logic [31:0] alternative_value[int][$];
     logic [31:0] observed[int];
 
@@ -59,9 +184,13 @@ package plw_tb_pkg;
     string record_sides[int][$];
     int unsigned side_count[string];
 
-    // A record or alternative that depends on an observation
-    function bit allowed(int key, logic [31:0] value);
-      return key < 0 || observed.exists(key) && observed[key] == value;
+    // A record or alternative that depends on an observation: equal to observation key, or with
+    // key_high, from observation key to observation key_high
+    function bit allowed(int key, int key_high, logic [31:0] value);
+      if (key < 0) return 1;
+      if (key_high < 0) return observed.exists(key) && observed[key] == value;
+      return observed.exists(key) && observed.exists(key_high) && observed[key] <= value &&
+          value <= observed[key_high];
     endfunction
     int record_pos;
     logic [16:0] exp_decision[$];
@@ -168,13 +297,16 @@ package plw_tb_pkg;
         return;
       end
       expected = exp_record[record_pos];
-      match = seen === expected &&
-          allowed(exp_record_key[record_pos], exp_record_value[record_pos]);
+      match = seen === expected && allowed(
+          exp_record_key[record_pos], exp_record_key_high[record_pos], exp_record_value[record_pos]
+      );
       choice = 0;
       if (!match && alternatives.exists(record_pos)) begin
         foreach (alternatives[record_pos][a]) begin
           if (!match && seen === alternatives[record_pos][a] && allowed(
-                  alternative_key[record_pos][a], alternative_value[record_pos][a]
+                  alternative_key[record_pos][a],
+                  alternative_key_high[record_pos][a],
+                  alternative_value[record_pos][a]
               )) begin
             $display("[%0d] record %0d (tag %02h) matches alternative %0d", cycle,
                      records_seen - 1, seen[15:8], a + 1);
@@ -301,6 +433,7 @@ package plw_tb_pkg;
       logic [63:0] word[8];
       logic [31:0] value[5];
       int key;
+      int key_high;
       string words;
       string label;
       int last;
@@ -316,6 +449,7 @@ package plw_tb_pkg;
         group = -1;
         index = 0;
         key = -1;
+        key_high = -1;
         value[0] = '0;
         if (op == "seg") begin
           seg++;
@@ -331,11 +465,14 @@ package plw_tb_pkg;
           names = 1 + (alternatives.exists(last) ? alternatives[last].size() : 0);
           if (record_sides[last].size() != names) return 0;
           continue;
-        end else if (op inside {"rec", "recif", "orec", "alt", "altif"}) begin
+        end else if (op inside {"rec", "recif", "recin", "orec", "alt", "altif", "altin"}) begin
           // Read the condition or the fill position, then the words after it
           if (op inside {"recif", "altif"}) begin
             if ($sscanf(line, "%s %d %h", op, key, value[0]) != 3) return 0;
             words = after_fields(line, 3);
+          end else if (op inside {"recin", "altin"}) begin
+            if ($sscanf(line, "%s %d %d %h", op, key, key_high, value[0]) != 4) return 0;
+            words = after_fields(line, 4);
           end else if (op == "orec") begin
             if ($sscanf(line, "%s %d %d", op, group, index) != 3) return 0;
             words = after_fields(line, 3);
@@ -356,10 +493,11 @@ package plw_tb_pkg;
           ) != RECORD_BEATS) begin
             return 0;
           end
-          if (op inside {"alt", "altif"}) begin
+          if (op inside {"alt", "altif", "altin"}) begin
             alternatives[exp_record.size()-1].push_back(
                 {word[7], word[6], word[5], word[4], word[3], word[2], word[1], word[0]});
             alternative_key[exp_record.size()-1].push_back(key);
+            alternative_key_high[exp_record.size()-1].push_back(key_high);
             alternative_value[exp_record.size()-1].push_back(value[0]);
             continue;
           end
@@ -372,6 +510,7 @@ package plw_tb_pkg;
         exp_record_group.push_back(group);
         exp_record_index.push_back(index);
         exp_record_key.push_back(key);
+        exp_record_key_high.push_back(key_high);
         exp_record_value.push_back(value[0]);
       end
       $fclose(fd);
@@ -754,8 +893,9 @@ package plw_tb_pkg;
       live = still;
     endfunction
 
-    // Write an occasion only after every earlier occupant of its region was released
-    task automatic load(int id, int unsigned push_index);
+    // Write an occasion only after every earlier occupant of its region was released. The
+    // region stays in use until the release of the last of the share pushes from push_index.
+    task automatic load(int id, int unsigned push_index, int unsigned share);
       llr_image image;
       bit busy;
       if (!images.exists(id)) begin
@@ -771,7 +911,7 @@ package plw_tb_pkg;
         if (!busy) break;
         @(posedge vif.clk);
       end
-      image.release_index = push_index;
+      image.release_index = push_index + share - 1;
       for (int b = 0; b < image.beats; b++) begin
         mem[(image.base+b)%LLR_BEATS]   = image.data[b];
         owner[(image.base+b)%LLR_BEATS] = id;

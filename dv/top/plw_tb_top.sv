@@ -8,7 +8,8 @@ module plw_tb_top
   parameter int unsigned LLR_READ_LATENCY = 2,
   parameter int unsigned AXI_MAX_OUTSTANDING = 4,
   parameter logic [plw_pkg::AXI_ID_BITS-1:0] AXI_ID = '0,
-  parameter int unsigned OCC_QUEUE_DEPTH = 8
+  parameter int unsigned OCC_QUEUE_DEPTH = 8,
+  parameter int unsigned DEC_CORES = 2
 );
 
   localparam int unsigned HALF_PERIOD = 1356;
@@ -19,6 +20,7 @@ module plw_tb_top
   logic test_enable;
   bit scan_used;
   longint unsigned watchdog_limit;
+  int unsigned cores_in_use;
 
   plw_tb_if bus_if (.clk(clk));
 
@@ -38,7 +40,7 @@ module plw_tb_top
   assign bus_if.rst_ni = rst_n;
 
   // Instantiate the synthesized netlist, which has no parameters, or the RTL. A netlist must
-  // have been synthesized with the LIST_MAX and the queue depth of this build.
+  // have been synthesized with the LIST_MAX, the queue depth and the cores of this build.
   plw_top
 `ifndef PLW_GATE_LEVEL
   #(
@@ -46,7 +48,8 @@ module plw_tb_top
       .AXI_MAX_OUTSTANDING(AXI_MAX_OUTSTANDING),
       .AXI_ID(AXI_ID),
       .OCC_QUEUE_DEPTH(OCC_QUEUE_DEPTH),
-      .LIST_MAX(LIST_MAX)
+      .LIST_MAX(LIST_MAX),
+      .DEC_CORES(DEC_CORES)
   )
 `endif
   u_dut (
@@ -84,10 +87,20 @@ module plw_tb_top
 `else
     $display("%0d reset cycles checked quiet at the ports and the internal handshakes",
              reset_cycles_checked);
-    u_clock_gate.report();
+    gate_report();
     if (scan_used) begin
-      check(u_clock_gate.total.scan_idle_cycles != 0 && u_clock_gate.total.scan_busy_cycles != 0,
+      check(gate_sum(gate_total).scan_idle_cycles != 0 &&
+            gate_sum(gate_total).scan_busy_cycles != 0,
             "clock gate: test_enable_i was driven high but not checked in both idle and busy cycles");
+    end
+
+    // A case run at one core must leave the other core without a context
+    if (cores_in_use == 1) begin
+      for (int unsigned core = 1; core < DEC_CORES; core++) begin
+        check(core_contexts[core] == 0, $sformatf(
+              "core %0d was handed %0d contexts with GLOBAL.CORES = 1", core,
+              core_contexts[core]));
+      end
     end
 `endif
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
@@ -221,6 +234,11 @@ module plw_tb_top
     string labels[$];
     string label;
     bit queue_depth_stated;
+    bit cores_stated;
+    longint unsigned measured;
+    longint unsigned longest;
+    longint unsigned figures[int];
+    int unsigned decodes_at_step[CORES_MAX];
 
     fd = $fopen({dir, "/program.txt"}, "r");
     if (fd == 0) begin
@@ -233,6 +251,9 @@ module plw_tb_top
     line_number = 0;
     list_max_stated = 0;
     queue_depth_stated = 0;
+    cores_stated = 0;
+    measured = 0;
+    decodes_at_step = '{default: 0};
     while ($fgets(
         line, fd
     )) begin
@@ -294,6 +315,42 @@ module plw_tb_top
           board.observed[arg[0]] = rdata & mask;
           $display("[%0d] observation %0d: %03h = %08h", cycle, arg[0], addr, rdata & mask);
         end
+        "count": begin
+          operands($sscanf(
+              line, "count %d %h %h %d %d %d", arg[0], addr, mask, arg[1], arg[2], arg[3]
+          ), 6, line_number);
+          apb.read(addr[11:0], rdata, slverr);
+
+          // Count from an earlier observation when one is named
+          data = rdata & mask;
+          if (int'(arg[3]) >= 0) begin
+            check(board.observed.exists(arg[3]), $sformatf(
+                  "line %0d: observation %0d not made", line_number, arg[3]));
+            if (board.observed.exists(arg[3])) data -= board.observed[arg[3]];
+          end
+          check(!slverr && data >= arg[1] && data <= arg[2], $sformatf(
+                "line %0d: read %03h = %08h mask %08h, %0d counted, outside %0d to %0d",
+                line_number, addr, rdata, mask, data, arg[1], arg[2]));
+          board.observed[arg[0]] = data;
+          $display("[%0d] observation %0d: %03h = %0d, %0d counted", cycle, arg[0], addr,
+                   rdata & mask, data);
+        end
+        "pollcount": begin
+          operands($sscanf(
+              line, "pollcount %h %h %d %d %d", addr, mask, arg[0], arg[1], arg[2]
+          ), 5, line_number);
+          check(board.observed.exists(arg[2]), $sformatf(
+                "line %0d: observation %0d not made", line_number, arg[2]));
+          poll_start = cycle;
+          forever begin
+            apb.read(addr[11:0], rdata, slverr);
+            data = (rdata & mask) - board.observed[arg[2]];
+            if (data >= arg[0] || cycle - poll_start > arg[1]) break;
+            repeat (4) @(posedge clk);
+          end
+          check(data >= arg[0], $sformatf("line %0d: poll %03h = %08h, counted %0d, waited for %0d",
+                                          line_number, addr, rdata, data, arg[0]));
+        end
         "poll": begin
           operands($sscanf(line, "poll %h %h %h %d", addr, data, mask, arg[0]), 4, line_number);
           poll_start = cycle;
@@ -316,8 +373,8 @@ module plw_tb_top
           repeat (arg[0]) @(posedge clk);
         end
         "load": begin
-          operands($sscanf(line, "load %d", arg[0]), 1, line_number);
-          demod.load(arg[0], apb.pushes);
+          operands($sscanf(line, "load %d %d", arg[0], arg[1]), 2, line_number);
+          demod.load(arg[0], apb.pushes, arg[1]);
         end
         "reset": begin
           operands($sscanf(line, "reset %d", arg[0]), 1, line_number);
@@ -405,9 +462,85 @@ module plw_tb_top
         "tstop": begin
           operands($sscanf(line, "tstop %d %d", arg[0], arg[1]), 2, line_number);
           while (axi.okay_count < start_okay + arg[0]) @(posedge clk);
-          $display("[%0d] throughput: %0d records accepted %0d cycles after the push (target %0d)",
-                   cycle, arg[0], axi.okay_cycle[start_okay+arg[0]-1] - start_cycle, arg[1]);
-          check(axi.okay_cycle[start_okay+arg[0]-1] - start_cycle <= arg[1], "throughput target");
+          measured = axi.okay_cycle[start_okay+arg[0]-1] - start_cycle;
+          if (arg[1] != 0) begin
+            $display("[%0d] throughput: %0d records accepted %0d cycles after the start (target %0d)",
+                     cycle, arg[0], measured, arg[1]);
+            check(measured <= arg[1], "throughput target");
+          end else begin
+            $display("[%0d] throughput: %0d records accepted %0d cycles after the start", cycle,
+                     arg[0], measured);
+          end
+        end
+        "tkeep": begin
+          operands($sscanf(line, "tkeep %d", arg[0]), 1, line_number);
+          figures[arg[0]] = measured;
+        end
+        "tratio": begin
+          operands($sscanf(line, "tratio %d %d %d", arg[0], arg[1], arg[2]), 3, line_number);
+          check(figures.exists(arg[0]) && figures.exists(arg[1]), $sformatf(
+                "line %0d: figure %0d or %0d not measured", line_number, arg[0], arg[1]));
+          if (figures.exists(arg[0]) && figures.exists(arg[1])) begin
+            $display("[%0d] throughput ratio: %0d / %0d cycles = %0.1f %% (target %0d %%)", cycle,
+                     figures[arg[1]], figures[arg[0]],
+                     100.0 * real'(figures[arg[1]]) / real'(figures[arg[0]]), arg[2]);
+            check(figures[arg[1]] * 100 <= figures[arg[0]] * arg[2], "throughput ratio target");
+          end
+        end
+        "deccycles": begin
+          operands($sscanf(line, "deccycles %d", arg[0]), 1, line_number);
+`ifdef PLW_GATE_LEVEL
+          check(1'b0, "deccycles step, which needs the decoder core probes of the RTL");
+`else
+          longest = 0;
+          arg[1]  = 0;
+          for (int unsigned core = 0; core < DEC_CORES; core++) begin
+            $display("[%0d] core %0d: longest decode %0d cycles from hand-over to outcome", cycle,
+                     core, core_longest[core]);
+            if (core_longest[core] > longest) longest = core_longest[core];
+            arg[1] += core_decodes[core] - decodes_at_step[core];
+            decodes_at_step[core] = core_decodes[core];
+            core_longest[core] = 0;
+          end
+          $display("[%0d] longest decode in a core: %0d cycles over %0d decodes (target %0d)",
+                   cycle, longest, arg[1], arg[0]);
+
+          // A target of 0 only restarts the count
+          if (arg[0] != 0) begin
+            check(arg[1] != 0 && longest <= arg[0], $sformatf(
+                  "line %0d: longest decode %0d cycles over %0d decodes, target %0d",
+                  line_number, longest, arg[1], arg[0]));
+          end
+`endif
+        end
+        "frontgap": begin
+`ifdef PLW_GATE_LEVEL
+          check(1'b0, "frontgap step, which needs the context pool probes of the RTL");
+`else
+          front_last_fill = 0;
+`endif
+        end
+        "frontcycles": begin
+          operands($sscanf(line, "frontcycles %d %d", arg[0], arg[1]), 2, line_number);
+`ifdef PLW_GATE_LEVEL
+          check(1'b0, "frontcycles step, which needs the context pool probes of the RTL");
+`else
+          $display("[%0d] front: %0d contexts filled, %0d intervals with a free context, longest %0d cycles, mean %0.1f (target %0d)",
+                   cycle, front_fills, front_intervals, front_longest,
+                   real'(front_interval_sum) / real'(front_intervals > 0 ? front_intervals : 1),
+                   arg[0]);
+          // Only restart the count when no minimum is given, because a check of zeros cannot fail
+          if (arg[0] != 0 || arg[1] != 0) begin
+            check(front_intervals >= arg[1] && front_longest <= arg[0], $sformatf(
+                  "line %0d: %0d front intervals, longest %0d cycles, %0d intervals at most %0d cycles expected",
+                  line_number, front_intervals, front_longest, arg[1], arg[0]));
+          end
+          front_last_fill = 0;
+          front_fills = 0;
+          front_intervals = 0;
+          front_interval_sum = 0;
+          front_longest = 0;
+`endif
         end
         "gate": begin
           arg = '{default: 0};
@@ -427,8 +560,8 @@ module plw_tb_top
 `ifdef PLW_GATE_LEVEL
           check(1'b0, "gate step, which needs the clock gate probes of the RTL");
 `else
-          u_clock_gate.expect_activity(line_number, arg[0], arg[1], arg[2], arg[3], arg[4], arg[5],
-                                       arg[6], arg[7], arg[8]);
+          gate_expect_activity(line_number, arg[0], arg[1], arg[2], arg[3], arg[4], arg[5], arg[6],
+                               arg[7], arg[8]);
 `endif
         end
         "abortwork": begin
@@ -438,7 +571,7 @@ module plw_tb_top
 `else
           // Let the checker take the edge that completed the write first
           @(negedge clk);
-          u_clock_gate.expect_abort_work(line_number, arg[0][0]);
+          gate_expect_abort_work(line_number, arg[0][0]);
 `endif
         end
         "scan": begin
@@ -499,6 +632,14 @@ module plw_tb_top
                 "line %0d: vectors for LIST_MAX %0d on a build with LIST_MAX %0d", line_number,
                 arg[0], LIST_MAX));
         end
+        "cores": begin
+          operands($sscanf(line, "cores %d %d", arg[0], arg[1]), 2, line_number);
+          cores_stated = 1;
+          cores_in_use = arg[1];
+          check(arg[0] == DEC_CORES && arg[1] <= DEC_CORES, $sformatf(
+                "line %0d: vectors for DEC_CORES %0d at GLOBAL.CORES %0d on a build with DEC_CORES %0d",
+                line_number, arg[0], arg[1], DEC_CORES));
+        end
         "queuedepth": begin
           operands($sscanf(line, "queuedepth %d", arg[0]), 1, line_number);
           queue_depth_stated = 1;
@@ -514,6 +655,7 @@ module plw_tb_top
     $fclose(fd);
     check(list_max_stated, "the program does not state its LIST_MAX");
     check(queue_depth_stated, "the program does not state its queue depth");
+    check(cores_stated, "the program does not state its decoder cores");
   endtask
 
   // Main sequence
@@ -532,7 +674,9 @@ module plw_tb_top
       check(0, "no +vectors=<directory> given");
       finish_test();
     end
-    $display("vectors: %s, LIST_MAX %0d, OCC_QUEUE_DEPTH %0d", dir, LIST_MAX, OCC_QUEUE_DEPTH);
+    $display("vectors: %s, LIST_MAX %0d, OCC_QUEUE_DEPTH %0d, DEC_CORES %0d", dir, LIST_MAX,
+             OCC_QUEUE_DEPTH, DEC_CORES);
+    gate_cores = DEC_CORES;
 
     board = new();
     apb   = new(bus_if);
@@ -599,38 +743,102 @@ module plw_tb_top
   // Probe the decoder clock gate and the internal handshakes of the RTL only, because the
   // netlist keeps none of their names
 `ifndef PLW_GATE_LEVEL
-  // Decoder clock gate against the rule of CLK_CTRL
-  plw_tb_clock_gate u_clock_gate (
-      .clk          (clk),
-      .in_reset     (in_reset),
-      .started      (first_edge_done),
-      .test_enable  (test_enable),
-      .apb_req      (bus_if.apb_req),
-      .apb_rsp      (bus_if.apb_rsp),
-      .gate_enable  (u_dut.u_dec_clock_gate.gate_enable),
-      .gated_clock  (u_dut.dec_clk),
-      .context_valid(u_dut.ctx_valid),
-      .decoder_busy (u_dut.dec_busy),
-      .outcome_valid(u_dut.outcome_valid),
-      .abort_valid  (u_dut.dec_abort_valid),
+  // Decoder clock gate of each core against the rule of CLK_CTRL, and the decode time of each
+  // core from the hand-over of a context to its outcome
+  localparam int unsigned CORE_REQUESTS = 8;
 
-      // Decoder-side requests, which must never wait on a closed gate. The CRC result valid
-      // is left out: it is a level that stays high until the next trial starts.
-      .decoder_requests({
-        u_dut.sort_valid,
-        u_dut.sort_out_valid,
-        u_dut.crc_start,
-        u_dut.crc_event_valid,
-        u_dut.ctx_llr_rd_en,
-        u_dut.ctx_pi_rd_en,
-        u_dut.crc_pi_rd_en,
-        |u_dut.ctx_release
-      })
-  );
+  for (genvar core = 0; core < DEC_CORES; core++) begin : gen_core_check
+    // Decoder-side requests of the core, which must never wait on a closed gate. The CRC
+    // result valid is left out: it is a level that stays high until the next trial starts.
+    logic [CORE_REQUESTS-1:0] requests;
 
-  // Internal handshakes between the units of plw_top, probed by name
-  localparam int unsigned INTERNAL_COUNT = 45;
-  localparam string INTERNAL_NAME[INTERNAL_COUNT] = '{
+    assign requests = {
+      u_dut.g_core[core].u_dec_core.sort_valid,
+      u_dut.g_core[core].u_dec_core.sort_out_valid,
+      u_dut.g_core[core].u_dec_core.crc_start,
+      u_dut.g_core[core].u_dec_core.crc_event_valid,
+      u_dut.g_core[core].u_dec_core.crc_pi_rd_en,
+      u_dut.ctx_llr_rd_en[core],
+      u_dut.ctx_pi_rd_en[core],
+      u_dut.core_ctx_release[core]
+    };
+
+    plw_tb_clock_gate #(
+        .CORE(core),
+        .REQUESTS(CORE_REQUESTS)
+    ) u_clock_gate (
+        .clk             (clk),
+        .in_reset        (in_reset),
+        .started         (first_edge_done),
+        .test_enable     (test_enable),
+        .apb_req         (bus_if.apb_req),
+        .apb_rsp         (bus_if.apb_rsp),
+        .gate_enable     (u_dut.g_core[core].u_clock_gate.gate_enable),
+        .gated_clock     (u_dut.dec_clk[core]),
+        .context_valid   (u_dut.core_ctx_valid[core]),
+        .decoder_busy    (u_dut.core_busy[core]),
+        .outcome_valid   (u_dut.core_outcome_valid[core]),
+        .abort_valid     (u_dut.dec_abort_valid),
+        .decoder_requests(requests)
+    );
+
+    bit timing;
+    longint unsigned handed_over;
+
+    always @(posedge clk) begin
+      if ($sampled(in_reset)) begin
+        timing = 1'b0;
+      end else begin
+        if ($sampled(u_dut.core_ctx_valid[core]) && !$past(u_dut.core_ctx_valid[core])) begin
+          core_contexts[core]++;
+          timing = 1'b1;
+          handed_over = cycle;
+        end
+        if (timing && $sampled(u_dut.core_outcome_valid[core])) begin
+          timing = 1'b0;
+          core_decodes[core]++;
+          if (cycle - handed_over > core_longest[core]) core_longest[core] = cycle - handed_over;
+          if (cycle - handed_over > core_longest_total[core]) begin
+            core_longest_total[core] = cycle - handed_over;
+          end
+        end
+      end
+    end
+  end
+
+  // Contexts filled by the front. An interval between two fills counts only when some context
+  // was not full in each of its cycles, so that the front never waited for the cores.
+  int unsigned front_fills;
+  int unsigned front_intervals;
+  longint unsigned front_interval_sum;
+  longint unsigned front_longest;
+  longint unsigned front_last_fill;
+  bit front_free_throughout;
+
+  always @(posedge clk) begin
+    if ($sampled(in_reset)) begin
+      front_last_fill = 0;
+    end else begin
+      if (($sampled(u_dut.ctx_valid) & ~$past(u_dut.ctx_valid)) != '0) begin
+        front_fills++;
+        if (front_last_fill != 0 && front_free_throughout) begin
+          front_intervals++;
+          front_interval_sum += cycle - front_last_fill;
+          if (cycle - front_last_fill > front_longest) front_longest = cycle - front_last_fill;
+        end
+        front_last_fill = cycle;
+        front_free_throughout = 1'b1;
+      end
+      if (&$sampled(u_dut.ctx_valid)) front_free_throughout = 1'b0;
+    end
+  end
+
+  // Internal handshakes between the units of plw_top, probed by name: those of the block, then
+  // those of each core
+  localparam int unsigned BLOCK_HANDSHAKES = 40;
+  localparam int unsigned CORE_HANDSHAKES = 13;
+  localparam int unsigned INTERNAL_COUNT = BLOCK_HANDSHAKES + CORE_HANDSHAKES * DEC_CORES;
+  localparam string BLOCK_NAME[BLOCK_HANDSHAKES] = '{
       "queue_valid",
       "queue_ready",
       "abort_valid",
@@ -652,20 +860,15 @@ module plw_tb_top
       "rr_beat_ready",
       "ctx_valid[0]",
       "ctx_valid[1]",
+      "ctx_valid[2]",
+      "ctx_valid[3]",
       "ctx_release[0]",
       "ctx_release[1]",
-      "ctx_llr_rd_en",
-      "ctx_pi_rd_en",
+      "ctx_release[2]",
+      "ctx_release[3]",
       "outcome_valid",
       "outcome_ready",
       "dec_abort_valid",
-      "sort_valid",
-      "sort_out_valid",
-      "crc_start",
-      "crc_pi_rd_en",
-      "crc_event_valid",
-      "crc_event_ready",
-      "crc_result_valid",
       "item_valid",
       "item_ready",
       "rec_valid",
@@ -677,9 +880,24 @@ module plw_tb_top
       "ring_full_event",
       "occ_done"
   };
+  localparam string CORE_NAME[CORE_HANDSHAKES] = '{
+      "core_ctx_valid",
+      "core_ctx_release",
+      "core_outcome_valid",
+      "core_outcome_ready",
+      "ctx_llr_rd_en",
+      "ctx_pi_rd_en",
+      "sort_valid",
+      "sort_out_valid",
+      "crc_start",
+      "crc_pi_rd_en",
+      "crc_event_valid",
+      "crc_event_ready",
+      "crc_result_valid"
+  };
   logic [INTERNAL_COUNT-1:0] internal_active;
 
-  assign internal_active = {
+  assign internal_active[BLOCK_HANDSHAKES-1:0] = {
     u_dut.occ_done,
     u_dut.ring_full_event,
     u_dut.wake_decision,
@@ -690,20 +908,15 @@ module plw_tb_top
     u_dut.rec_valid,
     u_dut.item_ready,
     u_dut.item_valid,
-    u_dut.crc_result_valid,
-    u_dut.crc_event_ready,
-    u_dut.crc_event_valid,
-    u_dut.crc_pi_rd_en,
-    u_dut.crc_start,
-    u_dut.sort_out_valid,
-    u_dut.sort_valid,
     u_dut.dec_abort_valid,
     u_dut.outcome_ready,
     u_dut.outcome_valid,
-    u_dut.ctx_pi_rd_en,
-    u_dut.ctx_llr_rd_en,
+    u_dut.ctx_release[3],
+    u_dut.ctx_release[2],
     u_dut.ctx_release[1],
     u_dut.ctx_release[0],
+    u_dut.ctx_valid[3],
+    u_dut.ctx_valid[2],
     u_dut.ctx_valid[1],
     u_dut.ctx_valid[0],
     u_dut.rr_beat_ready,
@@ -727,10 +940,40 @@ module plw_tb_top
     u_dut.queue_valid
   };
 
+  for (genvar core = 0; core < DEC_CORES; core++) begin : gen_core_handshakes
+    assign internal_active[BLOCK_HANDSHAKES+CORE_HANDSHAKES*core+:CORE_HANDSHAKES] = {
+      u_dut.g_core[core].u_dec_core.crc_result_valid,
+      u_dut.g_core[core].u_dec_core.crc_event_ready,
+      u_dut.g_core[core].u_dec_core.crc_event_valid,
+      u_dut.g_core[core].u_dec_core.crc_pi_rd_en,
+      u_dut.g_core[core].u_dec_core.crc_start,
+      u_dut.g_core[core].u_dec_core.sort_out_valid,
+      u_dut.g_core[core].u_dec_core.sort_valid,
+      u_dut.ctx_pi_rd_en[core],
+      u_dut.ctx_llr_rd_en[core],
+      u_dut.core_outcome_ready[core],
+      u_dut.core_outcome_valid[core],
+      u_dut.core_ctx_release[core],
+      u_dut.core_ctx_valid[core]
+    };
+  end
+
   function automatic string active_names(logic [INTERNAL_COUNT-1:0] active);
     string names = "";
     for (int unsigned i = 0; i < INTERNAL_COUNT; i++) begin
-      if (active[i] !== 1'b0) names = {names, " ", INTERNAL_NAME[i]};
+      if (active[i] === 1'b0) continue;
+      if (i < BLOCK_HANDSHAKES) begin
+        names = {names, " ", BLOCK_NAME[i]};
+      end else begin
+        names = {
+          names,
+          $sformatf(
+              " %s of core %0d",
+              CORE_NAME[(i-BLOCK_HANDSHAKES)%CORE_HANDSHAKES],
+              (i - BLOCK_HANDSHAKES) / CORE_HANDSHAKES
+          )
+        };
+      end
     end
     return names;
   endfunction

@@ -9,8 +9,8 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 from plw_model import candidates, fetch, polar, scramble  # noqa: E402
-from plw_model.config import (ClassCfg, Command, Config, CoresetCfg, FieldCfg,  # noqa: E402,F401
-                              RntiCfg, SearchSpaceCfg, WakeCfg)
+from plw_model.config import (CellCfg, ClassCfg, Command, Config, CoresetCfg,  # noqa: E402,F401
+                              FieldCfg, RntiCfg, SearchSpaceCfg, SsCellCfg, WakeCfg)
 
 # Register map
 ID = 0x000
@@ -61,10 +61,15 @@ STATUS_ABORTED = 3
 AXI_SLVERR = 2
 AXI_DECERR = 3
 
-# Largest list size and occasion queue depth of the build that runs the vectors, unless a case
-# sets its own list size
+GLOBAL_CORES_SHIFT = 28
+GLOBAL_CORES_MASK = 3 << GLOBAL_CORES_SHIFT
+
+# Largest list size, occasion queue depth and decoder cores of the build that runs the vectors,
+# unless a case sets its own list size, and the GLOBAL.CORES that the cases write
 BUILD_LIST_MAX = 8
 BUILD_QUEUE_DEPTH = 8
+BUILD_DEC_CORES = 2
+BUILD_CORES = 2
 
 # Channel model: unit-amplitude BPSK, LLR = 96 x received value, clipped to 8 bits
 LLR_SCALE = 96.0
@@ -79,8 +84,28 @@ def ss_cfg(s):
     return 0x200 + 16 * s
 
 
+def ss_classes(s):
+    return 0x208 + 16 * s
+
+
+def cell_reg(c):
+    return 0x110 + 4 * c
+
+
+def ss_cell_cfg(s, c):
+    return 0x600 + 32 * s + 8 * c
+
+
+def ss_cell_counts(s, c):
+    return ss_cell_cfg(s, c) + 4
+
+
 def class_cfg(c):
-    return 0x300 + 32 * c
+    return 0x400 + 32 * c
+
+
+def class_cif(c):
+    return class_cfg(c) + 20
 
 
 def rnti_reg(r):
@@ -88,30 +113,31 @@ def rnti_reg(r):
 
 
 def summary_words(tag, status=STATUS_OK, error=0, epoch=0, slot=0, raw=0, decoded=0, hits=0,
-                  window_tag=0, wake=False, last=False, dispositions=()):
+                  window_tag=0, wake=False, last=False, dispositions=(), cell_mask=1):
     """Summary record words, laid out as in the interface specification."""
     word0 = (REC_SUMMARY | (tag & 0xFF) << 8 | (status & 3) << 16 | (error & 0xF) << 20
              | (epoch & 0xFF) << 24 | (slot & 0x7F) << 32 | (raw & 0x7F) << 40
              | (decoded & 0x7F) << 48 | (hits & 0x7F) << 56)
-    word1 = (window_tag & 0xFF) | int(wake) << 8 | int(last) << 9
+    word1 = (window_tag & 0xFF) | int(wake) << 8 | int(last) << 9 | (cell_mask & 0xF) << 12
     words = [word0, word1] + [0] * 6
     for i, disposition in enumerate(dispositions):
         words[2 + i // 16] |= (disposition & 0xF) << (4 * (i % 16))
     return words
 
 
-def matching(occasion, ss=None, al=None, m=None, cls=None):
+def matching(occasion, ss=None, al=None, m=None, cls=None, cell=None):
     return [c.raw_idx for c in occasion.candidates
             if c.kind == candidates.NORMAL and (ss is None or c.ss_idx == ss)
             and (al is None or c.level == al) and (m is None or c.m == m)
-            and (cls is None or c.size_class == cls)]
+            and (cls is None or c.size_class == cls) and (cell is None or c.cell == cell)]
 
 
-def find(occasion, ss=None, al=None, m=None, cls=None):
+def find(occasion, ss=None, al=None, m=None, cls=None, cell=None):
     """Raw index of the one non-duplicate feasible candidate that matches."""
-    found = matching(occasion, ss, al, m, cls)
+    found = matching(occasion, ss, al, m, cls, cell)
     if len(found) != 1:
-        raise ValueError(f"{len(found)} candidates match ss={ss} al={al} m={m} class={cls}")
+        raise ValueError(f"{len(found)} candidates match ss={ss} al={al} m={m} class={cls} "
+                         f"cell={cell}")
     return found[0]
 
 
@@ -131,10 +157,17 @@ class Segment:
 class Scenario:
     """A program for the testbench and the outputs it must produce."""
 
-    def __init__(self, name, seed=1, model=True, list_max=None):
+    def __init__(self, name, seed=1, model=True, list_max=None, cores=True):
+        """cores=True runs the case at the GLOBAL.CORES of the build's vectors: every GLOBAL
+        write whose CORES field is 1 writes that count instead. A case that sets the field
+        itself passes cores=False."""
         self.name = name
         self.list_max = BUILD_LIST_MAX if list_max is None else list_max
         self.queue_depth = BUILD_QUEUE_DEPTH
+        self.dec_cores = BUILD_DEC_CORES
+        self.cores = BUILD_CORES if cores else None
+        if self.cores is not None and not 1 <= self.cores <= self.dec_cores:
+            raise ValueError(f"{self.cores} cores on a build with DEC_CORES {self.dec_cores}")
         self.rng = np.random.default_rng(seed)
         self.lines = []
         self.images = {}
@@ -142,6 +175,7 @@ class Scenario:
         self.fill_groups = 0
         self.queued = 0
         self.fills = []
+        self.trial_bases = {}
         self.alternatives = {}
         self.conditions = {}
         self.sides = {}
@@ -149,9 +183,10 @@ class Scenario:
         self.model = None
         if model:
             from plw_model_adapter import ModelBlock
-            self.model = ModelBlock(self.list_max, self.queue_depth)
+            self.model = ModelBlock(self.list_max, self.queue_depth, self.dec_cores)
         self.op(f"listmax {self.list_max}")
         self.op(f"queuedepth {self.queue_depth}")
+        self.op(f"cores {self.dec_cores} {self.cores or 0}")
 
     # Program operations
     def op(self, text):
@@ -162,6 +197,9 @@ class Scenario:
 
     def write(self, addr, data, strb=0xF, err=None, **observed):
         """APB write; err is the expected PSLVERR (from the model when None)."""
+        if (addr == GLOBAL and self.cores is not None and strb & 8
+                and data & GLOBAL_CORES_MASK == 1 << GLOBAL_CORES_SHIFT):
+            data = data & ~GLOBAL_CORES_MASK | self.cores << GLOBAL_CORES_SHIFT
         if self.model:
             model_err = self.model.write(addr, data, strb, dut_pslverr=err, **observed)
             if err is not None and model_err != err:
@@ -220,6 +258,12 @@ class Scenario:
         values = list(values) + [values[-1]] * (4 - len(values))
         self.op(f"observe {key} {addr:03x} {mask:08x} " + " ".join(f"{v:08x}" for v in values))
 
+    def count(self, key, addr, low, high, mask=0xFFFFFFFF, base=None):
+        """APB read whose masked data, less observation base where one is given, must lie from
+        low to high; the testbench keeps that count as observation key for a condition on a
+        range of observations (abort_counted)."""
+        self.op(f"count {key} {addr:03x} {mask:08x} {low} {high} {-1 if base is None else base}")
+
     def side_seen(self, labels, count=1):
         """The records checked so far matched an entry named by one of labels (see expect_any) at
         least count times. Put it after a sync that covers those records."""
@@ -242,6 +286,13 @@ class Scenario:
         entries still queued."""
         self.poll(QUEUE_STATUS, 0, 0xF)
         self.queued = 0
+
+    def wait_room(self):
+        """Wait until the queue has a free entry, for a push behind commands that the block
+        takes only as its stages free up. The depth must be a power of two."""
+        if self.queue_depth & (self.queue_depth - 1):
+            raise ValueError(f"queue depth {self.queue_depth} is not a power of two")
+        self.poll(QUEUE_STATUS, 0, self.queue_depth)
 
     def room(self):
         """Settle before an entry that could find the queue full, counting every entry queued
@@ -407,6 +458,87 @@ class Scenario:
         self.write(CTRL, CTRL_ABORT | (tag & 0xFF) << 8, err=0, abort_completed=0,
                    abort_window=False)
 
+    def trials_base(self, key):
+        """CNT_TRIALS, read at a sync as observation 3 key, from which abort_counted() with the
+        same key counts. The count is read because an earlier abort leaves it open."""
+        self.trial_bases[key] = self.model.block.counters[CNT_TRIALS]
+        self.count(3 * key, CNT_TRIALS, 0, 0xFFFFFFFF)
+
+    def poll_trials(self, key, at_least, cycles=100000):
+        """Wait until CNT_TRIALS, counted from trials_base(key), reaches at_least."""
+        self.op(f"pollcount {CNT_TRIALS:03x} ffffffff {at_least} {cycles} {3 * key}")
+
+    def read_trials(self, key):
+        """CNT_TRIALS, counted from trials_base(key), must equal the decodes of the model since
+        that read. Put it after a sync."""
+        count = self.model.block.counters[CNT_TRIALS] - self.trial_bases[key]
+        self.count(3 * key + 1, CNT_TRIALS, count, count, base=3 * key)
+
+    def abort_counted(self, tag, key, built=True, before=2, after=4, least=0):
+        """CTRL.ABORT of tag between two reads of CNT_TRIALS, before cycles ahead of it and
+        after cycles behind it, each counted from trials_base(key) and kept as observations
+        3 key + 1 and 3 key + 2. The summary of tag may show k of its decodes returned where
+        the count of the decodes ahead of tag plus k lies between the two reads, and the
+        abort may show as missed once all of them may have returned, or, unless the case
+        knows that the list of tag is built (built), while none may have. A case that knows
+        that least decodes of tag have returned allows no fewer. The other records must not
+        depend on k. Needs the poller off and a command without wake-up candidates, and every
+        command pushed since the base read still undrained."""
+        block = self.model.block
+        trials = 0
+
+        # Outcomes of the model at each count of returned decodes, and with the abort missed
+        runs = {}
+        for completed in [None] + list(range(least, 65)):
+            memo = {id(block.records): list(block.records), id(block.trials): list(block.trials),
+                    id(block.decisions): list(block.decisions),
+                    id(block.releases): list(block.releases)}
+            trial = copy.deepcopy(self.model, memo)
+            trial.write(CTRL, CTRL_ABORT | (tag & 0xFF) << 8, dut_pslverr=0,
+                        abort_completed=completed, abort_window=False)
+            trial.drain()
+            if len(trial.block.mismatches) > len(block.mismatches):
+                continue
+            records, tags, _, _ = trial.take()
+            runs[completed] = [(t, w) for t, w in zip(tags, records)]
+            if completed is None:
+                issued = [t.tag for t in trial.block.trials[len(block.trials):]]
+                earlier = trials + issued.index(tag) if tag in issued else None
+                decodes = issued.count(tag)
+            elif completed >= decodes:
+                break
+        if earlier is None:
+            raise ValueError(f"abort of {tag:#x}: the command has no decode")
+        def summary(completed):
+            return [w for t, w in runs[completed] if t == tag][-1]
+
+        others = {tuple((t, tuple(w)) for t, w in run if w is not summary(completed))
+                  for completed, run in runs.items()}
+        if len(others) != 1:
+            raise AssertionError(f"abort of {tag:#x}: records other than its summary depend on "
+                                 "the abort point")
+
+        # The model takes the branch of the fewest returned decodes, whose summary comes first
+        base, low, high = 3 * key, 3 * key + 1, 3 * key + 2
+        conditions = [(summary(least), low, high, earlier + least)]
+        for completed in range(least + 1, decodes + 1):
+            conditions.append((summary(completed), low, high, earlier + completed))
+        conditions.append((summary(None), high, high, earlier + decodes))
+        if not built and not least:
+            conditions.append((summary(None), low, low, earlier))
+        if tag in self.alternatives:
+            raise ValueError(f"tag {tag:#x} already has alternative records")
+        self.conditions[tag] = conditions[0][1:]
+        self.alternatives[tag] = conditions[1:]
+
+        self.count(low, CNT_TRIALS, trials, earlier + decodes, base=base)
+        self.mark()
+        self.at(before)
+        self.write(CTRL, CTRL_ABORT | (tag & 0xFF) << 8, err=0, abort_completed=least,
+                   abort_window=False)
+        self.at(before + after)
+        self.count(high, CNT_TRIALS, trials, earlier + decodes, base=base)
+
     def flush_at_pop(self, in_queue, cycle, key):
         """CTRL.FLUSH placed cycle cycles after the mark while in_queue commands wait in a
         queue without commit markers, the oldest of which may leave the queue around then.
@@ -490,7 +622,9 @@ class Scenario:
     def expect_observed(self, tag, condition, alternatives, labels):
         """As expect_any, with each summary allowed only where an observation read a value:
         condition is the (key, value) of the model's summary, alternatives are (summary words,
-        key, value), and one summary can be listed under several conditions."""
+        key, value), and one summary can be listed under several conditions. A condition
+        (key, key_high, value) instead allows the summary where value lies from observation key
+        to observation key_high."""
         if tag in self.alternatives:
             raise ValueError(f"tag {tag:#x} already has alternative records")
         if len(labels) != 1 + len(alternatives):
@@ -518,10 +652,12 @@ class Scenario:
         self.poll(STATUS, 0, 1)
 
     # Occasions
-    def push(self, cmd, image=None, err=None):
-        """Load the occasion's LLR image when its region is free, then push the command."""
+    def push(self, cmd, image=None, err=None, share=1):
+        """Load the occasion's LLR image when its region is free, then push the command. With
+        share, the image serves this push and the next share - 1 pushes without an image,
+        and its region stays in use until the release of the last of them."""
         if image is not None:
-            self.op(f"load {image}")
+            self.op(f"load {image} {share}")
             if self.model:
                 self.model.load(*self.images[image])
         cmd0, cmd1 = cmd.to_registers()
@@ -642,9 +778,42 @@ class Scenario:
         self.wait_commit()
 
     # Measurements
-    def throughput(self, records, target):
+    def throughput(self, records, target, figure=None):
+        self.throughput_start()
+        self.throughput_stop(records, target, figure)
+
+    def throughput_start(self):
+        """Start the throughput clock once the last APB transfer has completed."""
         self.op("tstart")
+
+    def throughput_stop(self, records, target, figure=None):
+        """Wait for records OKAY write responses since the start and check the cycles to the
+        last of them against target, or only print them when target is 0. The cycles are
+        kept as figure, a small number, for throughput_ratio()."""
         self.op(f"tstop {records} {target}")
+        if figure is not None:
+            self.op(f"tkeep {figure}")
+
+    def throughput_ratio(self, reference, figure, percent):
+        """Kept figure must be at most percent of kept figure reference."""
+        self.op(f"tratio {reference} {figure} {percent}")
+
+    def decode_cycles(self, target):
+        """No decode since the last such step took more than target cycles in its core, from
+        the hand-over of its context to its outcome. A target of 0 only restarts the count.
+        Needs the RTL, not a netlist."""
+        self.op(f"deccycles {target}")
+
+    def front_gap(self):
+        """The next context filled starts a new stretch of the front, after an idle gap."""
+        self.op("frontgap")
+
+    def front_cycles(self, target, trials):
+        """Since the last such step, the front filled at least trials contexts, and each
+        filled a context at most target cycles after the previous one whenever a context was
+        free all that time. With both 0, the step only restarts the count. Needs the RTL,
+        not a netlist."""
+        self.op(f"frontcycles {target} {trials}")
 
     def wake_statistics_reset(self):
         self.op("statreset")
@@ -725,18 +894,24 @@ class Scenario:
                 for position, entry in enumerate(segment.records):
                     words, group, index, alternatives, condition = entry
                     text = " ".join(f"{w & (2**64 - 1):016x}" for w in words)
-                    if condition is not None:
+                    if condition is not None and len(condition) == 3:
+                        f.write(f"recin {condition[0]} {condition[1]} {condition[2]:08x} "
+                                f"{text}\n")
+                    elif condition is not None:
                         f.write(f"recif {condition[0]} {condition[1]:08x} {text}\n")
                     elif group is None:
                         f.write(f"rec {text}\n")
                     else:
                         f.write(f"orec {group} {index} {text}\n")
-                    for other, key, value in alternatives:
+                    for other, *condition in alternatives:
                         text = " ".join(f"{w & (2**64 - 1):016x}" for w in other)
-                        if key is None:
+                        if condition[0] is None:
                             f.write(f"alt {text}\n")
+                        elif len(condition) == 3:
+                            f.write(f"altin {condition[0]} {condition[1]} {condition[2]:08x} "
+                                    f"{text}\n")
                         else:
-                            f.write(f"altif {key} {value:08x} {text}\n")
+                            f.write(f"altif {condition[0]} {condition[1]:08x} {text}\n")
                     labels = self.record_sides.get((number, position))
                     if labels is not None:
                         if len(labels) != 1 + len(alternatives):

@@ -4,16 +4,26 @@ TOP_BUILD := $(BUILD)/top
 TOP_CASES := registers commit_order e2e_list1 traffic list_sizes wake_modes abort abort_shared \
   abort_twice abort_twice_made abort_flushed abort_meet abort_window abort_window_discard abort_window_late \
   abort_window_behind abort_window_reuse flush flush_pop limits largest_occasion two_paths throughput \
+  throughput_cores throughput_mix \
   wake_steady wake_steady_noisy wake_history wake_stall cover_dispositions cover_queue cover_payloads \
   shortened_noisy \
   clock_gating clock_scan ctrl_bits wake_commit wake_order wake_window epoch_wrap command_checks \
   ring_wrap axi_errors config_checks wake_queue_full reset_access wake_stall_overflow \
   interrupt_events common_scrambling ring_offset crnti_zero
+TOP_CASES += config_checks_cells command_checks_cells cell_duplicates cell_left_out \
+  size_classes_many cell_wrap cell_mmax cell_cif cell_split cores_order cores_abort cores_backup \
+  cores_reset cores_commit cores_wake
 # A known failing case runs every time, prints its summary with a prefix and does not fail
 # the target; each is listed with its reason under known issues in the README. A case of the
-# parameter build is listed as params-NAME.
+# parameter build is listed as params-NAME, and a case at one core as core1-NAME.
 TOP_KNOWN_FAILING :=
 TOP_TESTS := $(addprefix test-top-,$(TOP_CASES))
+
+# Every case runs again with GLOBAL.CORES = 1 on the same build, from vectors that differ only
+# in that field, except the cases that set the field themselves
+TOP_OWN_CORES_CASES := throughput_cores throughput_mix cores_commit
+TOP_CORE1_CASES = $(filter-out $(TOP_OWN_CORES_CASES),$(TOP_CASES) $(TOP_SMALL_CASES))
+TOP_CORE1_TESTS = $(addprefix test-top-core1-,$(TOP_CORE1_CASES))
 TOP_TB_FILES := dv/top/plw_tb_if.sv dv/top/plw_tb_pkg.sv dv/top/plw_tb_clock_gate.sv dv/top/plw_tb_top.sv
 TOP_BIN := $(TOP_BUILD)/obj/Vplw_tb_top
 TOP_MODEL_FILES := $(wildcard dv/model/plw_model/*.py) dv/top/plw_vectors.py \
@@ -39,13 +49,15 @@ TOP_TIME := /usr/bin/time -f "%e s, %M kB peak"
 top-small-bin: $(TOP_SMALL_BIN)
 
 # A third build with other values of the parameters that the integrator sets, on which some
-# cases run again from vectors of their own. The model writes these for the queue depth of the
-# build, so that the cases whose outcome depends on the depth fill and refuse at that depth.
+# cases run again from vectors of their own. The model writes these for the queue depth and the
+# decoder cores of the build, so that the cases whose outcome depends on the depth fill and
+# refuse at that depth, and every commit sets GLOBAL.CORES to 1.
 TOP_PARAM_QUEUE_DEPTH := 4
+TOP_PARAM_DEC_CORES := 1
 TOP_PARAM_FLAGS := -GLLR_READ_LATENCY=3 -GAXI_MAX_OUTSTANDING=2 -GAXI_ID=5 \
-  -GOCC_QUEUE_DEPTH=$(TOP_PARAM_QUEUE_DEPTH)
+  -GOCC_QUEUE_DEPTH=$(TOP_PARAM_QUEUE_DEPTH) -GDEC_CORES=$(TOP_PARAM_DEC_CORES)
 TOP_PARAM_CASES := e2e_list1 traffic cover_dispositions reset_access wake_modes commit_order \
-  cover_queue flush wake_stall_overflow wake_queue_full interrupt_events
+  cover_queue flush wake_stall_overflow wake_queue_full interrupt_events throughput abort
 TOP_PARAM_TESTS := $(addprefix test-top-params-,$(TOP_PARAM_CASES))
 TOP_PARAM_BUILD := $(BUILD)/top_params
 TOP_PARAM_BIN := $(TOP_PARAM_BUILD)/obj/Vplw_tb_top
@@ -83,12 +95,18 @@ $(TOP_BUILD)/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES) $(VENV)/.done
 	@$(PYTHON) dv/top/write_vectors.py --case $* --out $(TOP_BUILD)/$* || \
 	  { rm -rf $(TOP_BUILD)/$*; echo "0 passed, 1 failed"; exit 1; }
 
+$(TOP_BUILD)/core1/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES) $(VENV)/.done
+	@echo "== vectors for $*, one core"
+	rm -rf $(TOP_BUILD)/core1/$*
+	@$(PYTHON) dv/top/write_vectors.py --case $* --cores 1 --out $(TOP_BUILD)/core1/$* || \
+	  { rm -rf $(TOP_BUILD)/core1/$*; echo "0 passed, 1 failed"; exit 1; }
+
 $(TOP_PARAM_BUILD)/vectors/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES) $(VENV)/.done \
   dv/top/test.mk
-	@echo "== vectors for $*, queue depth $(TOP_PARAM_QUEUE_DEPTH)"
+	@echo "== vectors for $*, queue depth $(TOP_PARAM_QUEUE_DEPTH), $(TOP_PARAM_DEC_CORES) core"
 	rm -rf $(TOP_PARAM_BUILD)/vectors/$*
 	@$(PYTHON) dv/top/write_vectors.py --case $* --queue-depth $(TOP_PARAM_QUEUE_DEPTH) \
-	  --out $(TOP_PARAM_BUILD)/vectors/$* || \
+	  --dec-cores $(TOP_PARAM_DEC_CORES) --out $(TOP_PARAM_BUILD)/vectors/$* || \
 	  { rm -rf $(TOP_PARAM_BUILD)/vectors/$*; echo "0 passed, 1 failed"; exit 1; }
 
 # Keep the simulator's closing banner in the log only, so the summary line comes last. A run
@@ -124,4 +142,15 @@ $(TOP_SMALL_TESTS): test-top-%: $(TOP_SMALL_BIN) $(TOP_BUILD)/%/program.txt
 $(TOP_PARAM_TESTS): test-top-params-%: $(TOP_PARAM_BIN) $(TOP_PARAM_BUILD)/vectors/%/program.txt
 	$(call TOP_RUN_CASE,$(TOP_PARAM_BIN),$(TOP_PARAM_BUILD),params-,$(TOP_PARAM_BUILD)/vectors)
 
-TOP_TESTS += $(TOP_SMALL_TESTS) $(TOP_PARAM_TESTS)
+# A case at one core runs on the build of its two-core run
+.PHONY: $(TOP_CORE1_TESTS)
+
+$(filter $(addprefix test-top-core1-,$(TOP_SMALL_CASES)),$(TOP_CORE1_TESTS)): test-top-core1-%: \
+  $(TOP_SMALL_BIN) $(TOP_BUILD)/core1/%/program.txt
+	$(call TOP_RUN_CASE,$(TOP_SMALL_BIN),$(TOP_BUILD)/core1,core1-,$(TOP_BUILD)/core1)
+
+$(filter-out $(addprefix test-top-core1-,$(TOP_SMALL_CASES)),$(TOP_CORE1_TESTS)): test-top-core1-%: \
+  $(TOP_BIN) $(TOP_BUILD)/core1/%/program.txt
+	$(call TOP_RUN_CASE,$(TOP_BIN),$(TOP_BUILD)/core1,core1-,$(TOP_BUILD)/core1)
+
+TOP_TESTS += $(TOP_SMALL_TESTS) $(TOP_PARAM_TESTS) $(TOP_CORE1_TESTS)

@@ -19,11 +19,18 @@ def main():
                         help="LIST_MAX of the build, for a case that does not set its own")
     parser.add_argument("--queue-depth", type=int, default=8,
                         help="OCC_QUEUE_DEPTH of the build")
+    parser.add_argument("--dec-cores", type=int, default=2, choices=(1, 2),
+                        help="DEC_CORES of the build")
+    parser.add_argument("--cores", type=int, default=None, choices=(1, 2),
+                        help="GLOBAL.CORES that the case writes, DEC_CORES unless given")
     args = parser.parse_args()
+    cores = args.dec_cores if args.cores is None else args.cores
 
     import plw_vectors
     plw_vectors.BUILD_LIST_MAX = args.list_max
     plw_vectors.BUILD_QUEUE_DEPTH = args.queue_depth
+    plw_vectors.BUILD_DEC_CORES = args.dec_cores
+    plw_vectors.BUILD_CORES = cores
 
     cases = os.path.join(HERE, "..", "tests", "cases")
     sys.path.insert(0, cases)
@@ -32,11 +39,12 @@ def main():
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
 
+    build = f"queue depth {args.queue_depth}, {args.dec_cores} decoder cores, {cores} in use"
     if args.seed is None:
-        print(f"building case {args.case} for queue depth {args.queue_depth}")
+        print(f"building case {args.case} for {build}")
         scenario = module.build()
     else:
-        print(f"building case {args.case} for queue depth {args.queue_depth} with seed {args.seed}")
+        print(f"building case {args.case} for {build} with seed {args.seed}")
         scenario = module.build(seed=args.seed)
     scenario.finish(args.out)
     print(f"vectors written to {args.out}")

@@ -4,6 +4,7 @@ from plw_vectors import (Command, Config, CoresetCfg, RntiCfg, Scenario, SearchS
                          candidates)
 
 C_RNTI = 0x2468
+COUNTED_DELAYS = (0, 1500, 3000, 4500)
 
 
 def config(payload=100, list_size=8):
@@ -60,4 +61,18 @@ def build():
     sc.abort(0xEE, completed=None)
     occasion(sc, cfg, 0xC2, 320)
     sc.sync()
+
+    # The decodes that have returned at the abort depend on the core count, so the summary is
+    # taken from CNT_TRIALS read just before and after the abort
+    for key, delay in enumerate(COUNTED_DELAYS):
+        tag = 0xD0 + key
+        sc.say(f"abort {delay} cycles after the first read, placed by the count of decodes")
+        sc.trials_base(key)
+        occasion(sc, cfg, tag, 640, hits=False)
+        sc.wait_llr(1)
+        sc.wait(delay)
+        sc.poller(False)
+        sc.abort_counted(tag, key)
+        sc.poller(True)
+        sc.sync()
     return sc

@@ -10,8 +10,9 @@ PLACEMENT = dict(ss=0, al=4, m=1)
 
 def window_config():
     cfg = config(budget=0)
-    # Add a normal common set of 13 decodes, more than the block holds in flight
-    cfg.search_spaces[3] = SearchSpaceCfg(enable=True, coreset=0, common=True, class_mask=0b10,
+    # Add a normal common set of 26 decodes on two payload sizes, more than the block holds in
+    # flight with four trial contexts and two cores
+    cfg.search_spaces[3] = SearchSpaceCfg(enable=True, coreset=0, common=True, class_mask=0b11,
                                           rnti_mask=0b001, num_candidates=[6, 4, 2, 1, 0])
     return cfg
 

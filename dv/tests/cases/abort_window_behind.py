@@ -7,9 +7,11 @@ from abort_window_late import FAR, Sweep, build_sweeps
 # command, or after the first of them while the try waits in the front. The second abort
 # follows offset cycles later, behind the ring with its reader running again. With the current
 # RTL the last offset that finds no WINDOW is 17 behind the ring, 10 after both normal
-# decodes and 10 after one of them, and the summary is made 19, 4 and 4 cycles later.
+# decodes and 10 after one of them, and the summary is made 19, 4 and 4 cycles later. An
+# outcome held behind the ring waits in the merge, which has taken it from its core, so no
+# core has work at the first abort.
 SWEEPS = [
-    Sweep("ring", "first try holding its outcome behind a full ring", 1, 1500, True,
+    Sweep("ring", "first try holding its outcome behind a full ring", 1, 1500, False,
           list(range(3, 81)) + FAR, False, ring=True),
     Sweep("normal", "first try in the decoder behind a normal hit", 1, 300, True,
           list(range(3, 41)) + FAR, True, normal=2),

@@ -31,8 +31,9 @@ class Placement:
 
 
 # Abort of the last command of a window, delay cycles after the first LLR read of its try at
-# position 1 or 2, or after the outcome of its last normal decode, and whether the decoder has
-# work then. With the current RTL an AL8 try of this configuration reads for 54 cycles and fills
+# position 1 or 2, or after the outcome of its last normal decode, and whether a decoder core
+# has work then. An outcome held behind a full ring waits in the merge, which has taken it
+# from its core, so no core has work. With the current RTL an AL8 try of this configuration reads for 54 cycles and fills
 # its decoder context 95 to 108 cycles after its first read, and a hit returns 955 to 1,000
 # cycles after it.
 PLACEMENTS = [
@@ -44,7 +45,7 @@ PLACEMENTS = [
     Placement("second try in the decoder", 2, 500, True),
     Placement("first try in the decoder behind a normal hit", 1, 300, True, normal=True,
               reuse_normal=True),
-    Placement("first try holding its outcome behind a full ring", 1, 4000, True,
+    Placement("first try holding its outcome behind a full ring", 1, 4000, False,
               reuse_normal=True, reuse_last=False, ring=True),
 ]
 

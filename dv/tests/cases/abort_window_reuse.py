@@ -45,10 +45,10 @@ def run(sc, rounds, cfg, sweep, offset, key):
     normal = sum(1 for cand in candidates.generate(cfg, reused).decodes() if not cand.wake)
 
     # Allow a summary with a count of normal outcomes only where CNT_TRIALS, read just
-    # before or just after the abort, shows that count. WINDOW comes before the last normal
-    # outcome, and the summary after it, so a missed abort needs all of them returned. The
-    # other way to miss, an abort before the candidate list is built, is allowed while no
-    # normal outcome has returned.
+    # before and just after the abort, allows that count, which with two cores can rise by
+    # two between the reads. WINDOW comes before the last normal outcome, and the summary
+    # after it, so a missed abort needs all of them returned. The other way to miss, an abort
+    # before the candidate list is built, is allowed while no normal outcome has returned.
     allowed = points(normal)
     words = summaries(sc.branches(reused.tag, allowed), reused.tag)
     before, after = 2 * key, 2 * key + 1
@@ -56,14 +56,14 @@ def run(sc, rounds, cfg, sweep, offset, key):
     for (completed, window), summary in zip(allowed, words):
         if completed is None:
             side = "missed"
-            conditions = [(before, trials), (after, trials + normal)]
+            conditions = [(before, before, trials), (after, after, trials + normal)]
         else:
             side = "window" if window else "aborted"
-            conditions = [(before, trials + completed), (after, trials + completed)]
-        for observation, value in conditions:
-            entries.append((summary, observation, value, f"{sweep.key}-{side}"))
-    sc.expect_observed(reused.tag, entries[0][1:3], [entry[:3] for entry in entries[1:]],
-                       [entry[3] for entry in entries])
+            conditions = [(before, after, trials + completed)]
+        for condition in conditions:
+            entries.append((summary, *condition, f"{sweep.key}-{side}"))
+    sc.expect_observed(reused.tag, entries[0][1:4], [entry[:4] for entry in entries[1:]],
+                       [entry[4] for entry in entries])
 
     # Abort the second command between two reads of the count, with the model on the branch
     # before any outcome and before WINDOW

@@ -89,6 +89,10 @@ def build():
         image = None
         if code == 0:
             image = sc.image(cfg, cmd, sc.pick(cfg, cmd, [(C_RNTI, dict(ss=1, al=2))]))
+
+        # Leave room, because a command that fails its checks still takes tens of cycles to
+        # leave the queue
+        sc.room()
         sc.push(cmd, image)
 
     sc.say("push writes without PUSH in their strobed byte push nothing")

@@ -193,21 +193,28 @@ def aborted_hits(steps):
     sc = steps.sc
     first = dict(ss=0, al=2, cls=0, m=0)
 
+    # Later decodes of the command can return before the abort lands, more of them with two
+    # cores, so the summary is taken from CNT_TRIALS read just before and after the abort
     sc.say("abort after the DCI record of the first decode was written")
     sc.sync()
+    sc.trials_base(0)
     records = sum(len(s.records) for s in sc.segments)
     cmd = steps.push(steps.command(0xD0, 0b001, 0), [(C_RNTI, first)])
     sc.wait_records(records + 1)
-    sc.abort(cmd.tag, completed=1)
+    sc.poller(False)
+    sc.abort_counted(cmd.tag, 0, least=1)
+    sc.poller(True)
     sc.sync()
-    sc.read(CNT_TRIALS)
 
     sc.say("abort after the first decode hit while the writer is halted")
     index = steps.halt_writer(0xD1)
+    sc.trials_base(1)
     cmd = steps.push(steps.command(0xD2, 0b001, 0), [(C_RNTI, first)])
     sc.axi_halted(index)
-    sc.poll(CNT_TRIALS, sc.model.block.counters[CNT_TRIALS] + 1, cycles=20000)
-    sc.abort(cmd.tag, completed=1)
+    sc.poll_trials(1, 1, cycles=20000)
+    sc.poller(False)
+    sc.abort_counted(cmd.tag, 1, least=1)
+    sc.poller(True)
     sc.read(AXI_ERROR)
     steps.clear_writer()
     sc.sync()
@@ -215,12 +222,13 @@ def aborted_hits(steps):
 
     sc.say("abort during the decode that would hit")
     sc.sync()
+    sc.trials_base(2)
     cmd = steps.single(0xD3, 1)
     sc.wait_llr(1)
     sc.wait(300)
     sc.abort(cmd.tag, completed=0)
     sc.sync()
-    sc.read(CNT_TRIALS)
+    sc.read_trials(2)
     sc.read(CNT_HITS)
 
 

@@ -3,9 +3,10 @@
 from abort import C_RNTI, single_decode_config
 from plw_vectors import Command, Scenario
 
-# Flush cycles after the last push. With the current RTL the third command leaves the queue
-# about 45 cycles after the push, and the fourth waits for the first decode to finish.
-FLUSH_CYCLES = range(24, 69)
+# Flush cycles after the last push. With the current RTL the second command leaves the queue
+# about 30 cycles after the push and the third about 78, at one core and at two, and the
+# fourth waits for the first decode to finish.
+FLUSH_CYCLES = range(57, 102)
 
 
 def build():

@@ -5,9 +5,9 @@ import numpy as np
 from plw_vectors import (AXI_DECERR, AXI_ERROR, AXI_SLVERR, CLK_CTRL, CNT_DECISIONS, CNT_HITS,
                          CNT_OCCASIONS, CNT_TRIALS, CTRL, CTRL_AXI_ERROR_CLEAR, INT_AXI_ERROR,
                          INT_ENABLE, INT_RING_FULL, INT_STATUS, LLR_RELEASE, QUEUE_STATUS,
-                         RING_BASE, RING_SIZE, RING_WR_PTR, STATUS, ClassCfg, Command, Config,
-                         CoresetCfg, FieldCfg, RntiCfg, Scenario, SearchSpaceCfg, WakeCfg,
-                         candidates, polar)
+                         RING_BASE, RING_SIZE, RING_WR_PTR, STATUS, CellCfg, ClassCfg, Command,
+                         Config, CoresetCfg, FieldCfg, RntiCfg, Scenario, SearchSpaceCfg,
+                         SsCellCfg, WakeCfg, candidates, polar)
 from plw_model.block import check_config
 
 # Estimated simulation cycles per seed, from a rough decode cost in cycles for mother code N
@@ -39,7 +39,8 @@ class Draw:
         self.pointer_known = True
         self.placement = None
         self.events = dict(occasions=0, command_errors=0, commits=0, aborts=0, flushes=0,
-                           flushed=0, axi_errors=0, ring_pauses=0, power_holds=0)
+                           flushed=0, axi_errors=0, ring_pauses=0, power_holds=0,
+                           one_core_commits=0, cross_carrier_commands=0)
 
     # Helpers
     def chance(self, p):
@@ -109,10 +110,38 @@ class Draw:
             print(f"seed {self.seed}: drawn configuration fails check {code} at {index}, "
                   "drawn again")
 
+    def size_class(self, entries):
+        size = self.payload_size()
+        fields = []
+        for _ in range(4):
+            width = self.integer(0, min(32, size))
+            fields.append(FieldCfg(self.integer(0, size - width), width))
+        dormancy = self.integer(0, min(5, size - 1))
+        cif = self.chance(0.4)
+        return ClassCfg(payload_size=size, rnti_mask=self.subset(entries), fields=fields,
+                        wake_position=self.integer(0, size - 1 - dormancy),
+                        dormancy_bits=dormancy, cif_valid=cif,
+                        cif_position=self.integer(0, size - 3) if cif else 0)
+
+    def class_subset(self, classes):
+        """Mostly one to four classes, as one serving cell uses"""
+        if self.chance(0.8):
+            count = self.integer(1, min(4, classes))
+            return sum(1 << int(c) for c in self.rng.choice(classes, size=count, replace=False))
+        return self.subset(range(classes))
+
+    @staticmethod
+    def monitors(ss, c):
+        return any(ss.entry(e)[0] and ss.entry(e)[2] >> c & 1 for e in range(4))
+
+    def cores(self):
+        return self.choice([1, 2, 2]) if self.sc.dec_cores == 2 else 1
+
     def config_once(self):
         rng = self.rng
         cfg = Config(numerology=self.integer(0, 3), list_size=self.choice([1, 2, 4, 8]),
-                     cell_id=self.integer(0, 1007), c_rnti=self.integer(1, 0xFFEF))
+                     cell_id=self.integer(0, 1007), c_rnti=self.integer(1, 0xFFEF),
+                     cores=self.cores())
         count = self.choice([1, 1, 2, 2, 3])
         for p in sorted(rng.choice(3, size=count, replace=False)):
             cfg.coresets[int(p)] = self.coreset()
@@ -138,18 +167,17 @@ class Draw:
             cfg.wake = WakeCfg(enable=self.chance(0.9), budget=self.choice([0, 1, 2, 3, 8]),
                                default_wake=self.chance(0.5))
 
-        # Size classes
-        for c in range(4):
-            size = self.payload_size()
-            fields = []
-            for _ in range(4):
-                width = self.integer(0, min(32, size))
-                fields.append(FieldCfg(self.integer(0, size - width), width))
-            dormancy = self.integer(0, min(5, size - 1))
-            cfg.size_classes[c] = ClassCfg(payload_size=size, rnti_mask=self.subset(entries),
-                                           fields=fields,
-                                           wake_position=self.integer(0, size - 1 - dormancy),
-                                           dormancy_bits=dormancy)
+        # Size classes, four per serving cell at most, some with a carrier indicator
+        classes = self.choice([4, 4, 6, 8, 12, 16])
+        for c in range(classes):
+            cfg.size_classes[c] = self.size_class(entries)
+
+        # Scheduled cells with distinct n_CI, in about half of the configurations
+        cells = self.integer(1, 3) if self.chance(0.5) else 0
+        n_cis = [int(n) for n in rng.choice(np.arange(1, 8), size=3, replace=False)]
+        for c in sorted(int(c) for c in rng.choice(np.arange(1, 4), size=cells, replace=False)):
+            cfg.cells[c] = CellCfg(configured=True, n_ci=n_cis[c - 1])
+        configured = [c for c in range(1, 4) if cfg.cells[c].configured]
 
         # Search space sets, at least one on every CORESET
         sets = self.integer(len(coresets), 10)
@@ -158,14 +186,22 @@ class Draw:
             s = int(s)
             coreset = coresets[n] if n < len(coresets) else self.choice(coresets)
             ss = SearchSpaceCfg(enable=True, coreset=coreset, common=self.chance(0.45),
-                                class_mask=self.subset(range(4)), rnti_mask=self.subset(entries),
-                                num_candidates=self.counts())
+                                class_mask=self.class_subset(classes),
+                                rnti_mask=self.subset(entries), num_candidates=self.counts())
             if wake and self.chance(0.35):
                 ss.wake_up = True
                 ss.rnti_mask |= 1 << ps_entry
-            for c in range(4):
+
+            # Cross-carrier entries of UE-specific sets for some of the scheduled cells
+            if not ss.common:
+                for c in configured:
+                    if self.chance(0.6):
+                        ss.cells[c] = SsCellCfg(configured=True,
+                                                class_mask=self.class_subset(classes),
+                                                num_candidates=self.counts())
+            for c in range(classes):
                 cls = cfg.size_classes[c]
-                if ss.class_mask >> c & 1 and not ss.rnti_mask & cls.rnti_mask:
+                if (self.monitors(ss, c) and not ss.rnti_mask & cls.rnti_mask):
                     ss.rnti_mask |= 1 << self.choice([r for r in entries if cls.rnti_mask >> r & 1])
             cfg.search_spaces[s] = ss
         if wake and not any(ss.wake_up for ss in cfg.search_spaces):
@@ -175,8 +211,8 @@ class Draw:
         if wake:
             for ss in cfg.search_spaces:
                 if ss.wake_up:
-                    for c in range(4):
-                        if ss.class_mask >> c & 1:
+                    for c in range(classes):
+                        if self.monitors(ss, c):
                             cfg.size_classes[c].rnti_mask |= 1 << ps_entry
 
         # Point some masks at the disabled entry, which no check or match may count
@@ -190,11 +226,12 @@ class Draw:
         """A small change of cfg that still passes the commit checks."""
         for _ in range(20):
             new = cfg.copy()
-            kind = self.integer(0, 4)
+            kind = self.integer(0, 6)
             if kind == 0:
                 new.list_size = self.choice([1, 2, 4, 8])
             elif kind == 1:
-                cls = new.size_classes[self.integer(0, 3)]
+                cls = new.size_classes[self.choice(
+                    [c for c, cls in enumerate(new.size_classes) if cls.payload_size])]
                 size = self.payload_size()
                 widths = [min(f.width, size) for f in cls.fields]
                 cls.payload_size = size
@@ -208,6 +245,19 @@ class Draw:
             elif kind == 3:
                 new.wake.budget = self.choice([0, 1, 2, 3])
                 new.wake.default_wake = not new.wake.default_wake
+            elif kind == 4:
+                new.cores = self.cores()
+            elif kind == 5:
+                # Move the n_CI of a scheduled cell, or its cross-carrier entry of one set
+                configured = [c for c in range(1, 4) if new.cells[c].configured]
+                if not configured:
+                    continue
+                c = self.choice(configured)
+                entries = [ss for ss in new.search_spaces if ss.enable and ss.cells[c].configured]
+                if entries and self.chance(0.5):
+                    self.choice(entries).cells[c].num_candidates = self.counts()
+                else:
+                    new.cells[c].n_ci = self.integer(1, 7)
             else:
                 new.numerology = self.integer(0, 3)
                 new.c_rnti = self.integer(1, 0xFFEF)
@@ -223,16 +273,22 @@ class Draw:
                 kind = (f"interleaved L={cs.bundle_size} R={cs.interleaver_size} "
                         f"shift {cs.shift_index}" if cs.interleaved else "non-interleaved")
                 coresets.append(f"{p}: {cs.num_groups} groups x {cs.duration} {kind}")
-        sizes = [cls.payload_size for cls in cfg.size_classes]
+        sizes = [cls.payload_size for cls in cfg.size_classes if cls.payload_size]
         rntis = sum(1 for r in cfg.rntis if r.enable)
+        cells = [f"{c}: n_CI {cfg.cells[c].n_ci}" for c in range(1, 4) if cfg.cells[c].configured]
+        cross = sum(1 for ss in cfg.search_spaces if ss.enable
+                    for c in range(1, 4) if ss.cells[c].configured)
         self.sc.say(f"configuration: {15 << cfg.numerology} kHz, list {cfg.list_size}, "
-                    f"CORESETs [{'; '.join(coresets)}], sets {sets}, sizes {sizes}, "
-                    f"{rntis} RNTIs, wake {'on' if cfg.wake.enable else 'off'}")
+                    f"{cfg.cores} cores, CORESETs [{'; '.join(coresets)}], sets {sets}, sizes "
+                    f"{sizes}, {rntis} RNTIs, wake {'on' if cfg.wake.enable else 'off'}, cells "
+                    f"[{'; '.join(cells)}], {cross} cross-carrier entries")
 
     def commit(self, cfg=None, wait=True):
         sc = self.sc
         new = cfg or (self.mutate(self.cfg) if self.cfg and self.chance(0.5) else self.config())
         self.describe(new)
+        if new.cores == 1:
+            self.events["one_core_commits"] += 1
 
         # Write the shadow while the last commit may still wait in the queue, then commit
         sc.configure(new, commit=False, previous=self.cfg)
@@ -266,12 +322,19 @@ class Draw:
             cfg.search_spaces[s].wake_up for s in sets)
         if wake and self.chance(0.5):
             self.window = (self.window + 1) & 0xFF
+        # Monitor the scheduling cell and some of the scheduled cells, or the scheduled cells
+        # alone now and then
+        configured = [c for c in range(1, 4) if cfg.cells[c].configured]
+        cell_mask = 1 | self.subset(configured, at_least_one=False)
+        if configured and self.chance(0.15):
+            cell_mask = self.subset(configured)
         cmd = Command(tag=self.next_tag(), slot=self.integer(0, (10 << cfg.numerology) - 1),
-                      coreset=coreset, search_space_mask=mask, llr_base=self.integer(0, room),
-                      wake_occasion=wake, window_tag=self.window,
+                      coreset=coreset, search_space_mask=mask, cell_mask=cell_mask,
+                      llr_base=self.integer(0, room), wake_occasion=wake, window_tag=self.window,
                       window_last=wake and self.chance(0.5))
 
-        # Keep most occasions short; drop sets while the list is too long
+        # Keep most occasions short; drop cells and sets while the list is too long, and let
+        # some go past the limits of a command
         cap = 64 if self.chance(0.1) else 24
         while True:
             occasion = candidates.generate(cfg, cmd)
@@ -279,16 +342,20 @@ class Draw:
             limit = occasion.status != "OK" and occasion.error in (6, 7)
             if not (long or limit and self.chance(0.85)):
                 break
+            cells = [c for c in range(4) if cmd.cell_mask >> c & 1]
             masked = [s for s in sets if cmd.search_space_mask >> s & 1]
-            if len(masked) <= 1:
+            if len(cells) > 1 and self.chance(0.5):
+                cmd.cell_mask &= ~(1 << self.choice(cells))
+            elif len(masked) > 1:
+                cmd.search_space_mask &= ~(1 << self.choice(masked))
+            else:
                 break
-            cmd.search_space_mask &= ~(1 << self.choice(masked))
         return cmd
 
     def command_error(self):
         """A command that fails one of its checks."""
         cfg = self.cfg
-        kind = self.integer(0, 3)
+        kind = self.integer(0, 4)
         cmd = Command(tag=self.next_tag(), slot=self.integer(0, (10 << cfg.numerology) - 1))
         disabled = [p for p in range(4) if p == 3 or not cfg.coresets[p].enable]
         enabled = [p for p in range(3) if cfg.coresets[p].enable]
@@ -300,6 +367,10 @@ class Draw:
             cmd.slot = self.integer(10 << cfg.numerology, 127)
         elif kind == 2:
             cmd.search_space_mask = 0
+        elif kind == 3:
+            # An empty cell mask, or one that names a cell entry that is not configured
+            unconfigured = [c for c in range(1, 4) if not cfg.cells[c].configured]
+            cmd.cell_mask = 1 << self.choice(unconfigured) if unconfigured and self.chance(0.7) else 0
         else:
             cs = cfg.coresets[cmd.coreset]
             cmd.llr_base = self.integer(1024 - cs.duration * cs.row_stride + 1, 1023)
@@ -397,9 +468,11 @@ class Draw:
             kinds[cand.kind] = kinds.get(cand.kind, 0) + 1
         wake = (f", window {cmd.window_tag:#04x}{' last' if cmd.window_last else ''}"
                 if cmd.wake_occasion else "")
+        if cmd.cell_mask != 1:
+            self.events["cross_carrier_commands"] += 1
         sc.say(f"occasion {cmd.tag:#04x}: CORESET {cmd.coreset}, slot {cmd.slot}, mask "
-               f"{cmd.search_space_mask:#05x}, base {cmd.llr_base}, {occasion.raw_count} raw "
-               f"{kinds}, {len(sends)} sent, sigma {sigma}{wake}")
+               f"{cmd.search_space_mask:#05x}, cells {cmd.cell_mask:#03x}, base {cmd.llr_base}, "
+               f"{occasion.raw_count} raw {kinds}, {len(sends)} sent, sigma {sigma}{wake}")
         sc.push(cmd, sc.image(self.cfg, cmd, sends, sigma) if image else None)
         self.entries += 1
         self.cycles += self.cost(occasion) + 400
@@ -625,7 +698,7 @@ def tally(sc):
 
 
 def build(seed=1):
-    sc = Scenario(f"randomized seed {seed}", seed=seed)
+    sc = Scenario(f"randomized seed {seed}", seed=seed, cores=False)
     draw = Draw(sc, seed)
     sc.say(f"random draws from seed {seed}")
     draw.run()

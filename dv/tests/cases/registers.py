@@ -6,7 +6,8 @@ from plw_vectors import (AXI_ERROR, CTRL_COMMIT, C_RNTI, CFG_ERROR, CLK_CTRL, CM
                          INT_RING_FULL, INT_STATUS, LLR_RELEASE, QUEUE_STATUS, RING_BASE,
                          RING_RD_PTR, RING_SIZE, RING_WR_PTR, STATUS, STATUS_CMD_ERROR,
                          WAKE_CTRL, Config, CoresetCfg, FieldCfg, RntiCfg, Scenario,
-                         SearchSpaceCfg, class_cfg, cs_cfg, rnti_reg, ss_cfg, summary_words)
+                         SearchSpaceCfg, cell_reg, class_cfg, class_cif, cs_cfg, rnti_reg, ss_cfg,
+                         ss_cell_cfg, ss_cell_counts, ss_classes, summary_words)
 from plw_model.block import check_config
 
 BLOCK_ID = 0x504C5701
@@ -14,26 +15,31 @@ CMD_ERR_CORESET_DISABLED = 1
 CFG_ERR_PENDING_MASK = 0x1F
 
 # Implemented bits of every register software can write
-WRITABLE = {INT_ENABLE: 0x7F, CMD0: 0xFF337FFF, CMD1: 0x03FF03FF, RING_BASE: 0xFFFFFFC0,
-            RING_SIZE: 0xF, RING_RD_PTR: 0xFFFF, CLK_CTRL: 0xFF01, GLOBAL: 0x03FF00F3,
+WRITABLE = {INT_ENABLE: 0x7F, CMD0: 0xFF337FFF, CMD1: 0xF3FF03FF, RING_BASE: 0xFFFFFFC0,
+            RING_SIZE: 0xF, RING_RD_PTR: 0xFFFF, CLK_CTRL: 0xFF01, GLOBAL: 0x33FF00F3,
             C_RNTI: 0xFFFF, WAKE_CTRL: 0x1F1}
+for c in range(1, 4):
+    WRITABLE[cell_reg(c)] = 0x80000007
 for p in range(3):
     WRITABLE.update({cs_cfg(p): 0x8077133F, cs_cfg(p) + 4: 0x1FF, cs_cfg(p) + 8: 0x8000FFFF})
 for s in range(10):
-    WRITABLE.update({ss_cfg(s): 0x80FF0F33, ss_cfg(s) + 4: 0xFFFFF})
-for c in range(4):
+    WRITABLE.update({ss_cfg(s): 0x80FF0033, ss_cfg(s) + 4: 0xFFFFF, ss_classes(s): 0xFFFF})
+    for c in range(1, 4):
+        WRITABLE.update({ss_cell_cfg(s, c): 0x8000FFFF, ss_cell_counts(s, c): 0xFFFFF})
+for c in range(16):
     WRITABLE[class_cfg(c)] = 0x07FFFFFF
     for f in range(4):
         WRITABLE[class_cfg(c) + 4 + 4 * f] = 0x3FFF
+    WRITABLE[class_cif(c)] = 0x800000FF
 for r in range(8):
     WRITABLE[rnti_reg(r)] = 0x3FFFF
 
 READ_ONLY = [ID, STATUS, CFG_ERROR, LLR_RELEASE, QUEUE_STATUS, RING_WR_PTR, AXI_ERROR,
              CNT_OCCASIONS, CNT_TRIALS, CNT_HITS, CNT_DECISIONS]
 WRITE_ONLY = [CTRL, CMD_PUSH]
-UNMAPPED = [0x002, 0x028, 0x030, 0x03C, 0x058, 0x05C, 0x070, 0x0FC, 0x10C, 0x13C, 0x14C,
-            0x170, 0x208, 0x20C, 0x2A0, 0x314, 0x318, 0x31C, 0x37C, 0x3A0, 0x400, 0x800,
-            0xFFC]
+UNMAPPED = [0x002, 0x028, 0x030, 0x03C, 0x058, 0x05C, 0x070, 0x0FC, 0x10C, 0x110, 0x120,
+            0x13C, 0x14C, 0x170, 0x20C, 0x2A0, 0x300, 0x314, 0x37C, 0x3A0, 0x418, 0x41C,
+            0x5FC, 0x600, 0x724, 0x740, 0x800, 0xFFC]
 
 
 def base_config():
@@ -120,7 +126,8 @@ def passing_variants():
 
 
 def build():
-    sc = Scenario("registers", seed=11)
+    # Write GLOBAL as the case gives it, at any core count
+    sc = Scenario("registers", seed=11, cores=False)
 
     # First access lands in the first cycle after reset
     sc.read(ID, BLOCK_ID, err=0)
@@ -145,9 +152,9 @@ def build():
     sc.write(GLOBAL, 0xAAAAAAAA, strb=0x4, err=0)
     sc.read(GLOBAL, 0x00AA00F3, err=0)
     sc.write(GLOBAL, 0x55555555, strb=0x8, err=0)
-    sc.read(GLOBAL, 0x01AA00F3, err=0)
+    sc.read(GLOBAL, 0x11AA00F3, err=0)
     sc.write(GLOBAL, 0x00000000, strb=0x6, err=0)
-    sc.read(GLOBAL, 0x010000F3, err=0)
+    sc.read(GLOBAL, 0x110000F3, err=0)
     sc.write(GLOBAL, 0, err=0)
     sc.write(RING_BASE, 0xFFFFFFFF, strb=0x2, err=0)
     sc.read(RING_BASE, 0x0000FF00, err=0)
@@ -233,7 +240,8 @@ def build():
     sc.read(QUEUE_STATUS, 0, err=0)
     sc.read(CFG_ERROR, 0, err=0)
     sc.read(GLOBAL, 0, err=0)
-    summary = summary_words(0, status=STATUS_CMD_ERROR, error=CMD_ERR_CORESET_DISABLED)
+    summary = summary_words(0, status=STATUS_CMD_ERROR, error=CMD_ERR_CORESET_DISABLED,
+                            cell_mask=0)
     sc.check_outputs([summary], [0])
 
     sc.say("INT_STATUS write-one-to-clear and irq_o")

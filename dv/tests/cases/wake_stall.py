@@ -20,6 +20,7 @@ def fill_queue(sc, w, first_window):
     sc.power(1)
     for window in range(first_window, first_window + 4):
         hit = (window - first_window) % 2 == 0
+        sc.wait_room()
         w.occasion(window, True, [(PS_RNTI, PLACEMENT)] if hit else [])
 
 
@@ -70,9 +71,11 @@ def hold_closing_default(sc, w, cfg, window):
     command with a normal DCI and a 2_6 DCI on disjoint CCEs, which waits with the default.
     Returns what the block must have done meanwhile."""
     sc.say(f"window {window} opened by a command with no 2_6 candidate and left undecided")
+    sc.wait_room()
     w.occasion(window, False, [(C_RNTI, NORMAL_DCI)], mask=0b010)
     before = state(sc)
     sc.say(f"window {window + 1} closes window {window} and waits with the default")
+    sc.wait_room()
     closing = w.occasion(window + 1, True, [(PS_RNTI, PLACEMENT), (C_RNTI, MERGED)],
                          mask=0b101)
     return normal_part(sc, closing, cfg, before)
@@ -83,6 +86,7 @@ def hold_first_try(sc, w, cfg, window):
     have done meanwhile."""
     before = state(sc)
     sc.say(f"window {window} waits with its first try")
+    sc.wait_room()
     trying = w.occasion(window, True, [(PS_RNTI, PLACEMENT), (C_RNTI, MERGED)], mask=0b101)
     return normal_part(sc, trying, cfg, before)
 
