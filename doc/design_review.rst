@@ -205,3 +205,103 @@ the known-issues list of the README.
        decodes, its summaries narrowed by ``CNT_TRIALS``); all four pass.
        The place where ``WINDOW`` is given shows at no port, so it is checked through the
        records that follow it, and the sweep is required to show both sides
+
+Second decoder core and cross-carrier scheduling
+------------------------------------------------
+
+The change that added the scheduled-cell table, the cell mask of the command
+and the second decoder core was reviewed in the same way, by a reader who had
+not written it. Each case in the table below broke the plan as it then stood.
+Every top-level case named here runs at ``GLOBAL.CORES`` = 2 as
+``make test-top-NAME`` and at ``GLOBAL.CORES`` = 1 as
+``make test-top-core1-NAME``, against the same expected outputs. The
+exception is ``cores_commit``, which sets the core count itself and changes
+it at each of its commits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - X1
+     - At 30 kHz a scheduling cell and three scheduled cells, each within the
+       limits of TS 38.213 Tables 10.1-2 and 10.1-3 for one cell, needed 68
+       decodes in one occasion with no duplicate, so the whole command was
+       refused, the scheduling cell's own DCIs included
+     - high
+     - the command carries a mask of scheduled cells, one cell always fits
+       the 96 raw and 64 decode limits, and an occasion that needs more is
+       pushed as several commands with disjoint cell masks over one LLR base,
+       whose region stays in use until the last of them is released
+     - ``make test-top-cell_split`` (the four cells in one command get
+       ``CANDIDATE_LIMIT``, the same occasion as two commands over one region
+       finds all nine DCIs, and the next occasion reuses the region only
+       after the second release) and ``make test-top-command_checks_cells``
+       (limits counted over the masked cells, two scheduled cells at exactly
+       64 decodes); both pass at both core counts
+   * - X2
+     - The size-class table could not hold 1_0 in the common set, 2_6, and
+       0_1 and 1_1 of each of four cells (ten sizes), so one cell's format was
+       never searched
+     - high
+     - 16 size classes, four per serving cell as TS 38.212 section 7.3.1.0
+       allows
+     - ``make test-top-size_classes_many`` (eleven classes in use in one
+       wake-up occasion, class 15 among them, each with its own field and a
+       DCI found, twice) and ``make test-top-config_checks_cells`` (the
+       checks of the classes that only a cross-carrier entry names); both
+       pass at both core counts
+   * - X3
+     - Two scheduled cells with equal 1_1 sizes in two classes on one AL16
+       CCE set were not merged, so one PDCCH was decoded twice and gave two
+       DCI records and a hit count of 2
+     - medium
+     - duplicates are keyed on payload size, not size class; the earlier
+       candidate keeps its class and takes the set, cell and RNTI bits of the
+       later one; two classes merge only if neither is a wake-up candidate
+     - ``make test-top-cell_duplicates`` (every candidate of cell 1 merged
+       into one of cell 0, one AL16 decode and one record with both cell
+       bits, found with an RNTI that only the class of cell 1 carries; 2_0
+       and 2_6 of one size kept apart in a wake-up occasion and merged
+       outside one) and ``make test-top-cell_cif`` (the carrier indicator of
+       a merged candidate checked against both cells); both pass at both core
+       counts
+   * - X4
+     - Clearing a deactivated cell's entry to stop its decodes lowered
+       M_max, which moved the AL8 candidates of the other cells away from
+       where the network hashes them, so their DCIs were missed
+     - medium
+     - a configured flag per entry sets M_max, and the cell mask of the
+       command says which cells are monitored, with no commit
+     - ``make test-top-cell_left_out`` (cell 2 left out of the mask, the
+       candidates of cells 0 and 1 where they are with every cell masked, and
+       their DCIs found at places that a cleared entry would move),
+       ``make test-top-cell_mmax`` (M_max of a scheduled cell moves the
+       scheduling cell's own candidates) and ``make test-top-cell_wrap``
+       (n_CI of 7 added to the largest Y carries candidates across the
+       CORESET end); all pass at both core counts
+   * - X5
+     - The claim of identical outputs with one core and with two failed for
+       events timed in cycles: an abort 400 cycles after the first outcome
+       found the second trial still decoding with one core but already
+       reported with two
+     - medium
+     - the claim holds only where no abort, flush or power-controller stall
+       is placed by cycle count; the specification states their results by
+       outcomes that have reached the disposition table and commands that
+       have left the queue, and the tests place such events by those points
+       or accept exactly the results allowed where they landed
+     - ``make test-top-cores_abort`` (ten aborts placed by ``CNT_TRIALS`` or
+       by the first LLR read of the command ahead, while a worst trial, of
+       the aborted command or of the command ahead, holds the count, which a
+       read right after each abort confirms; a probe of the hand-overs and
+       outcomes of each core in the two-core run showed the short trials of the aborted command waiting
+       in a context, decoding in the other core and waiting in the merge at
+       those points), ``make test-top-cores_reset``,
+       ``make test-top-cores_backup``, ``make test-top-cores_order``,
+       ``make test-top-cores_commit`` and ``make test-top-cores_wake``; all
+       pass at both core counts

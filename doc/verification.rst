@@ -24,14 +24,27 @@ reused for all cases. For the cases that need a build with fewer list paths
 ``build/top_list2/obj`` sets the testbench parameter ``LIST_MAX`` to 2, which
 the testbench passes to ``plw_top``. A third build into
 ``build/top_params/obj`` sets ``LLR_READ_LATENCY`` to 3,
-``AXI_MAX_OUTSTANDING`` to 2, ``AXI_ID`` to 5 and ``OCC_QUEUE_DEPTH`` to 4,
-which the testbench passes to ``plw_top`` and which its LLR buffer, AXI slave
-and queue fills follow. The cases of ``TOP_PARAM_CASES`` run on it as
-``make test-top-params-<case>``, from vectors that the model writes for a
-queue of four entries into ``build/top_params/vectors``, with their logs in
+``AXI_MAX_OUTSTANDING`` to 2, ``AXI_ID`` to 5, ``OCC_QUEUE_DEPTH`` to 4 and
+``DEC_CORES`` to 1, which the testbench passes to ``plw_top`` and which its
+LLR buffer, AXI slave, queue fills and clock gate checkers follow. The cases
+of ``TOP_PARAM_CASES`` run on it as ``make test-top-params-<case>``, from
+vectors that the model writes for a queue of four entries and one decoder
+core into ``build/top_params/vectors``, with their logs in
 ``build/top_params``. All models drive the block on the falling clock edge
 and sample its outputs just before the next rising edge. This handles
 combinational ready signals and avoids races with the design.
+
+Every case runs twice on the default build, which has two decoder cores. The
+vectors of ``make test-top-<case>`` write ``GLOBAL.CORES`` = 2 with every
+configuration, and those of ``make test-top-core1-<case>`` write 1, in
+``build/top/core1/<case>``. The model has no cores, so the two sets of vectors
+differ only in that field and expect the same records, decisions and
+releases. The vector writer takes the count from ``--cores``. A case builds
+its configurations with ``cores`` = 1, and the writer replaces that value in
+every ``GLOBAL`` write whose top byte is strobed. A case that sets the field
+itself, such as ``throughput_mix``, passes ``cores=False`` to its scenario, is
+listed in ``TOP_OWN_CORES_CASES`` and runs once. The case ``list_max`` runs
+at one core on the build with two list paths.
 
 .. list-table::
    :header-rows: 1
@@ -94,12 +107,14 @@ two rising edges after ``rst_ni`` rises), with ``PREADY``, ``PSLVERR``,
 and ``irq_o`` all low. Over the same cycles, the testbench probes by name the
 handshakes between the units inside ``plw_top`` and requires all of them to be
 low. These are the valid and ready of the queue, candidate, occasion, fetch
-trial, descrambler trial and beat, rate recovery trial and beat, outcome, item
-and record handshakes, both context valids and releases, the context and CRC
-interleaver read enables, the sorter input and output valids, the CRC start,
-event valid, event ready and result valid, the abort request and the decoder
-abort, and the LLR release, trial done, trial hit, wake decision, ring full,
-occasion done, ring reset and error clear strobes. Each test prints how many
+trial, descrambler trial and beat, rate recovery trial and beat, merged
+outcome, item and record handshakes, the four context valids and releases,
+the abort request and the decoder abort, and the LLR release, trial done,
+trial hit, wake decision, ring full, occasion done, ring reset and error clear
+strobes. For each core they are the context valid and release, the outcome
+valid and ready, the context and CRC interleaver read enables, the sorter
+input and output valids and the CRC start, event valid, event ready and
+result valid. Each test prints how many
 reset cycles it checked.
 
 The assertions also check that control outputs are always known, that AW, W
@@ -206,8 +221,14 @@ watchdog expiry or assertion.
      - R3, R5, R6, R7, R9, R10
    * - ``abort``
      - abort of a command whose list is built, abort in the middle of a
-       decode, abort of an absent tag
-     -
+       decode, abort of an absent tag. Then four commands of 22 noise decodes,
+       each aborted 0, 1,500, 3,000 and 4,500 cycles after its first LLR read
+       between two reads of ``CNT_TRIALS``, 2 cycles before and 4 cycles after
+       the abort, counted from a read before the push. The summary must show
+       a number of returned decodes that lies between the two counts, or the
+       abort missed when the second count shows every decode returned. The
+       commands reach different points at one core and at two
+     - X5
    * - ``abort_shared``
      - three command errors fill a one-slot ring that nobody reads and the
        stages behind it. Then a command error and a command of 22 decodes
@@ -314,7 +335,8 @@ watchdog expiry or assertion.
        its decode, and the abort of the second follows 5 to 1,780 cycles
        later. ``CNT_TRIALS`` is read 2 cycles before and 4 cycles after that
        abort. A summary whose normal decodes show k outcomes is accepted only
-       where one of the two reads shows k. A summary with ``ABORTED`` 2_6
+       where k lies between the two reads, which with two cores can differ
+       by two. A summary with ``ABORTED`` 2_6
        candidates needs a normal outcome still to come, and a missed abort
        needs both outcomes returned or none, because the summary is made
        after the last outcome and the list may not be built before the first.
@@ -359,9 +381,30 @@ watchdog expiry or assertion.
      -
    * - ``throughput``
      - 32 decodes with A = 140 at aggregation level 16 and list size 8, every
-       one a hit, from the push of the command to the 32nd record accepted by
-       AXI, against the 46,080-cycle target
+       one a hit, in four commands over one LLR region, because the
+       candidates of a command can occupy only the eight AL16 positions of a
+       135-CCE CORESET without merging. From the push of the first command to
+       the last record accepted by AXI against the 46,080-cycle target, and
+       the longest decode in a core against 1,250 cycles
      - R11, R12
+   * - ``throughput_cores``
+     - at ``GLOBAL.CORES`` = 2, 64 such decodes in eight commands against the
+       46,080-cycle target and the longest decode against 1,250 cycles. Then
+       64 decodes of noise at the same code and list size 1, which stop
+       early, so that the cores take contexts faster than the front fills
+       them, in eight commands each pushed into an idle block. At least 16
+       intervals between two filled contexts with a context free throughout
+       must be measured, and none may exceed 534 cycles. The front does not
+       depend on the list size
+     -
+   * - ``throughput_mix``
+     - 16 commands of a UE-specific set whose four cell entries give an AL2
+       candidate of 12 bits, an AL16 candidate of 140 bits, an AL2 and an
+       AL16 candidate in turn, each with a DCI, at list size 8: 64 decodes,
+       short and worst in turn, run at ``GLOBAL.CORES`` = 1 and then at 2 on
+       the same build. The cycles at two cores must be at most 55 % of those
+       at one core
+     -
    * - ``wake_steady``
      - mean decodes per wake-up occasion over 24 windows with the 2_6 DCI
        always at the same placement, against the target of 1.3, and
@@ -619,11 +662,14 @@ watchdog expiry or assertion.
 
 The cases ``e2e_list1``, ``traffic``, ``cover_dispositions``,
 ``reset_access``, ``wake_modes``, ``commit_order``, ``cover_queue``,
-``flush``, ``wake_stall_overflow``, ``wake_queue_full`` and
-``interrupt_events`` also run on the parameter build, with an LLR read latency of 3 cycles, at most two bursts
-outstanding, AXI ID 5 and an occasion queue of four entries. The testbench
-then checks that every burst carries ID 5 and that no more than two are
-outstanding, and it answers with ID 5. Four of the cases take their queue
+``flush``, ``wake_stall_overflow``, ``wake_queue_full``,
+``interrupt_events``, ``throughput`` and ``abort`` also run on the parameter
+build, with an LLR read latency of 3 cycles, at most two bursts outstanding,
+AXI ID 5, an occasion queue of four entries and one decoder core. The
+testbench then checks that every burst carries ID 5 and that no more than two
+are outstanding, and it answers with ID 5. ``throughput`` shows the release
+1.0 target on a block with one core, and ``abort`` places its aborts by the
+count of returned decodes there too. Four of the cases take their queue
 levels from the depth, and ``interrupt_events`` fills the queue to the depth
 before its refused commit. ``commit_order`` fills the queue to three entries,
 pushes a fourth and then has a push and a commit refused with ``PSLVERR`` and
@@ -737,11 +783,12 @@ its reason as a known gap in ``dv/cover/known_gaps.txt``.
    * - ``plw_cg_node``
      - Rate-0, Rate-1, repetition and SPC nodes crossed with the four list
        sizes
-     - every node the decoder dispatches
+     - every node that the decoder of either core dispatches
      - every case that decodes, with ``list_sizes`` and
        ``cover_dispositions`` at every list size
    * - ``plw_cg_level``
-     - aggregation levels 1 to 16 crossed with size classes 0 to 3
+     - aggregation levels 1 to 16 crossed with size classes 0, 1, 2, 3 and
+       4 to 15
      - every trial issued to the fetch
      - ``e2e_list1``, ``cover_dispositions``, ``cover_payloads``
    * - ``plw_cg_mapping``
@@ -780,6 +827,28 @@ its reason as a known gap in ``dv/cover/known_gaps.txt``.
      - each event
      - ``commit_order`` (queue), ``traffic`` (ring, AXI, reset),
        ``wake_modes`` (decision queue), ``list_sizes`` (commit)
+   * - ``plw_cg_core_order``
+     - an outcome of a trial whose epoch uses one core, an outcome at two
+       cores with no older trial left in the other core, an outcome of core
+       1 while an older trial still decodes in core 0, and the same for core
+       0 against core 1
+     - each outcome as it appears at a core. Trials are handed to the cores
+       in issue order, so an older trial is one handed over earlier
+     - ``throughput_mix``, every case at one core
+   * - ``plw_cg_merge``
+     - a decode that stands for one or several search space sets, and for
+       one, two, three or four scheduled cells
+     - every trial issued to the fetch
+     - ``e2e_list1`` (sets), the random test (cells)
+   * - ``plw_cg_cfg_error``
+     - ``CFG_ERROR`` codes 16 to 22 of the cell table, the cross-carrier
+       entries, the carrier indicator and the core count
+     - every read of ``CFG_ERROR``
+     - the directed case of the configuration checks
+   * - ``plw_cg_cmd_error``
+     - the eight command check codes, ``CELL_MASK`` (8) among them
+     - every summary with status ``CMD_ERROR``
+     - ``command_checks``, ``limits``, the random test (code 8)
 
 A wake-up decision is never lost to an overrun in this design. The
 *Plaster-WUS interface specification* queues up to four decisions and holds a
@@ -920,6 +989,9 @@ configurations pass the commit checks. The draws are:
      - Drawn from
    * - numerology and slot
      - 15, 30, 60 and 120 kHz, every slot of the frame
+   * - decoder cores
+     - ``GLOBAL.CORES`` 1 in one configuration of three and 2 otherwise,
+       changed by some of the small changes between commits
    * - CORESETs
      - one to three, 1 to 45 groups (45 more often), duration 1 to 3,
        non-interleaved or interleaved with every bundle and interleaver size
@@ -927,22 +999,34 @@ configurations pass the commit checks. The draws are:
        without their own scrambling ID
    * - search space sets
      - as many as there are CORESETs up to ten, common or UE-specific, up to
-       8 candidates per aggregation level, random size classes and RNTI masks.
-       About half of the configurations have a PS-RNTI entry and at least one
-       wake-up set, with a budget of 0, 1, 2, 3 or 8
+       8 candidates per aggregation level, mostly one to four size classes
+       and random RNTI masks. About half of the configurations have a
+       PS-RNTI entry and at least one wake-up set, with a budget of 0, 1, 2,
+       3 or 8
+   * - scheduled cells
+     - in half of the configurations one to three configured entries of the
+       cell table with distinct n_CI from 1 to 7. Each UE-specific set has a
+       cross-carrier entry for each configured cell with a chance of 0.6,
+       with counts and size classes of its own. Small changes between commits
+       move an n_CI or the counts of an entry
    * - size classes
-     - payload sizes 12 to 140, the sizes near both ends more often, four
-       random fields and a wake-up position
+     - 4, 6, 8, 12 or 16 classes with payload sizes 12 to 140, the sizes near
+       both ends more often, four random fields and a wake-up position, and
+       in about four classes of ten a carrier indicator at a random position
    * - RNTIs and list size
      - one to eight entries, at scattered indices in about a third of the
        configurations, sometimes one more disabled entry, with or without
        ``PS_RNTI``, that some set and class masks name. List size 1, 2, 4 or 8
    * - commands
-     - a random CORESET, set mask, slot and buffer base. Sets are dropped
-       while an occasion has more than 24 decodes, except in one draw of ten.
-       About one command in sixteen is drawn to fail a command check, and in a
-       wake-up configuration some of those are wake-up occasions of a window.
-       Wake-up occasions are also drawn while ``WAKE_CTRL.ENABLE`` is clear
+     - a random CORESET, set mask, slot and buffer base, and a cell mask of
+       the scheduling cell and some of the configured cells, now and then the
+       scheduled cells alone. Cells and sets are dropped while an occasion has
+       more than 24 decodes, except in one draw of ten, and a command past the
+       96 raw or 64 decode limits is kept in about one draw of seven and gets
+       ``CMD_ERROR``. About one command in sixteen is drawn to fail a command
+       check, ``CELL_MASK`` among them, and in a wake-up configuration some of
+       those are wake-up occasions of a window. Wake-up occasions are also
+       drawn while ``WAKE_CTRL.ENABLE`` is clear
    * - ring
      - 4 to 128 slots at the start, then at some checkpoints 1 to 128, 2,048
        or 32,768 slots, at a base anywhere in the 32-bit address space
@@ -1001,8 +1085,15 @@ The random test does not draw these parts of the interface specification:
   which a seed does not reach (the directed cases ``epoch_wrap`` and
   ``ring_wrap`` wrap the epoch, the release count and the ring pointers, and
   ``test-report_wr`` wraps the ring pointers at the writer);
+* an occasion split over several commands with disjoint cell masks over one
+  LLR region, because each command gets an image of its own (the directed
+  cases of cross-carrier scheduling make it);
+* an abort placed by a count of returned decodes, which ``abort`` and
+  ``ctrl_bits`` make. The random aborts accept any count, as ``abort_any``
+  does;
 * parameters other than their defaults, which the parameter build sets for
-  eleven directed cases, and ``test_enable_i`` high.
+  thirteen directed cases, among them ``DEC_CORES`` = 1, and
+  ``test_enable_i`` high.
 
 ``make test-top-random`` runs the CI list, seeds 1 to 12, 9030, 20041,
 20047 and 30001, JOBS at a time unless make already runs jobs in parallel.
@@ -1049,9 +1140,10 @@ Vector format
 -------------
 
 The writer ``dv/top/write_vectors.py`` runs a case from ``dv/tests/cases``
-and writes its directory under ``build/top/<case>``, or under
-``build/top_params/vectors/<case>`` with ``--queue-depth 4`` for the
-parameter build. All files are plain text with one item per line. APB
+and writes its directory under ``build/top/<case>``, under
+``build/top/core1/<case>`` with ``--cores 1`` for the run at one core, or
+under ``build/top_params/vectors/<case>`` with ``--queue-depth 4`` and
+``--dec-cores 1`` for the parameter build. All files are plain text with one item per line. APB
 addresses, register data, masks, command words, record words, tags and LLR
 beat data are hexadecimal, and all other numbers (counts, cycles,
 percentages, indices and beat addresses) are decimal.
@@ -1080,9 +1172,14 @@ percentages, indices and beat addresses) are decimal.
        reference, then place the next APB transfer so that it completes N
        cycles after it. The step fails while the poller runs, and the
        transfer fails when it cannot complete in that cycle
-   * - ``load I``
-     - the demodulator writes image I once its region is free. The next
-       accepted push is taken as the command that owns it
+   * - ``count K A M L H B``
+     - read A, take the data under mask M less observation B (none when B is
+       −1) as a count, which must lie from L to H, and keep the count as
+       observation K for ``recin`` and ``altin`` lines
+   * - ``load I N``
+     - the demodulator writes image I once its region is free. The next N
+       accepted pushes are taken as the commands that use it, and the region
+       stays in use until the release of the last of them
    * - ``fill G L N T C0 C1``
      - with the ring reader stopped, push the command (C0, C1) until
        ``QUEUE_STATUS.LEVEL`` reaches L (the queue depth, with a refused
@@ -1119,7 +1216,21 @@ percentages, indices and beat addresses) are decimal.
      - ``irq_o`` must equal E
    * - ``tstart``, ``tstop N T``
      - start the throughput clock, then wait for N OKAY write responses and
-       check the cycles against T
+       check the cycles against T, or only print them when T is 0
+   * - ``tkeep F``, ``tratio F G P``
+     - keep the cycles of the last ``tstop`` as figure F, then check that
+       figure G is at most P percent of figure F
+   * - ``deccycles T``
+     - no decode since the last such step took more than T cycles in its
+       core from the hand-over of its context to its outcome, and at least
+       one decode ended. With T = 0 the step only restarts the count. The step
+       fails on a netlist
+   * - ``frontcycles T N``, ``frontgap``
+     - since the last ``frontcycles`` step, at least N intervals between two
+       filled contexts had a context that was not full in every cycle, and
+       none of them took more than T cycles. With T and N both 0 the step
+       only restarts the count. ``frontgap`` starts a new stretch, so that an
+       idle gap before the next fill is not counted. Both fail on a netlist
    * - ``statreset``, ``wakemean T``
      - clear the wake-up statistics, then check the mean decodes per wake-up
        occasion against T / 1,000
@@ -1148,6 +1259,11 @@ percentages, indices and beat addresses) are decimal.
    * - ``queuedepth N``
      - the model wrote the vectors for a build with ``OCC_QUEUE_DEPTH`` = N,
        which must be that of the testbench. Each program states it once
+   * - ``cores D C``
+     - the model wrote the vectors for a build with ``DEC_CORES`` = D, which
+       must be that of the testbench, and every configuration writes
+       ``GLOBAL.CORES`` = C (0 when the case sets it itself). With C = 1, no
+       core but core 0 may be handed a context. Each program states it once
    * - ``watchdog N``, ``say text``, ``end``
      - watchdog limit, a progress message, the end of the program
 
@@ -1182,6 +1298,10 @@ part of it may be seen. The entries are:
    * - ``altif K V W0 .. W7``
      - as ``alt``, but accepted only when observation K was V (the summary
        of a queue head that may have left the queue before a flush)
+   * - ``recin K J V W0 .. W7``, ``altin K J V W0 .. W7``
+     - as ``recif`` and ``altif``, but accepted only when V lies from
+       observation K to observation J (the summary of an abort placed
+       between two counts of returned decodes)
    * - ``side L0 L1 ..``
      - names for the previous record (L0) and each of its alternatives in
        order, under which the scoreboard counts the records that match them
@@ -1407,26 +1527,49 @@ Rate recovery unit test
 
 ``make test-rate_recover`` runs ``plw_rate_recover`` alone on trials whose
 expected contexts come from the model, and from py3gpp for the repetition
-trials. It first checks the constant tables against their generator. The
-test prints the cycles from the first beat of a trial to its context valid
-for one trial of each aggregation level sent alone, and the worst under
-backpressure, but it does not compare them with a limit.
+trials. It first checks the constant tables against their generator. Two
+cores of the testbench take the four contexts in fill order, each the oldest
+context that the other has not taken, so the testbench also checks that
+trial t lands in context t mod 4. Each core reads the channel rows and the
+interleaver pattern of its context through its own read port in a random
+order, with idle cycles in which it selects another context, and it checks
+each word at the clock edge after the one that returns it, while its next
+read is already driven. The cores hold their contexts for random times, up
+to 400 cycles, and release them out of order. The test fails unless every
+context matches the model, all four contexts are full in some cycles, both
+cores read in the same cycle and some context is released ahead of an older
+one.
 
-.. list-table:: Rate recovery measurements (``make test-rate_recover``, trial sent alone)
+The test prints the cycles from the first beat of a trial to its context
+valid for one trial of each aggregation level sent alone, and the worst under
+backpressure. It then sends 12 worst trials (A = 140, AL16, E = 1,728,
+N = 512) back to back, with a beat offered in every cycle and the cores
+releasing each context as soon as they have read it. After the first four,
+every interval between two context valids must be at most 534 cycles, half
+of the 1,068 cycles of the worst decode, so that the front keeps two cores
+busy. Rate recovery gives a context every 109 cycles, one cycle more than
+the 108 beats of the trial, so the accumulation of one beat per cycle limits
+it and not the frozen set, the interleaver or the copy into the context. The
+LLR fetch, which feeds it, takes 176 cycles from the trial handshake to the
+last beat of the worst AL16 candidate (``make test-llr_fetch``).
+
+.. list-table:: Rate recovery measurements (``make test-rate_recover``)
    :header-rows: 1
 
    * - Trial
      - First beat to context valid
-   * - AL1, K = 108, N = 128
+   * - AL1, K = 108, N = 128, sent alone
      - 68 cycles
-   * - AL2, K = 164, N = 256
+   * - AL2, K = 164, N = 256, sent alone
      - 65 cycles
-   * - AL4, K = 164, N = 512
+   * - AL4, K = 164, N = 512, sent alone
      - 63 cycles
-   * - AL8, K = 164, N = 512
+   * - AL8, K = 164, N = 512, sent alone
      - 90 cycles
-   * - AL16, K = 164, N = 512
+   * - AL16, K = 164, N = 512, sent alone
      - 144 cycles
+   * - AL16, K = 164, N = 512, back to back
+     - one context every 109 cycles (limit 534)
 
 Polar construction reference
 ----------------------------

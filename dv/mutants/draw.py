@@ -95,7 +95,8 @@ def main():
     if os.path.exists(args.table):
         with open(args.table) as handle:
             existing = list(csv.reader(handle, delimiter="\t"))[1:]
-    taken = {(row[3], row[4]) for row in existing}
+    # Leave out the lines that rows already hold, by file and line
+    taken = {(row[4], row[5]) for row in existing}
     next_id = max((int(row[0][1:]) for row in existing), default=0) + 1
     wanted = {"control": args.control if args.control is not None else args.count // 2,
               "data": args.data if args.data is not None else args.count // 2}

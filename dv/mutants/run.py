@@ -34,6 +34,17 @@ BINARIES = {
     "test-crc_check": ["build/crc_check/obj/Vtb_crc_check"],
     "test-llr_fetch": ["build/llr_fetch/obj/Vtb_llr_fetch"],
 }
+# Testbench binaries that a test builds in its copy, by test. A failing test whose binaries are
+# missing afterwards did not build, and a failing test with no entry here is not judged.
+BUILT = {
+    "test-top-": ["build/top/obj/Vplw_tb_top"],
+    "test-list_dec": ["build/list_dec/obj_q4/Vtb_list_dec", "build/list_dec/obj_q2/Vtb_list_dec"],
+    "test-cand_gen": ["build/cand_gen/list/Vtb_cand_gen", "build/cand_gen/arith/Vtb_cand_gen_arith"],
+    "test-crc_check": ["build/crc_check/obj/Vtb_crc_check"],
+    "test-llr_fetch": ["build/llr_fetch/obj/Vtb_llr_fetch"],
+    "test-rate_recover": ["build/rate_recover/obj/tb_rate_recover"],
+    "test-report_wr": ["build/report_wr/obj/Vtb_report_wr"],
+}
 VECTORS = {
     "test-list_dec": ["build/list_dec/vectors.txt"],
     "test-llr_fetch": ["build/llr_fetch/vectors_full.txt", "build/llr_fetch/vectors_sample.txt"],
@@ -174,6 +185,13 @@ def run_one(row, args):
         return row["id"], "timeout", ""
     output = test.stdout + test.stderr
     if test.returncode != 0:
+        # Count a failure as a kill only when the testbench of the copy was built
+        binaries = lookup(BUILT, row["test"])
+        if not binaries:
+            return row["id"], "failed, testbench build not checked", output[-300:]
+        missing = [path for path in binaries if not os.path.exists(os.path.join(root, path))]
+        if missing:
+            return row["id"], "does not build", output[-300:]
         return row["id"], "killed", output[-300:]
     return row["id"], "survived", output[-300:]
 
@@ -187,6 +205,7 @@ def main():
     parser.add_argument("--repo", default=".")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--only", help="comma-separated row ids to run, whatever their unit")
     args = parser.parse_args()
     args.repo = os.path.abspath(args.repo)
 
@@ -203,10 +222,21 @@ def main():
         with open(args.known) as handle:
             known = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
     selected = [row for row in rows if row["unit"] in enabled]
+    if args.only:
+        wanted = set(args.only.split(","))
+        unknown = wanted - {row["id"] for row in rows}
+        if unknown:
+            print(f"mutants: no row {' '.join(sorted(unknown))} in the table")
+            print("0 passed, 1 failed")
+            return 1
+        selected = [row for row in rows if row["id"] in wanted]
     # Start the proofs and the rows whose check rebuilds the top-level or decoder testbench first
     selected.sort(key=lambda row: not (row["test"].startswith(("test-top-", "test-list_dec"))
                                        or row["test"].partition(":")[0] in PROOFS))
-    print(f"mutants: {len(rows)} in the table, {len(selected)} of enabled units {sorted(enabled)}")
+    if args.only:
+        print(f"mutants: {len(rows)} in the table, running {len(selected)}: {args.only}")
+    else:
+        print(f"mutants: {len(rows)} in the table, {len(selected)} of enabled units {sorted(enabled)}")
 
     # Proof rows build no testbench
     needs_build = any(row["test"].partition(":")[0] not in PROOFS for row in selected)
@@ -222,7 +252,7 @@ def main():
             ident, verdict, tail, seconds = future.result()
             results[ident] = verdict
             print(f"{ident}: {verdict} ({seconds / 60:.1f} min)", flush=True)
-            if verdict in ("survived", "does not build", "line gone or ambiguous", "timeout"):
+            if verdict not in ("killed", "equivalent"):
                 print(tail, flush=True)
 
     killed = sum(1 for verdict in results.values() if verdict == "killed")
