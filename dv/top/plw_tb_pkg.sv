@@ -185,9 +185,12 @@ package plw_tb_pkg;
     int unsigned side_count[string];
 
     // A record or alternative that depends on an observation: equal to observation key, or with
-    // key_high, from observation key to observation key_high
+    // key_high, from observation key to observation key_high, or with NO_HIGH_KEY, from
+    // observation key upward
+    localparam int NO_HIGH_KEY = -2;
     function bit allowed(int key, int key_high, logic [31:0] value);
       if (key < 0) return 1;
+      if (key_high == NO_HIGH_KEY) return observed.exists(key) && observed[key] <= value;
       if (key_high < 0) return observed.exists(key) && observed[key] == value;
       return observed.exists(key) && observed.exists(key_high) && observed[key] <= value &&
           value <= observed[key_high];

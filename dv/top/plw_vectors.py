@@ -38,6 +38,9 @@ GLOBAL = 0x100
 C_RNTI = 0x104
 WAKE_CTRL = 0x108
 
+# Condition key_high of a value bounded only below, by observation key
+NO_HIGH_KEY = -2
+
 CTRL_COMMIT = 1 << 0
 CTRL_FLUSH = 1 << 1
 CTRL_ABORT = 1 << 2
@@ -478,8 +481,9 @@ class Scenario:
         """CTRL.ABORT of tag between two reads of CNT_TRIALS, before cycles ahead of it and
         after cycles behind it, each counted from trials_base(key) and kept as observations
         3 key + 1 and 3 key + 2. The summary of tag may show k of its decodes returned where
-        the count of the decodes ahead of tag plus k lies between the two reads, and the
-        abort may show as missed once all of them may have returned, or, unless the case
+        the count of the decodes ahead of tag plus k lies between the two reads, the fewest
+        also where that sum lies above the second read (the abort landed before the decodes
+        ahead of tag had all returned), and the abort may show as missed once all of them may have returned, or, unless the case
         knows that the list of tag is built (built), while none may have. A case that knows
         that least decodes of tag have returned allows no fewer. The other records must not
         depend on k. Needs the poller off and a command without wake-up candidates, and every
@@ -520,7 +524,7 @@ class Scenario:
 
         # The model takes the branch of the fewest returned decodes, whose summary comes first
         base, low, high = 3 * key, 3 * key + 1, 3 * key + 2
-        conditions = [(summary(least), low, high, earlier + least)]
+        conditions = [(summary(least), low, NO_HIGH_KEY, earlier + least)]
         for completed in range(least + 1, decodes + 1):
             conditions.append((summary(completed), low, high, earlier + completed))
         conditions.append((summary(None), high, high, earlier + decodes))
