@@ -265,7 +265,9 @@ it at each of its commits.
        later one; two classes merge only if neither is a wake-up candidate
      - ``make test-top-cell_duplicates`` (every candidate of cell 1 merged
        into one of cell 0, one AL16 decode and one record with both cell
-       bits, found with an RNTI that only the class of cell 1 carries; 2_0
+       bits, found with an RNTI that only the class of cell 1 carries; the
+       AL16 candidates of three and of four cells decoded once with all their
+       cell bits; 2_0
        and 2_6 of one size kept apart in a wake-up occasion and merged
        outside one) and ``make test-top-cell_cif`` (the carrier indicator of
        a merged candidate checked against both cells); both pass at both core

@@ -13,10 +13,13 @@ PS_RNTI = 0x0A0A
 # Sets and classes
 SET_WAKE = 0        # format 2_6, CORESET 1
 SET_CELLS = 1       # UE-specific, cells 0 to 2, CORESET 0
+SET_ALL = 2         # UE-specific, cells 0 to 3, AL16 only, CORESET 0
 SET_SFI = 4         # format 2_0, CORESET 1
 CLASS_CELL0 = 1     # 1_1 of cell 0
 CLASS_CELL1 = 5     # 1_1 of cell 1, the same size
 CLASS_CELL2 = 9     # 0_1 of cell 2, another size
+CLASS_CELL2_1_1 = 10  # 1_1 of cell 2
+CLASS_CELL3 = 13    # 1_1 of cell 3
 CLASS_SFI = 2
 CLASS_WAKE = 3
 SIZE_1_1 = 70
@@ -29,6 +32,7 @@ def config():
     cfg.wake.enable = True
     cfg.cells[1] = CellCfg(configured=True, n_ci=2)
     cfg.cells[2] = CellCfg(configured=True, n_ci=4)
+    cfg.cells[3] = CellCfg(configured=True, n_ci=6)
 
     # Sixteen CCEs, so that every AL16 candidate starts at CCE 0
     cfg.coresets[0] = CoresetCfg(enable=True, num_groups=16, duration=1, bundle_size=6)
@@ -41,6 +45,12 @@ def config():
                                          num_candidates=[0, 0, 2, 0, 1])
     sets[SET_CELLS].cells[2] = SsCellCfg(configured=True, class_mask=1 << CLASS_CELL2,
                                          num_candidates=[0, 0, 1, 0, 1])
+    sets[SET_ALL] = SearchSpaceCfg(enable=True, coreset=0, common=False,
+                                   class_mask=1 << CLASS_CELL0, rnti_mask=0b0001,
+                                   num_candidates=[0, 0, 0, 0, 1])
+    for entry, size_class in ((1, CLASS_CELL1), (2, CLASS_CELL2_1_1), (3, CLASS_CELL3)):
+        sets[SET_ALL].cells[entry] = SsCellCfg(configured=True, class_mask=1 << size_class,
+                                               num_candidates=[0, 0, 0, 0, 1])
     sets[SET_WAKE] = SearchSpaceCfg(enable=True, coreset=1, common=True, wake_up=True,
                                     class_mask=1 << CLASS_WAKE, rnti_mask=0b1000,
                                     num_candidates=[0, 0, 1, 1, 0])
@@ -51,6 +61,8 @@ def config():
     classes[CLASS_CELL0].payload_size, classes[CLASS_CELL0].rnti_mask = SIZE_1_1, 0b0001
     classes[CLASS_CELL1].payload_size, classes[CLASS_CELL1].rnti_mask = SIZE_1_1, 0b0011
     classes[CLASS_CELL2].payload_size, classes[CLASS_CELL2].rnti_mask = SIZE_0_1, 0b0001
+    classes[CLASS_CELL2_1_1].payload_size, classes[CLASS_CELL2_1_1].rnti_mask = SIZE_1_1, 0b0001
+    classes[CLASS_CELL3].payload_size, classes[CLASS_CELL3].rnti_mask = SIZE_1_1, 0b0001
     classes[CLASS_SFI].payload_size, classes[CLASS_SFI].rnti_mask = SIZE_COMMON, 0b0100
     classes[CLASS_WAKE].payload_size, classes[CLASS_WAKE].rnti_mask = SIZE_COMMON, 0b1000
     classes[CLASS_WAKE].wake_position, classes[CLASS_WAKE].dormancy_bits = 4, 3
@@ -114,6 +126,21 @@ def build():
     if own.size_class != CLASS_CELL1 or own.cell_mask != 0b0010:
         raise AssertionError(f"AL16 decode of cell 1 alone {own}")
     sc.push(cmd, sc.image(cfg, cmd, [send_on(sc, cfg, own, MCS_C_RNTI)]))
+    sc.sync()
+
+    sc.say("AL16 candidates of three and then four cells on CCE 0, decoded once each time")
+    for tag, cell_mask in ((0x36, 0b0111), (0x37, 0b1111)):
+        cmd = Command(tag=tag, slot=5, coreset=0, search_space_mask=1 << SET_ALL,
+                      cell_mask=cell_mask, llr_base=900)
+        occasion = describe(sc, cfg, cmd)
+        for cand in occasion.candidates:
+            if cand.cell != 0 and merged_into(occasion, cand).cell != 0:
+                raise AssertionError(f"candidate {cand.raw_idx} of cell {cand.cell} not merged")
+        shared = decodes(occasion, al=16)
+        if len(shared) != 1 or shared[0].cell_mask != cell_mask or \
+                shared[0].size_class != CLASS_CELL0:
+            raise AssertionError(f"AL16 decodes of cells {cell_mask:#06b}: {shared}")
+        sc.push(cmd, sc.image(cfg, cmd, [send_on(sc, cfg, shared[0], C_RNTI)]))
     sc.sync()
 
     sc.say("2_0 and 2_6 of one size on one CCE set: apart in a wake-up occasion")
