@@ -593,10 +593,22 @@ module plw_dec_dispatch_formal
     assert property (@(posedge clk_i) !rst_ni || lemma_waits);
   end
 
+  // The dispatch takes no outcome in the first cycle after reset release
+  logic reset_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_done_q <= 1'b0;
+    end else begin
+      reset_done_q <= 1'b1;
+    end
+  end
+
   if (GROUP == 0 || GROUP == 2) begin : g_buffer
     for (genvar c = 0; c < DEC_CORES; c++) begin : g_core
       plw_formal_merge_no_stall :
-      assert property (@(posedge clk_i) !rst_ni || held_q[c] >= count_t'(MERGE_DEPTH) || core_outcome_ready[c]);
+      assert property (@(posedge clk_i) !rst_ni || !reset_done_q || held_q[c] >= count_t'(MERGE_DEPTH)
+                       || core_outcome_ready[c]);
     end
   end
 
