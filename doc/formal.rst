@@ -653,6 +653,65 @@ The run ends with 85 passed, 0 failed. ``make test-formal-sim`` passes on
 seeds 1 to 3 with the rank facts asserted, and each harness checks well over
 20 transactions.
 
+Decoder dispatch and merge
+--------------------------
+
+The harness (``plw_dec_dispatch_formal``) surrounds ``plw_dec_dispatch`` with
+a pool of four contexts that is filled in order at free times, each fill with
+a free one-core flag, and with abstract cores. A core starts on the context
+that it is handed, finishes at any later time and presents its outcome until
+the dispatch takes it. The merged output is taken whenever a free input
+allows. Two chosen trials, the first filled before the second, carry a mark
+each, so the proof covers any pair of trials. The tasks run at two cores
+(``dispatch2``, ``merge2`` with a merge depth of 2 and ``merge2_deep`` with a
+depth of 3) and at one core (``dispatch1``, ``merge1``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``plw_formal_dispatch_issue_order``
+     - a core is handed only the oldest full context that no core holds
+   * - ``plw_formal_dispatch_one_start``
+     - at most one core starts in a cycle
+   * - ``plw_formal_dispatch_one_core``
+     - a trial of an epoch with one core starts only in core 0
+   * - ``plw_formal_dispatch_exclusive``
+     - no two cores hold one context
+   * - ``plw_formal_dispatch_release``
+     - a context is released exactly when its core hands back the outcome
+   * - ``plw_formal_dispatch_progress``
+     - the oldest full context waits at most one cycle while an allowed
+       core is free
+   * - ``plw_formal_merge_once``
+     - the first chosen trial leaves the merge once, after a core took it
+   * - ``plw_formal_merge_order``
+     - the second chosen trial leaves only after the first
+   * - ``plw_formal_merge_progress``
+     - the first chosen trial, once finished with no older trial in a core,
+       reaches the output within one cycle of an empty output register
+   * - ``plw_formal_merge_no_stall``
+     - a core with a finished outcome is held only while its own buffer
+       holds ``MERGE_DEPTH`` outcomes, apart from the first cycle after reset
+
+Six lemmas (``plw_formal_lemma_pointers``, ``plw_formal_lemma_counts``,
+``plw_formal_lemma_cores``, ``plw_formal_lemma_pool``,
+``plw_formal_lemma_marks`` and ``plw_formal_lemma_waits``) tie the order FIFO,
+the merge buffers and their counts to the trials that the harness follows, so
+that the merge properties are inductive. The dispatch tasks are proved for
+all time with ``abc pdr``. The merge tasks use k-induction with k = 3
+(``smtbmc yices``). A cover task reaches, within 24 cycles, the second trial
+handed over before the first, and both cores held by full buffers.
+``make formal`` runs the six tasks in about 90 seconds with four jobs, most
+of it ``merge2_deep``.
+
+The unit carries concurrent assertions for the same rules
+(``plw_dispatch_outcome_order``, ``plw_dispatch_one_core``,
+``plw_dispatch_context_exclusive``, ``plw_dispatch_core_release`` and
+``plw_dispatch_no_stall`` among them), which run in every top-level case and
+in ``make test-dec_dispatch``.
+
 What the proofs leave out
 -------------------------
 
@@ -661,7 +720,8 @@ not prove that ``plw_regs`` keeps them. The sorter proof covers the sorter
 alone, not the use of its result in the decoder. At eight paths it is proved
 in three parts, and one step of their composition, that ranks which differ and
 lie below the candidate count take every value below it, is argued above and
-not checked by a solver. The disposition proof is bounded to 16 cycles. It
+not checked by a solver. The dispatch proof uses abstract cores and a pool of four contexts, and
+holds at one and two cores with merge depths of 2 and 3 only. The disposition proof is bounded to 16 cycles. It
 uses at most three candidates per occasion, two-bit window tags and abort
 tags, and only the wake-up fields that change the issue order. A fault that
 needs a longer run or more candidates is therefore not found. The proof does

@@ -531,6 +531,17 @@ module plw_dec_dispatch_formal
   end
 `endif
 
+  // The dispatch takes no outcome in the first cycle after reset release
+  logic reset_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_done_q <= 1'b0;
+    end else begin
+      reset_done_q <= 1'b1;
+    end
+  end
+
   // Assertions
   // verible-verilog-format: off
   if (GROUP == 0 || GROUP == 1) begin : g_dispatch
@@ -591,17 +602,6 @@ module plw_dec_dispatch_formal
 
     plw_formal_lemma_waits :
     assert property (@(posedge clk_i) !rst_ni || lemma_waits);
-  end
-
-  // The dispatch takes no outcome in the first cycle after reset release
-  logic reset_done_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_done_q <= 1'b0;
-    end else begin
-      reset_done_q <= 1'b1;
-    end
   end
 
   if (GROUP == 0 || GROUP == 2) begin : g_buffer
