@@ -2173,7 +2173,7 @@ These are not checked at the top level:
   later than 4 cycles after it reaches the disposition table, which the
   specification does not state;
 * ``RING_RD_PTR`` written more than the ring size behind ``RING_WR_PTR``;
-* ``OCC_QUEUE_DEPTH`` other than 8, except in the eleven cases of the
+* ``OCC_QUEUE_DEPTH`` other than 8, except in the thirteen cases of the
   parameter build, which run at 4. Each depth needs a testbench build of its
   own, and the random test, which keeps up to six entries in the queue, and
   the other directed cases run only at 8. Only the proof of the queue module

@@ -11,43 +11,79 @@ candidates in the order that earlier occasions predict and gives the power
 controller its wake-up and SCell dormancy decision.
 
 ```
- APB ──► regs ──cfg, commands──► cand_gen ──candidate list──► skip_ctrl ──trials──► llr_fetch ◄──► LLR buffer
-          ▲ irq                                                ▲   │                  │ 16 LLRs per beat
-          │                                           outcomes │   │ items            ▼
-          │                                                    │   │              descramble
-          │                                                    │   │                  ▼
-          │                                                    │   │              rate_recover ── trial contexts
-          │                                                    │   ▼                                  │
-          └── status ◄── report_wr ◄── records ── dci_extract ◄┘  list_dec ⇄ pm_sort, crc_check ◄────┘
-                           │ AXI4 write master      │ power sideband
-                           └ decoder clock enable
+ APB ──► regs ──cfg, commands──► cand_gen ──candidates──► skip_ctrl ──trials──► llr_fetch ◄──► LLR buffer
+          ▲ irq                                            │      ▲              │ 16 LLRs per beat
+          │                                          items │      │ outcomes     ▼
+          │                                                │      │ in order  descramble
+          │                                                │      │              ▼
+          │                                                │      │         rate_recover (four trial contexts)
+          │                                                │      │              │
+          │                                                │   dec_dispatch ◄────┘
+          │                                                │      ⇅ ⇅
+          │                                                │   dec_core 0, dec_core 1
+          │                                                │   (list_dec ⇄ pm_sort, crc_check)
+          │                                                ▼
+          └── status ◄── report_wr ◄── records ── dci_extract ──► power sideband
+                           │ AXI4 write master
+                           └ clock enable of each decoder core
 ```
 
-This is release 1.0 of Plaster-WUS. Every unit runs at the top level, and
-every feature below is exercised by a top-level case of `make test`. The
-results table gives each target beside its figure and the make target that
-measured it. The targets that are missed stay in the known issues with their
-best figures. These are the full-CRC false-detection bound at L = 8, the unit
+Release 1.0 of Plaster-WUS was stated for the block with one decoder core.
+This revision adds a second decoder core and cross-carrier scheduling, and no
+release is stated for it yet. Every unit runs at the top level, and every
+feature below is exercised by a top-level case of `make test`. The results
+table gives each target beside its figure and the make target that measured
+it. The targets that are missed stay in the known issues with their best
+figures. These are the full-CRC false-detection bound at L = 8, the unit
 layouts of the skip controller and of the decoder's f and g unit, LLR bank
-and path module, and the CI run time on two cores. No known issue is a data
-corruption, a hang or a missing feature.
+and path module, and the CI run time on two cores.
 
 ## Features
 
 - APB4 configuration with shadow registers. What you write takes effect at an
   occasion boundary through a commit marker in the occasion queue. You set
   the depth of the queue with the parameter `OCC_QUEUE_DEPTH` of `plw_top`
-  (default 8). The parameter build of the testbench runs eleven top-level cases
-  at depth 4, five of which fill, flush or overflow the queue
+  (default 8). The parameter build of the testbench runs thirteen top-level
+  cases at depth 4, five of which fill, flush or overflow the queue
   (`make test-top-params-commit_order`, for example).
 - Up to three CORESETs (interleaved or not, any bundle size, durations 1 to
-  3), ten search space sets, four DCI size classes (payloads of 12 to 140
-  bits), eight RNTIs, subcarrier spacing 15 to 120 kHz.
+  3), ten search space sets, sixteen DCI size classes (payloads of 12 to 140
+  bits), eight RNTIs, subcarrier spacing 15 to 120 kHz. The case
+  `size_classes_many` uses ten classes at once.
 - Search-space hashing per TS 38.213 section 10.1 with reciprocal tables and a
-  constant power table, and duplicate merging across search spaces, with up
-  to 96 candidates and 64 decodes per occasion. The top-level case
-  `largest_occasion` decodes occasions of exactly 96 candidates and 64
-  decodes and checks the commands one past either limit.
+  constant power table, and duplicate merging on first CCE, aggregation
+  level, payload size and scrambling across sets, scheduled cells and size
+  classes, with up to 96 candidates and 64 decodes per command. The
+  top-level case `largest_occasion` decodes occasions of exactly 96
+  candidates and 64 decodes and checks the commands one past either limit.
+- Cross-carrier scheduling: a table of four scheduled cells (the scheduling
+  cell and three entries with their own n_CI), and for each UE-specific set
+  and entry the candidates per aggregation level and the size classes. Each
+  command names the entries it monitors in a cell mask. The n_CI term and
+  M_s,max over the configured entries move the candidates as TS 38.213
+  section 10.1 gives (`cell_wrap`, `cell_mmax`, `cell_left_out`). One PDCCH
+  that stands for several cells is decoded once, and its record carries
+  every cell bit (`cell_duplicates`, up to four cells). A size class can
+  carry a carrier indicator, which the record gives with a flag when it
+  names no cell of the mask (`cell_cif`). An occasion larger than one
+  command can be split into commands with disjoint cell masks over one LLR
+  region (`cell_split`). The commit and command checks of the cell table
+  have codes of their own (`config_checks_cells`, `command_checks_cells`).
+- Two decoder cores (`DEC_CORES` of `plw_top`, 1 or 2, default 2), each on
+  its own gated clock, fed from a pool of four trial contexts by a dispatch
+  that merges their outcomes back into issue order. `GLOBAL.CORES` sets the
+  cores that an epoch uses. A short trial in core 1 that finishes before a
+  long one in core 0 leaves after it (`cores_order`). Aborts reach trials in
+  the contexts, both cores and the merge (`cores_abort`), a full ring and a
+  held power decision back up both cores (`cores_backup`), reset returns
+  both to idle (`cores_reset`), a commit changes the core count with trials
+  in flight (`cores_commit`), and a wake-up try runs in one core beside
+  normal trials in the other (`cores_wake`). Every top-level case runs with
+  two cores in use (`make test-top-NAME`) and again with `GLOBAL.CORES` = 1
+  on the same build (`make test-top-core1-NAME`), against the same expected
+  outputs. `throughput_cores`, `throughput_mix` and `cores_commit` set the
+  core count themselves and run once. The parameter build has one core
+  (`DEC_CORES` = 1) and runs thirteen cases (`make test-top-params-NAME`).
 - CCE-to-REG demapping in transmit order, descrambling with a one-cycle jump
   over the Gold sequence warm-up, polar rate recovery (repetition, puncturing,
   shortening) and code construction in hardware.
@@ -70,9 +106,9 @@ corruption, a hang or a missing feature.
   `plw_ram_1r1w`, which synthesis maps onto ASAP7 fakeregfile macros (twelve
   in the `make synth-top` netlist of the current design) and simulation runs
   on the models in `rtl/macros`.
-- A decoder clock gate, which is the library's integrated clock-gate cell in
-  synthesis and a latch-and-AND model in simulation. It is open while the
-  decoder has work and for `CLK_CTRL.HOLDOFF` idle cycles after. If you set
+- A clock gate for each decoder core, which is the library's integrated
+  clock-gate cell in synthesis and a latch-and-AND model in simulation. It is
+  open while its core has work and for `CLK_CTRL.HOLDOFF` idle cycles after. If you set
   `CLK_CTRL.FORCE_CLOCK` or drive `test_enable_i` high, it is always open.
   All top-level tests check the gate against that rule in each cycle, and
   the case `clock_scan` drives `test_enable_i` high across idle and busy
