@@ -120,6 +120,10 @@ def warm_cache(args, rows):
     for test in sorted(set(tests)):
         for path in vectors(test):
             targets.append(path + "/program.txt" if path.startswith("build/top/") else path)
+    # Build nothing when no target is shared, because make with no target runs the default goal
+    if not targets:
+        print("mutants: no shared testbench or vector file to build", flush=True)
+        return True
     print(f"mutants: building the unmodified testbenches and vectors: {' '.join(targets)}", flush=True)
     build = subprocess.run(["make", "-s", f"-j{args.jobs}", "JOBS=2"] + MUTANT_MAKE_ARGS + targets, cwd=root,
                            env=build_env(args), capture_output=True, text=True)
