@@ -1,15 +1,16 @@
 Plaster-WUS mutants
 ===================
 
-The mutants are deliberate test bugs. They are 30 one-line RTL faults, each
-applied to a copy of the tree and never to the product, and their purpose is
-to show that the tests notice a wrong line. ``dv/mutants/draw.py`` drew the
-lines once with ``shuf`` across the units, half in control logic and half in
-data logic, and picked the fault of each line from a fixed list of operators.
-The table ``dv/mutants/mutants.tsv`` keeps each mutant as its file, line, old
-text, new text, the check that catches it and, where it is waived, the reason.
-A row leaves the table only if its line is gone or it no longer builds, and a
-later draw only adds rows.
+The mutants are deliberate test bugs. Each is a one-line RTL fault, applied
+to a copy of the tree and never to the product, and their purpose is to show
+that the tests notice a wrong line. ``dv/mutants/draw.py`` drew 30 lines with
+``shuf`` across the units, half in control logic and half in data logic, and
+picked the fault of each line from a fixed list of operators. Later draws in
+units that changed added rows, and the table now holds 43. The table
+``dv/mutants/mutants.tsv`` keeps each mutant as its file, line, old text, new
+text, the check that catches it and, where it is waived, the reason. A row
+leaves the table only if its line is gone or it no longer builds, and a later
+draw only adds rows.
 
 Running the mutants
 -------------------
@@ -40,11 +41,20 @@ check in the copy. The check is one of these:
        relation module names, and the relation is inductive. With
        ``:abc`` appended, ABC decides it on two-valued logic
 
-A build error and a wall-clock time-out are never counted as a kill. The run
+A build error and a wall-clock time-out are never counted as a kill. A check
+that fails on an RTL assertion counts as a kill, as the cycle watchdog does,
+and the results below name the assertion where one stopped the run. The run
 ends with ``N passed, N failed``, where a mutant passes when it is killed or
 proved equivalent. A survivor fails the run unless it carries a waiver (at
 most two) or you list it in ``dv/mutants/known_survivors.txt``, which makes it
 a known issue.
+
+To run chosen rows whatever their unit, for example the rows of a new draw,
+you call the script directly:
+
+.. code-block:: sh
+
+   python3 dv/mutants/run.py --workdir build/mutants --jobs 3 --only M34,M35,M36
 
 Before the rows run, ``run.py`` builds in ``build/mutants/base`` the vector
 files of each row's test and the unmodified testbench of each test that two or
@@ -56,6 +66,12 @@ files and concatenate them into a fixed 16 groups, and a copy therefore
 recompiles only the groups that hold the mutated module. Without a fixed count
 Verilator groups the files by its job count, and a cache filled by a build
 with more jobs than the copies use gives them no hits.
+
+Where ``ccache`` is not installed, nothing is cached. Every copy then builds
+its testbench in full, and the build of the unmodified testbenches only costs
+time. In the run of ``make mutants`` below, which had no compiler cache, a
+copy's top-level testbench took between 29 seconds and 3 minutes to build,
+depending on the load.
 
 The equivalence check (``dv/mutants/equiv.py``) reads the original and the
 mutated module with the whole file list, flattens both and matches their
@@ -143,12 +159,132 @@ it took 43.4 minutes with the same result. In the two-core ``.ci/run`` of
 revision ``c5e40e3``, with two jobs, it took 12.3 minutes (740 s), and no
 mutant failed.
 
+Rows of the second decoder core
+-------------------------------
+
+The second decoder core and cross-carrier scheduling changed the candidate
+generator, the register block, rate recovery, the skip controller, the DCI
+extractor and the report writer, and added the dispatch unit. No line of an
+earlier row was removed. The lines of 16 rows moved, and these rows keep
+their text with the new line number, except M14. The commit checks now stage
+their first results in ``entry_check_d``, and M14's line writes that struct
+instead of ``entry_fail_d``, so its row carries the new text with the same
+fault. A draw in the changed units then added M34 to M46, seven in control
+logic and six in data logic. The dispatch unit joined
+``dv/mutants/enabled.txt`` with these rows, because its own test
+(``make test-dec_dispatch``) passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Unit
+     - Fault
+     - Result
+   * - M34
+     - dispatch
+     - merge buffer counts reset to ones
+     - killed by ``test-top-throughput_cores`` on the assertion
+       ``plw_dispatch_order_held``
+   * - M35
+     - dispatch
+     - a core's outcome is taken only while its merge buffer is full
+     - killed by ``test-top-throughput_cores`` on the assertion
+       ``plw_dispatch_no_stall``
+   * - M36
+     - dispatch
+     - the next context to dispatch stays at context 0
+     - killed by ``test-top-throughput_cores`` on the assertion
+       ``plw_skip_outcome_order``
+   * - M37
+     - rate recovery
+     - code length raised to the lower limit also when it equals it
+     - proved equivalent (``equiv:plw_rate_recover_params``), because the
+       raise then writes the value already held
+   * - M38
+     - rate recovery
+     - frozen bound ⌈3N/4 − E/2⌉ of a punctured code computed with + E/2
+     - killed by ``test-rate_recover`` (a trial check and the cycle
+       watchdog)
+   * - M39
+     - skip controller
+     - summary due for a bank that is not issued
+     - killed by ``test-top-wake_modes`` on a register write refused with
+       PSLVERR and on its records
+   * - M40
+     - skip controller
+     - disposition table never complete
+     - killed by ``test-top-wake_modes`` on the assertion
+       ``plw_skip_issued_complete``
+   * - M41
+     - candidate generator
+     - lowest set of a mask always taken as set 0
+     - killed by ``test-cand_gen`` on the assertion
+       ``plw_list_read_written``
+   * - M42
+     - candidate generator
+     - high partial product of the modulo reduction subtracted instead of
+       added
+     - killed by ``test-cand_gen`` on the assertion
+       ``plw_mod_remainder_range``
+   * - M43
+     - register block
+     - interrupt output set by any enabled or pending event
+     - killed by ``test-top-registers`` (20 checks of ``irq_o`` fail)
+   * - M44
+     - register block
+     - queue pointers stay at entry 0
+     - killed by ``test-top-commit_order`` on the assertion
+       ``plw_regs_queue_pointers_agree``
+   * - M45
+     - DCI extractor
+     - occasion tag of a summary record written to the second word instead
+       of the first
+     - killed by ``test-top-e2e_list1`` (10 record checks fail)
+   * - M46
+     - report writer
+     - entries and pointers held at their reset values while the block
+       runs
+     - killed by ``test-report_wr`` on the assertion
+       ``plw_entries_bound``
+
+``dv/mutants/run.py --only M34,M35,...,M46`` with three jobs on the shared
+machine took 7 minutes 35 seconds (20 minutes of processor time) and ended
+with 12 rows killed and M37 proved equivalent. The proof of M37 matched and
+proved 1,607 signals in 12 seconds.
+
+Eight of these kills stopped on an RTL assertion before the testbench saw a
+difference. The mutant binaries of those eight were therefore run again with
+``+verilator+noassert``, which turns the assertions off, on the same vectors.
+Each then failed on the testbench's own checks. The cycle watchdog stopped
+M34, M35, M36 and M40 (M36 also after a wrong record), M44 gave wrong LLR
+releases and records, M41 gave wrong candidate lists for all three seeds,
+M42 failed 1,574 of the 1,713 arithmetic checks and M46 issued records over
+unread ring slots. No script repeats these runs. ``make test-dec_dispatch``
+also kills M34, M35 and M36 (on the same two assertions for M34 and M35,
+and on 8,006 failed checks of the one-core build for M36).
+
+M01 is now killed by ``test-cand_gen``, and its waiver has been removed. The
+configuration vector now holds the scheduled-cell table, the wake-up fields,
+the C-RNTI and the cell ID above the CORESET entries. Verilator reads the
+missing CORESET entry 3 from these bits, and its enable bit is bit 4 of the
+cell ID. Seed 1 commands CORESET 3 with a cell ID of 501, and commands 38 and
+90 end with ``CMD_ERROR`` code 2 (set not on CORESET) instead of code 1
+(CORESET disabled). As for M22, a four-state simulator would read an
+undefined value.
+
+``make mutants MUTANT_JOBS=3`` then ran all 43 rows in 26 minutes 13 seconds
+(1,573 s) on the shared eight-core machine at a load average of 16 to 22,
+with no compiler cache. It ended with ``42 passed, 0 failed``: 36 mutants
+killed, M16, M28, M29, M30, M33 and M37 proved equivalent, and M26 waived.
+No mutant is listed as a known survivor.
+
 Surviving lines
 ---------------
 
 These mutants survived the tests that the table first named. Each is now
-killed by a test, proved equivalent or waived, and no mutant is listed as a
-known survivor.
+killed by a test, proved equivalent or waived. No row of the second draw
+survived its test.
 
 .. list-table::
    :header-rows: 1
@@ -160,7 +296,9 @@ known survivor.
    * - M01
      - candidate generator
      - CORESET index compare ``<`` made ``<=``
-     - waived, see the table
+     - waived while the configuration vector ended above the CORESET
+       entries, and killed by ``test-cand_gen`` since the cell table was
+       added, see above
    * - M05
      - CRC check
      - decoded bit ready when the interleaver entry is loaded in the same
