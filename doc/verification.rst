@@ -892,11 +892,11 @@ with its reason. They are of three kinds:
 * the ``default`` items of case statements over a state or a kind that only
   takes its named values.
 
-The same file lists, with the kind ``none``, the seven files of
+The same file lists, with the kind ``none``, the eight files of
 ``rtl/plw.f`` that hold no statement Verilator can count: the five packages,
-``plw_ram_1r1w_macro`` and ``plw_top``. Verilator 5.052 places no point in a
-package function. The target fails when one of them gains a point, so that
-it is then counted.
+``plw_ram_1r1w_macro``, ``plw_dec_core`` and ``plw_top``. Verilator 5.052
+places no point in a package function. The target fails when one of them
+gains a point, so that it is then counted.
 
 .. list-table::
    :header-rows: 1
