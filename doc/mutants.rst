@@ -249,7 +249,7 @@ logic and six in data logic. The dispatch unit joined
        ``plw_entries_bound``
 
 ``dv/mutants/run.py --only M34,M35,...,M46`` with three jobs on the shared
-machine took 7 minutes 35 seconds (20 minutes of processor time) and ended
+machine took 7 minutes 35 seconds (22 minutes of processor time) and ended
 with 12 rows killed and M37 proved equivalent. The proof of M37 matched and
 proved 1,607 signals in 12 seconds.
 
