@@ -184,18 +184,18 @@ logic and six in data logic. The dispatch unit joined
    * - M34
      - dispatch
      - merge buffer counts reset to ones
-     - killed by ``test-top-throughput_cores`` on the assertion
+     - killed by ``test-dec_dispatch`` on the assertion
        ``plw_dispatch_order_held``
    * - M35
      - dispatch
      - a core's outcome is taken only while its merge buffer is full
-     - killed by ``test-top-throughput_cores`` on the assertion
+     - killed by ``test-dec_dispatch`` on the assertion
        ``plw_dispatch_no_stall``
    * - M36
      - dispatch
      - the next context to dispatch stays at context 0
-     - killed by ``test-top-throughput_cores`` on the assertion
-       ``plw_skip_outcome_order``
+     - killed by ``test-dec_dispatch`` (8,006 failed checks of the
+       one-core build)
    * - M37
      - rate recovery
      - code length raised to the lower limit also when it equals it
@@ -260,9 +260,12 @@ Each then failed on the testbench's own checks. The cycle watchdog stopped
 M34, M35, M36 and M40 (M36 also after a wrong record), M44 gave wrong LLR
 releases and records, M41 gave wrong candidate lists for all three seeds,
 M42 failed 1,574 of the 1,713 arithmetic checks and M46 issued records over
-unread ring slots. No script repeats these runs. ``make test-dec_dispatch``
-also kills M34, M35 and M36 (on the same two assertions for M34 and M35,
-and on 8,006 failed checks of the one-core build for M36).
+unread ring slots. No script repeats these runs. These three rows
+were drawn against ``test-top-throughput_cores``, which kills them on the
+assertions ``plw_dispatch_order_held``, ``plw_dispatch_no_stall`` and
+``plw_skip_outcome_order``. Their rows now name ``test-dec_dispatch``, whose
+build is much smaller, and ``dv/mutants/run.py --only M34,M35,M36`` kills
+all three with it (2.0 minutes each with three jobs).
 
 M01 is now killed by ``test-cand_gen``, and its waiver has been removed. The
 configuration vector now holds the scheduled-cell table, the wake-up fields,

@@ -44,6 +44,9 @@ BUILT = {
     "test-llr_fetch": ["build/llr_fetch/obj/Vtb_llr_fetch"],
     "test-rate_recover": ["build/rate_recover/obj/tb_rate_recover"],
     "test-report_wr": ["build/report_wr/obj/Vtb_report_wr"],
+    "test-dec_dispatch": ["build/dec_dispatch/obj_1_2/Vtb_dec_dispatch",
+                          "build/dec_dispatch/obj_2_2/Vtb_dec_dispatch",
+                          "build/dec_dispatch/obj_2_3/Vtb_dec_dispatch"],
 }
 VECTORS = {
     "test-list_dec": ["build/list_dec/vectors.txt"],
