@@ -143,33 +143,36 @@ no data.
      - Capacity
      - Waste
    * - ``plw_skip_ctrl`` ``u_cand_ram``
-     - 192 x 56, 1R1W
-     - 10,752
+     - 192 x 64, 1R1W
+     - 12,288
      - 2 x ``fakeregfile_128x64`` (two in depth)
      - 16,384
-     - 5,632 (34 %)
+     - 4,096 (25 %)
    * - ``plw_rate_recover`` ``u_acc_ram``, two instances
      - 32 x 176, 1R1W
      - 5,632 each
      - 4 x ``fakeregfile_32x46`` each (four in width)
      - 5,888 each
      - 256 each (4 %)
-   * - ``plw_rate_recover`` ``u_ctx_ram``
-     - 64 x 128, 1R1W
-     - 8,192
-     - 2 x ``fakeregfile_64x64`` (two in width)
-     - 8,192
-     - 0
+   * - ``plw_rate_recover`` ``u_ctx_ram``, four instances
+     - 32 x 128, 1R1W
+     - 4,096 each
+     - flops
+     -
+     -
    * - ``plw_cand_gen_list`` ``u_attr_ram``
-     - 96 x 16, 1R1W
-     - 1,536
+     - 96 x 18, 1R1W
+     - 1,728
      - flops
      -
      -
 
-That is twelve macros in all. The candidate array takes two 128-row
-macros because three ``fakeregfile_64x64`` would need more area, even though a
-third of their rows is unused.
+That is ten macros in all. The candidate array takes two 128-row macros
+because three ``fakeregfile_64x64`` would need more area, even though a
+quarter of their rows is unused. Each of the four trial contexts has a
+channel LLR store of its own, so that two cores can read two contexts in one
+cycle. At 4,096 bits each, these stay in flops. Release 1.0 held its two
+contexts in one 64 x 128 array on two ``fakeregfile_64x64`` macros.
 
 The platform's Verilog stubs of ``fakeregfile_64x64`` and
 ``fakeregfile_128x64`` list the pins of a one-port RAM, which do not match
@@ -299,10 +302,11 @@ Whole design
 The figures below come from ``make synth-top``, the first step of ``make
 synth``, which runs the flow's synthesis of ``plw_top`` with
 ``syn/config.mk`` and then the timing step of ``syn/sta_top.tcl`` on its
-netlist. The run used revision ``ccc408f``, whose RTL is the current RTL. It
-took 27 minutes (1,607 s) on the shared build machine, beside two layouts, a
-second synthesis and the tests, and 1.9 GB at its peak in Yosys. The unit rows
-under Units come from the same ``make synth`` run.
+netlist. The design has two decoder cores (``DEC_CORES`` = 2) at eight list
+paths. The run used revision ``e71360b``, whose RTL is the current RTL. It
+took 40 minutes (2,425 s) on the shared build machine beside a layout and the
+tests, and 3.3 GB at its peak in Yosys. The unit rows under Units come from
+the same ``make synth`` run.
 
 .. list-table::
    :header-rows: 1
@@ -310,38 +314,42 @@ under Units come from the same ``make synth`` run.
    * - Figure
      - Value
    * - cells
-     - 659,397
+     - 1,337,701
    * - flops
-     - 80,551
+     - 164,803
    * - macros
-     - 2 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
+     - 2 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``
    * - clock gates
-     - 1 ``ICGx1_ASAP7_75t_R``
+     - 2 ``ICGx1_ASAP7_75t_R``, one per decoder core
    * - area
-     - 86,418 µm², macros included
+     - 172,492 µm², of which 1,210 µm² in macros
    * - worst setup slack
-     - 408.2 ps, ``apb_req_i[53]`` to ``apb_rsp_o[33]``, input to output
+     - 413.8 ps, ``apb_req_i[53]`` to ``apb_rsp_o[33]``, input to output
    * - worst register-to-register slack
-     - 528.5 ps, ``u_list_dec/state_q[3]`` to an LLR bank row of path 4
-       (the f or g step)
+     - 571.5 ps, ``u_list_dec/state_q[3]`` of core 1 to an LLR bank row of
+       path 5 (the f or g step)
    * - worst hold slack
      - −27.3 ps, ``apb_req_i[53]`` to ``u_regs/decoded_q``, with ideal
        clocks and the 20 ps minimum input delay
 
-The decoder holds most of the design. The worst setup path is still the APB
-response of ``plw_regs``, which gets only 20 % of the cycle as a path from an
-input to an output. Because the transfer is decoded in its setup phase, the
-path has 408.2 ps of slack. The hold figure is at the slow corner before clock
-tree synthesis, where hold is not yet repaired, and it is not a check of this
-step. The maximum slew of the unbuffered reset net is also reported as
-violated until placement.
+The two decoder cores hold about two thirds of the design. The worst setup
+path is still the APB response of ``plw_regs``, which gets only 20 % of the
+cycle as a path from an input to an output. The hold figure is at the slow
+corner before clock tree synthesis, where hold is not yet repaired, and it is
+not a check of this step. The maximum slew of the unbuffered reset net is
+also reported as violated until placement.
+
+Release 1.0, with one decoder core, gave 659,397 cells, 80,551 flops,
+12 macros, 86,418 µm², 408.2 ps worst and 528.5 ps register to register
+(revision ``ccc408f``, 27 minutes).
 
 Whole design at two list paths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The netlist of the gate-level test comes from ``make synth-top
-GL_LIST_MAX=2``. It was run on revision ``ccc408f``, whose RTL is the current
-RTL, on the shared build machine beside two layouts, a second synthesis and
+GL_LIST_MAX=2``. The figures below are those of release 1.0, with one decoder
+core, and have not been measured again on the two-core design. It was run on
+revision ``ccc408f`` on the shared build machine beside two layouts, a second synthesis and
 the tests. A second run, on revision ``7986405`` beside a layout, gave the
 same cells, area and slacks with the flow's synthesis in 11 minutes (631 s),
 and its netlist is the one that the current gate-level test ran on.
@@ -381,9 +389,12 @@ Units
 
 All rows come from the whole ``make synth`` run named above, which synthesizes
 each unit separately with ``make build/synth/<unit>/done`` after the top, on
-revision ``ccc408f``, whose RTL is the current RTL. The clock is 2,713 ps and slack is in picoseconds. "Worst path" includes the port
-budgets of the SDC, and "internal path" runs from a register or RAM macro to a
-register or RAM macro.
+revision ``e71360b``, whose RTL is the current RTL. The clock is 2,713 ps and
+slack is in picoseconds. "Worst path" includes the port budgets of the SDC,
+and "internal path" runs from a register or RAM macro to a register or RAM
+macro. ``plw_dec_core`` is one decoder core (list decoder, path-metric sorter
+and CRC check) at eight list paths, and the sorter and CRC check also have
+rows of their own.
 
 .. list-table::
    :header-rows: 1
@@ -397,61 +408,69 @@ register or RAM macro.
      - Internal slack
      - Internal path
    * - ``plw_regs``
-     - 19,807
-     - 3,927
+     - 59,910
+     - 11,545
      - 0
-     - 395.8
-     - ``apb_req_i[53]`` to ``apb_rsp_o[0]``
-     - 1964.7
-     - ``ready_q_reg`` to ``u_shadow.shadow_o[839]_reg``
+     - 443.6
+     - ``apb_req_i[53]`` to ``apb_rsp_o[33]``
+     - 1974.7
+     - ``u_shadow.shadow_o[560]_reg`` to ``u_check.entry_check_q[62]_reg``
    * - ``plw_cand_gen``
-     - 31,688
-     - 4,713
+     - 65,785
+     - 7,489
      - 1
      - 492.6
-     - ``cfg_i[972]`` to ``occ_o[0]``
-     - 1487.5
-     - ``u_hash.c_rnti_q[11]_reg`` to ``u_hash.product_high[7]_reg``
+     - ``cfg_i[3354]`` to ``occ_o[0]``
+     - 1551.2
+     - ``u_enum.u_cce.scaled_q[4]_reg`` to ``u_enum.u_cce.step_q[7]_reg``
    * - ``plw_skip_ctrl``
-     - 46,554
-     - 6,733
+     - 63,198
+     - 9,308
      - 1
-     - 358.9
+     - 321.1
      - ``item_ready_i`` to ``outcome_ready_o``
-     - 1087.9
+     - 1109.6
      - ``issue_bank_reg`` to ``issue_idx[0]_reg``
    * - ``plw_llr_fetch``
      - 26,325
-     - 3,611
+     - 3,614
      - 0
      - 1129.0
      - ``beat_ready_i`` to ``u_pack._66_[3]_reg``
      - 1610.4
      - ``u_walk.starts_q[66]_reg`` to ``u_walk.ends_q[248]_reg``
    * - ``plw_descramble``
-     - 2,192
-     - 457
+     - 2,193
+     - 458
      - 0
-     - 314.5
+     - 318.6
      - ``trial_ready_i`` to ``trial_ready_o``
-     - 2243.3
-     - ``active_q_reg`` to ``x1_q[13]_reg``
+     - 2256.3
+     - ``trial_valid_o_reg`` to ``x1_q[13]_reg``
    * - ``plw_rate_recover``
-     - 46,118
-     - 7,186
-     - 3
-     - 997.7
+     - 77,980
+     - 11,395
+     - 6
+     - 1023.4
      - ``u_accum.row_q[1]_reg`` to ``beat_ready_o``
-     - 1709.3
-     - ``u_params._218_[4]_reg`` to ``u_params._419_.B[0]_reg``
-   * - ``plw_list_dec``
-     - 414,369
-     - 45,373
+     - 1789.8
+     - ``u_frozen.remaining_q[1]_reg`` to ``u_frozen.u_sequence.read_data_o[25]_reg``
+   * - ``plw_dec_core``
+     - 448,116
+     - 48,548
      - 0
-     - 161.7
-     - ``sort_survivor_valid_i[5]`` to ``crc_event_o[166]``
-     - 422.9
-     - ``state_q[2]_reg`` to ``g_path[7].u_bank.g_stage[4].lower_q[0][96]_reg``
+     - 374.1
+     - ``u_list_dec.state_q[1]_reg`` to ``u_list_dec.g_path[7].u_bank.g_stage[4].lower_q[0][72]_reg``
+     - 374.1
+     - ``u_list_dec.state_q[1]_reg`` to ``u_list_dec.g_path[7].u_bank.g_stage[4].lower_q[0][72]_reg``
+   * - ``plw_dec_dispatch``
+     - 15,120
+     - 1,017
+     - 0
+     - 379.2
+     - ``ctx_info_i[882]`` to ``core_ctx_info_o[100]``
+     - 2091.1
+     - ``order_rd_q[0]_reg`` to ``outcome_o[160]_reg``
    * - ``plw_pm_sort``
      - 11,052
      - 590
@@ -469,34 +488,38 @@ register or RAM macro.
      - 1039.8
      - ``read_ptr_q[0]_reg`` to ``syndrome_q[70]_reg``
    * - ``plw_dci_extract``
-     - 12,095
-     - 1,232
+     - 11,862
+     - 1,260
      - 0
-     - 340.6
+     - 357.7
      - ``rec_ready_i`` to ``item_ready_o``
-     - 1290.2
-     - ``u_deint._2503_.B[1]_reg`` to ``dci_record[361]_reg``
+     - 1342.7
+     - ``u_deint._2503_.B[1]_reg`` to ``dci_record[325]_reg``
    * - ``plw_report_wr``
-     - 11,845
-     - 2,260
+     - 12,829
+     - 2,268
      - 0
-     - 357.9
-     - ``ctx_full_i`` to ``dec_clk_en_o``
-     - 1882.9
-     - ``alloc_ptr_q[2]_reg`` to ``ring_full_q_reg``
+     - 335.5
+     - ``ctx_held_i[1]`` to ``dec_clk_en_o[1]``
+     - 1849.4
+     - ``ring_wr_ptr_o[5]_reg`` to ``ring_wr_ptr_o[10]_reg``
 
 All units in the table meet 2,713 ps before placement, through the port
 budgets and register to register. The narrowest internal margin is a step of
-``plw_list_dec`` from its state to an LLR bank row (422.9 ps), followed by
-``plw_crc_check`` (1,039.8 ps) and the issue path of ``plw_skip_ctrl``
-(1,087.9 ps). The narrowest overall figure is the path of ``plw_list_dec``
-from ``sort_survivor_valid_i`` to ``crc_event_o`` (161.7 ps), an
-input-to-output path that the port budgets leave 20 % of the cycle. The APB
+the list decoder in ``plw_dec_core`` from its state to an LLR bank row
+(374.1 ps), followed by ``plw_crc_check`` (1,039.8 ps) and the issue path of
+``plw_skip_ctrl`` (1,109.6 ps). The narrowest overall figure is the
+port-to-port path of ``plw_descramble`` from ``trial_ready_i`` to
+``trial_ready_o`` (318.6 ps), which the port budgets leave 20 % of the cycle.
+In release 1.0 (revision ``ccc408f``) the decoder unit was ``plw_list_dec``
+alone, with 414,369 cells, 161.7 ps worst (an input-to-output path) and
+422.9 ps internal. The dispatch unit's worst path is the context information
+of the pool passed through to a core (379.2 ps). The APB
 response of ``plw_regs`` still goes from ``apb_req_i`` to ``apb_rsp_o`` in the
 same cycle for a zero-wait-state access, but the transfer is decoded in its
 setup phase. Only ``PSEL`` and ``PENABLE`` therefore reach ``PREADY`` and
 ``PSLVERR``, where they are ANDed with a flop. In its row, ``apb_req_i[53]``
-is ``PSEL`` and ``apb_rsp_o[0]`` is ``PSLVERR``. Before that change, the worst
+is ``PSEL`` and ``apb_rsp_o[33]`` is ``PREADY``. Before that change, the worst
 slack was 39.9 ps, from ``PADDR`` through the access decode to ``PRDATA``.
 
 ``plw_report_wr`` had a negative port-to-port path from the ring read pointer
