@@ -188,11 +188,15 @@ and in *Plaster-WUS verification*, section Continuous integration.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| 32 worst-case decodes (A = 140, AL16, L = 8), from the push to the 32nd OKAY response | at most 46,080 cycles | 34,536 cycles | `make test-top-throughput` |
+| 64 worst trials (A = 140, AL16, L = 8) with two cores, from the push of the first command (before its pop) to the last OKAY response | at most 46,080 cycles | 34,664 cycles | `make test-top-throughput_cores` |
+| 64 trials alternating the worst trial with an A = 12, AL2 trial at L = 8, two cores against one on the same build | at most 55 % | 51.0 % (23,640 against 46,340 cycles) | `make test-top-throughput_mix` |
+| Front: worst trials delivered to the context pool, interval between two contexts filled while the front does not wait for a free context | at most 534 cycles | 114 cycles at most, 97.8 on average over 32 intervals | `make test-top-throughput_cores` |
+| 32 worst-case decodes (A = 140, AL16, L = 8) with one core, from the push to the 32nd OKAY response | at most 46,080 cycles | 34,550 cycles with `GLOBAL.CORES` = 1 (34,551 on the one-core parameter build, 34,536 in release 1.0), and 17,544 cycles with two cores | `make test-top-core1-throughput`, `make test-top-params-throughput`, `make test-top-throughput` |
+| Worst trial in one decoder core at the top level | at most 1,250 cycles | 1,068 cycles over 64 worst trials | `make test-top-throughput_cores` |
 | Worst trial in the decoder over every legal code (589 codes: A = 12 to 140 at every aggregation level where K ≤ E, N = 128 to 512), context hand-over to outcome, CRC holds included | at most 1,250 cycles at L = 8 | 1,068 cycles at L = 8 (A = 140 at AL8 or AL16, N = 512), which is the model bound of 1,053 plus 15 CRC holds. 760, 825 and 944 cycles at L = 1, 2 and 4 for the same code. 760, 825, 947 and 1,073 cycles with the testbench's two-entry CRC queue | `make test-list_dec-codes` |
-| Candidate list of an occasion of 64 decodes, from the pop to the first candidate and to the occasion information after the last one | at most 400 cycles | 90 and 155 cycles with 64 candidates, 122 and 219 cycles with 96 | `make test-cand_gen` |
+| Candidate list of a command of 64 decodes, from the pop to the whole list and to the occasion information after the last candidate | at most 400 cycles | 107 and 172 cycles with 64 candidates, 139 and 236 cycles with 96 candidates of one cell and with 96 of four scheduled cells | `make test-cand_gen` |
 | LLR fetch of the worst AL16 candidate, trial to last beat | within the 600-cycle front budget | 126 read beats, 176 cycles | `make test-llr_fetch` |
-| Rate recovery of an AL16, N = 512 trial, first beat to context valid | within the 600-cycle front budget | 144 cycles | `make test-rate_recover` |
+| Rate recovery of an AL16, N = 512 trial, first beat to context valid | within the 600-cycle front budget | 144 cycles. Worst trials back to back reach the pool every 109 cycles at most (target 534) | `make test-rate_recover` |
 | Decodes per wake-up occasion, steady pattern | at most 1.3 | 1.125 (27 in 24 occasions) | `make test-top-wake_steady` |
 | Fixed point against a floating-point list decoder at 1% BLER, A = 12 and 140, L = 1, 2, 4, 8, at AL1 and AL2 and at AL16 (repetition) | within 0.25 dB | +0.03 to +0.06 dB at AL1 and AL2, every 95% interval within +0.021 to +0.075 dB. +0.04 to +0.07 dB at AL16, every 95% interval within +0.030 to +0.079 dB | `make stats` |
 | False detection with the full CRC, L = 8, one RNTI | at most 8 × 2^-24 (4.77e-7) per candidate | 114 in a run of 2.4 × 10^8 decodes at A = 12 that was fixed before it started (seed 2), or 4.75e-7 with a 95% upper bound of 5.55e-7, so the bound is not shown. An earlier run (seed 1) gave 15 in 40 million at A = 12 and 3 in 7.7 million at A = 140. | `make stats` |
@@ -209,8 +213,8 @@ and in *Plaster-WUS verification*, section Continuous integration.
 | Each decode finishes within a bound | proved with SymbiYosys | A schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost, are proved for all time for N = 32 to 512 and L = 1 to 8. Composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved. At N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget. For the 589 legal codes the walker is shown in simulation to issue the model's schedule, whose proved costs sum to at most 1,053 cycles at L = 8, and the worst trial measures 1,068 cycles with CRC holds. The stop bound (outcome within 16 cycles of an abort or early stop) is proved only to 24 cycles from reset. | `make formal`, `make test-list_dec-codes` |
 | 30 one-line RTL faults, half in control logic | every one killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent, 2 waived (M01, M26), none surviving | `make mutants` |
 | CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | 11.7 minutes for lint, test and elab and 31.2 minutes in all (formal 7.0, mutants 12.1), with 7,699,390 checks passed, 0 failed and 60 minutes of processor time. The run was limited to two cores, beside a gate-level build on three of the other six, on a clean clone of revision `3b94ed3` with an empty HOME. On two cores the ten-minute and half-hour aims are missed by 1.7 and 1.2 minutes | `.ci/run` |
-| Whole design through the stock flow's synthesis, slow corner before placement | 2,713 ps | 659,397 cells, 80,551 flops, 12 register-file macros and 86,418 µm². Worst setup slack 408.2 ps (APB input to output), register to register 528.5 ps (decoder f or g step). Revision `ccc408f` (current RTL), 27 minutes | `make synth-top` |
-| Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, narrowest register-to-register slack 422.9 ps (decoder state to an LLR bank row), narrowest port path 161.7 ps (decoder, input to output). Revision `ccc408f` (current RTL) | `make synth` |
+| Whole design through the stock flow's synthesis, two decoder cores, slow corner before placement | 2,713 ps | 1,337,701 cells, 164,803 flops, 10 register-file macros, 2 clock gates and 172,492 µm². Worst setup slack 413.8 ps (APB input to output), register to register 571.5 ps (decoder f or g step of core 1). Revision `e71360b` (current RTL), 40 minutes | `make synth-top` |
+| Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, `plw_dec_core` and `plw_dec_dispatch` included; narrowest register-to-register slack 374.1 ps (decoder state to an LLR bank row in `plw_dec_core`), narrowest port path 318.6 ps (descrambler, input to output). Revision `e71360b` (current RTL) | `make synth` |
 | Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder as its submodules (*Plaster-WUS synthesis*, section Layout, which names the revision of each row); `plw_report_wr` (19,563 cells, WC setup 110.4 ps, BC hold 13.5 ps), `plw_descramble` (5,932 cells, 181.0 and 17.5 ps), `plw_cand_gen` (58,258 cells, 112.0 and 13.9 ps), `plw_llr_fetch` (36,439 cells, 771.0 and 14.6 ps) and `plw_rate_recover` (64,257 cells with its register-file macros, 427.7 and 1.8 ps), with hold repaired at each corner's own clock tree, and `plw_crc_check` (25,060 cells, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 726.4 and 12.0 ps), `plw_regs` (42,411 cells, 70.6 and 12.6 ps), `plw_dci_extract` (21,607 cells, 0.1 and 16.3 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets in two attempts; `plw_list_dec_bank` (32,831 cells) misses WC setup by 8.9 ps on an input-to-output path at best in two attempts; the path module at two paths (20,111 cells) misses WC setup by 405.5 ps on input-to-output paths in two attempts; `plw_skip_ctrl` (71,926 cells with its two register-file macros) misses BC hold by 5.7 ps at best in two attempts | `make pnr` |
 | Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the netlist of revision `ccc408f` (current RTL, 659,397 cells and macros) for the eight control ports, the decoder clock enable and 417 internal ready and valid nets, with 86,079 checks. Build 49 s and 6.8 GB, run 57 s | `make gl-reset` |
 | Whole design at two list paths (`LIST_MAX` = 2), slow corner before placement | 2,713 ps | 320,871 cells, 45,715 flops, 12 macros and 44,612 µm², with the flow's synthesis in 11 minutes (631 s). Worst setup slack 408.2 ps (APB input to output), register to register 800.0 ps (decoder state to an LLR bank row). Revision `7986405` (current RTL), with the same figures as the earlier run of revision `ccc408f` | `make synth-top GL_LIST_MAX=2` |
