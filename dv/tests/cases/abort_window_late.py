@@ -2,7 +2,9 @@
 
 from abort_window import progress, stall
 from abort_window_discard import C_RNTI, LEARNED, PS_RNTI, SECOND, Rounds, config
-from plw_vectors import CNT_DECISIONS, CNT_TRIALS, RING_SIZE, Scenario
+from plw_model import candidates
+from plw_vectors import (CNT_DECISIONS, CNT_TRIALS, RING_SIZE, Command, Scenario, cce_span,
+                         find)
 
 # Model points of the second abort: before WINDOW, after WINDOW, and after the summary
 POINTS = [(0, False), (0, True), (None, None)]
@@ -15,7 +17,7 @@ RING_TAGS = (0x3D, 0x3E, 0x3F)
 
 class Sweep:
     def __init__(self, key, name, position, delay, busy, offsets, reuse_last, normal=0,
-                 ring=False):
+                 ring=False, hit_m=None):
         self.key = key
         self.name = name
         self.position = position
@@ -25,6 +27,7 @@ class Sweep:
         self.reuse_last = reuse_last
         self.normal = normal
         self.ring = ring
+        self.hit_m = hit_m
 
 
 # The first abort lands delay cycles after the first LLR read of the try at position 1 or 2, as
@@ -68,6 +71,20 @@ def summaries(outcomes, tag):
     return result
 
 
+def hit_slot(rounds, sweep, placement):
+    """Advance the slot of the next push until the normal decode m = hit_m of set 1 shares
+    no CCE with the 2_6 placement."""
+    for _ in range(20):
+        cmd = Command(tag=rounds.tag, slot=rounds.slot, coreset=0, search_space_mask=0b11,
+                      wake_occasion=True)
+        occasion = candidates.generate(rounds.cfg, cmd)
+        hit = cce_span(occasion, find(occasion, ss=1, m=sweep.hit_m))
+        if not hit & cce_span(occasion, find(occasion, **placement)):
+            return
+        rounds.slot = (rounds.slot + 1) % 20
+    raise ValueError(f"no slot keeps decode m = {sweep.hit_m} of set 1 off the 2_6 placement")
+
+
 def first_abort(sc, rounds, sweep, reuse_mask=0b01):
     """Push the last command of a window and a command that reuses its tag, abort the first
     while its 2_6 try is out, after normal outcomes of it when asked, and mark the abort.
@@ -83,7 +100,11 @@ def first_abort(sc, rounds, sweep, reuse_mask=0b01):
     sends = [(PS_RNTI, placement)]
     mask = 0b01
     if sweep.normal:
-        sends.append((C_RNTI, dict(ss=1)))
+        where = dict(ss=1)
+        if sweep.hit_m is not None:
+            hit_slot(rounds, sweep, placement)
+            where["m"] = sweep.hit_m
+        sends.append((C_RNTI, where))
         mask = 0b11
     aborted = rounds.push("aborted", window, True, sends, mask)
     reused = rounds.push("reused", window, sweep.reuse_last, mask=reuse_mask)
