@@ -320,11 +320,17 @@ watchdog expiry or assertion.
        and the reader starts again after the abort. In the second, the first
        command also has two normal decodes, one of them a hit, and is aborted
        in the decode of its first try, 300 cycles after the second normal
-       outcome. In the third, it is aborted 100 cycles after the first normal
-       outcome, while the try waits in the front. The abort of the second
-       command follows 3 to 1,600 cycles later, one offset per round. Behind
-       the ring it is placed by a wait with the reader running, and it can
-       land a few cycles late when a ring read holds the bus. Each round
+       outcome. In the third, the second of those normal decodes is the hit,
+       and the command is aborted 10 cycles after the first normal outcome,
+       while the hit decodes. The try then waits in the front with one core
+       and decodes in the other core with two. With two cores the hit starts
+       about 45 cycles after the first normal decode, so a longer wait can
+       let its outcome reach the disposition table ahead of the abort, and
+       the ``CNT_TRIALS`` read at the end of each round fails if it does.
+       The abort of the second command follows 3 to 1,600 cycles later, one
+       offset per round. Behind the ring it is placed by a wait with the
+       reader running, and it can land a few cycles late when a ring read
+       holds the bus. Each round
        accepts the three summaries of ``abort_window_late``, and each sweep
        must show both sides
      - R23
@@ -717,6 +723,31 @@ None of them is in the repository. The testbench stops at 20 failed checks.
      - both sweeps fail (20 checks each), the first at offset 725 with one
        normal outcome returned. With the ``CNT_TRIALS`` conditions removed,
        both pass
+
+The third sweep of ``abort_window_behind`` was changed later, so that the
+second normal decode carries the hit and the abort follows the first normal
+outcome by 10 cycles. Its figures in the table above were measured before
+that change. Two more deliberate test faults were then applied, each to a
+copy of the tree whose ``abort_window_behind`` keeps the third sweep alone,
+and each copy was run at two cores. On the unchanged tree that sweep alone
+passes 1,183 checks.
+
+.. list-table:: Deliberate test faults in copies of the sweep behind one normal outcome
+   :header-rows: 1
+
+   * - Fault
+     - Change
+     - Outcome
+   * - abort of decided candidates
+     - in the RTL, an abort also turns candidates that already have a
+       disposition into ``ABORTED``
+     - fails from the first round on (20 checks), because the first normal
+       outcome loses its ``EARLY_STOP``
+   * - hit taken as returned
+     - the case tells the model that two normal outcomes had returned at the
+       first abort
+     - fails in the first round, where the model expects the DCI record of
+       the hit, which the block aborts
 
 A case on the known-failing list (``TOP_KNOWN_FAILING`` in
 ``dv/top/test.mk``, with ``params-`` before the name of a case of the
@@ -2156,9 +2187,11 @@ These are not checked at the top level:
   rate recovery and 10 in the decoder, ``WINDOW`` with status ``ABORTED``
   for the next 4 offsets, and the abort missed from then on. In
   ``make test-top-abort_window_behind`` they show ``ABORTED`` candidates up
-  to offset 17 behind the ring and 10 in both sweeps behind normal decodes,
-  ``WINDOW`` for the next 19 and 4 offsets, and the abort missed from then
-  on;
+  to offset 13 behind the ring and 10 in both sweeps behind normal decodes
+  (11 behind one normal outcome), ``WINDOW`` for the next 19 and 4 offsets,
+  and the abort missed from then on. At one core
+  (``make test-top-core1-abort_window_behind``) the figures are the same,
+  except 10 behind one normal outcome;
 * in ``abort_window_reuse``, the place of ``WINDOW`` itself. The case narrows
   the summaries by ``CNT_TRIALS`` only, so it finds an abort that shows as
   missed while one of the two normal outcomes has returned, and ``ABORTED``
