@@ -2182,10 +2182,13 @@ These are not checked at the top level:
   the crossing in each sweep. A ``WINDOW`` given before the discarded try has
   passed therefore still passes as long as one offset of the sweep comes
   before it, and so does an abort after ``WINDOW`` that shows as missed. In
-  ``make test-top-abort_window_late`` on the current RTL, the summaries show
-  ``ABORTED`` candidates up to offset 86 with the try in its fetch, 26 in
-  rate recovery and 10 in the decoder, ``WINDOW`` with status ``ABORTED``
-  for the next 4 offsets, and the abort missed from then on. In
+  ``make test-top-abort_window_late`` on the current RTL, at both core
+  counts, the summaries show ``ABORTED`` candidates up to offset 89 with the
+  try in its fetch, 29 in rate recovery and 10 in the decoder, ``WINDOW``
+  with status ``ABORTED`` for the next 4 offsets, and the abort missed from
+  then on. With the first try in its fetch, offsets 3 to 19 also show the
+  abort missed, which the specification allows only while the list of the
+  second command is not yet built. In
   ``make test-top-abort_window_behind`` they show ``ABORTED`` candidates up
   to offset 13 behind the ring and 10 in both sweeps behind normal decodes
   (11 behind one normal outcome), ``WINDOW`` for the next 19 and 4 offsets,

@@ -33,7 +33,7 @@ class Sweep:
 # The first abort lands delay cycles after the first LLR read of the try at position 1 or 2, as
 # in abort_window_discard, and the second one offset cycles after the first. Offset 3 is the
 # first that the abortwork step between them leaves. With the current RTL the last offset that
-# finds no WINDOW is 86 with the try in its fetch, 26 in rate recovery and 10 in the decoder,
+# finds no WINDOW is 89 with the try in its fetch, 29 in rate recovery and 10 in the decoder,
 # and the summary of the second command is made 4 cycles after WINDOW. The sweeps of the first
 # try run cycle by cycle to well past that point. Those of the second try, which wait for a
 # whole decode of the first, step through it more coarsely away from the crossing.
