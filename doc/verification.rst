@@ -659,6 +659,80 @@ watchdog expiry or assertion.
        multiple of the ring size, so that each slot address needs a carry
        into the base, and 18 records that wrap it twice
      -
+   * - ``config_checks_cells``
+     - each commit refusal of the cell table, the cross-carrier entries, the
+       carrier indicator and the core count (``CFG_ERROR`` codes 16 to 22)
+       with its index and interrupt, the passing commits at their limits,
+       and decodes on every cell under the configuration kept in force
+     - X1, X2
+   * - ``command_checks_cells``
+     - the command check of the cell mask (empty, or naming an entry that is
+       not configured) in its place in the check order, the raw and decode
+       limits counted over cells, and a command with cell 3 before and after
+       the commit that configures it
+     -
+   * - ``cell_duplicates``
+     - candidates of two cells on one CCE set with equal payload sizes in
+       different classes decoded once, with one record carrying both cell
+       bits, the AL16 candidates of three and then four cells on CCE 0
+       decoded once, and 2_0 and 2_6 of one size kept apart in a wake-up
+       occasion
+     - X3
+   * - ``cell_left_out``
+     - a configured cell left out of the command's cell mask still sets
+       M_s,max, so the other cells' candidates do not move
+     - X4
+   * - ``cell_wrap``
+     - candidates that the n_CI term pushes across the end of the CORESET
+     -
+   * - ``cell_mmax``
+     - M_s,max taken from a scheduled cell, moving the scheduling cell's own
+       candidates
+     -
+   * - ``cell_cif``
+     - the carrier indicator read from the payload where the class has one,
+       and the mismatch flag when it names no n_CI of the candidate's cells
+     - X3
+   * - ``cell_split``
+     - one occasion of four cells over the decode limit, split over two
+       commands with disjoint cell masks over one LLR region, which stays
+       claimed until the second command is released
+     - X5
+   * - ``size_classes_many``
+     - eleven size classes in use in one occasion, each with a DCI found
+     -
+   * - ``cores_order``
+     - short trials in core 1 that finish before a long one in core 0 and
+       leave after it, in issue order
+     -
+   * - ``cores_abort``
+     - an abort of a command whose trials wait in a context, run in both
+       cores and wait in the merge, beside a trial of another command
+     -
+   * - ``cores_backup``
+     - a full ring, a held power decision and both at once backing up the
+       merge, both cores and the contexts, with nothing dropped
+     -
+   * - ``cores_reset``
+     - reset with both cores decoding, and a push, a read and an access
+       whose setup phase falls in the last reset cycle, then decodes as before
+     -
+   * - ``cores_commit``
+     - commits that change the core count and the cell table with trials in
+       flight
+     -
+   * - ``cores_wake``
+     - a wake-up try in one core while normal trials run in the other, with
+       and without a budget after a decided window
+     -
+   * - ``throughput_cores``
+     - 64 worst trials with two cores against the throughput target, the
+       longest decode in a core, and the interval of the front
+     -
+   * - ``throughput_mix``
+     - 64 trials alternating the worst trial with an A = 12, AL2 trial, at
+       one core and at two on the same build, against the 55 % target
+     -
    * - ``list_max``
      - on the build with ``LIST_MAX`` = 2: commits of list sizes 4 and 8
        refused with code 1 in ``CFG_ERROR`` and its interrupt, the second
@@ -762,8 +836,9 @@ full measurement by ``make stats``, which is described in the document
 Measurements
 ------------
 
-The throughput is measured by ``make test-top-throughput`` from the cycle in
-which the push of the command completes to the cycle of the 32nd OKAY write
+The throughput is measured by ``make test-top-throughput`` (and by
+``throughput_cores`` and ``throughput_mix``) from the cycle in which the push
+of the first command completes to the cycle of the last OKAY write
 response. The start is no later than the first command pop and the end is
 later than the acceptance of the last record. The figure is therefore an upper
 bound. The mean decodes per wake-up occasion is measured by
@@ -782,14 +857,33 @@ summaries are tied to the counter.
      - Make target
    * - cycles for 32 worst-case decodes
      - at most 46,080
-     - 34,536
-     - ``test-top-throughput``
+     - 34,550
+     - ``test-top-core1-throughput``
    * - decodes per wake-up occasion, steady pattern
      - at most 1.3
      - 1.125 (27 decodes in 24 occasions)
      - ``test-top-wake_steady``
+   * - cycles for 64 worst-case decodes with two cores
+     - at most 46,080
+     - 34,664
+     - ``test-top-throughput_cores``
+   * - longest decode in one core
+     - at most 1,250
+     - 1,068
+     - ``test-top-throughput_cores``
+   * - longest interval of the front between two filled contexts
+     - at most 534
+     - 114
+     - ``test-top-throughput_cores``
+   * - cycles of 64 mixed trials, two cores against one
+     - at most 55 %
+     - 51.0 % (23,640 against 46,340)
+     - ``test-top-throughput_mix``
 
-The measured values are from runs with ``SEED`` 1 on the current RTL.
+The measured values are from runs with ``SEED`` 1 on revision ``e71360b``,
+whose RTL is the current RTL. The 32-decode figure is that of
+``test-top-core1-throughput``, with one core in use. With two cores the same
+32 decodes take 17,544 cycles.
 
 Cover points
 ------------
