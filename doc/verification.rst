@@ -664,13 +664,13 @@ watchdog expiry or assertion.
        carrier indicator and the core count (``CFG_ERROR`` codes 16 to 22)
        with its index and interrupt, the passing commits at their limits,
        and decodes on every cell under the configuration kept in force
-     - X1, X2
+     - X2
    * - ``command_checks_cells``
      - the command check of the cell mask (empty, or naming an entry that is
        not configured) in its place in the check order, the raw and decode
        limits counted over cells, and a command with cell 3 before and after
        the commit that configures it
-     -
+     - X1
    * - ``cell_duplicates``
      - candidates of two cells on one CCE set with equal payload sizes in
        different classes decoded once, with one record carrying both cell
@@ -684,11 +684,11 @@ watchdog expiry or assertion.
      - X4
    * - ``cell_wrap``
      - candidates that the n_CI term pushes across the end of the CORESET
-     -
+     - X4
    * - ``cell_mmax``
      - M_s,max taken from a scheduled cell, moving the scheduling cell's own
        candidates
-     -
+     - X4
    * - ``cell_cif``
      - the carrier indicator read from the payload where the class has one,
        and the mismatch flag when it names no n_CI of the candidate's cells
@@ -697,34 +697,34 @@ watchdog expiry or assertion.
      - one occasion of four cells over the decode limit, split over two
        commands with disjoint cell masks over one LLR region, which stays
        claimed until the second command is released
-     - X5
+     - X1
    * - ``size_classes_many``
      - eleven size classes in use in one occasion, each with a DCI found
-     -
+     - X2
    * - ``cores_order``
      - short trials in core 1 that finish before a long one in core 0 and
        leave after it, in issue order
-     -
+     - X5
    * - ``cores_abort``
      - an abort of a command whose trials wait in a context, run in both
        cores and wait in the merge, beside a trial of another command
-     -
+     - X5
    * - ``cores_backup``
      - a full ring, a held power decision and both at once backing up the
        merge, both cores and the contexts, with nothing dropped
-     -
+     - X5
    * - ``cores_reset``
      - reset with both cores decoding, and a push, a read and an access
        whose setup phase falls in the last reset cycle, then decodes as before
-     -
+     - X5
    * - ``cores_commit``
      - commits that change the core count and the cell table with trials in
        flight
-     -
+     - X5
    * - ``cores_wake``
      - a wake-up try in one core while normal trials run in the other, with
        and without a budget after a decided window
-     -
+     - X5
    * - ``throughput_cores``
      - 64 worst trials with two cores against the throughput target, the
        longest decode in a core, and the interval of the front
