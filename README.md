@@ -231,6 +231,10 @@ figures in *Plaster-WUS synthesis*.
 | Item | Reason |
 |---|---|
 | Abort of a command whose `WINDOW` waits for a discarded 2_6 try placed only in part | `abort_window_late` and `abort_window_behind` sweep the abort of a command that reuses the window tag, with 2_6 candidates only, cycle by cycle across the place where it gets `WINDOW`. The discarded try is the first or second one in the front or the decoder, a try whose outcome a full ring holds, or a try behind one or two normal decodes of the aborted command. That place shows at no port, so each of these rounds accepts any of the summaries that the specification allows, and each sweep is only required to show both sides. A `WINDOW` given early but at least three cycles after the first abort, or shown as a missed abort, would therefore still pass them. `abort_window_reuse` sweeps a reusing command that has two normal decodes and accepts a summary only where `CNT_TRIALS`, read just before or after the abort, shows its count of normal outcomes. It fails an abort shown as missed while one of the two outcomes has returned, and `ABORTED` 2_6 candidates after both. While none has returned, which is where its crossing lies on the current RTL, it accepts every summary, so an early `WINDOW` still passes there. It also relies on `CNT_TRIALS` counting an outcome within 2 cycles before and 4 cycles after it reaches the disposition table, which the specification does not state. No case sweeps a reusing command with normal decodes behind a ring-held try or behind normal decodes of the aborted command. |
+| One abort sweep relies on the front's timing at two cores | The sweep of `abort_window_behind` behind one normal outcome writes the abort 10 cycles after the first normal outcome is observed, and takes the second normal decode (a hit) to be still running in the other core then. This holds because, on the current front, the second decode starts about 45 cycles after the first. If a later front fills contexts faster, the round fails on its records and its `CNT_TRIALS` read. It does not pass falsely. |
+| Few trials in flight for commands of one or two decodes | The skip controller holds two commands at a time, so with commands of one decode each at most two trials are in flight, and the pool of four contexts cannot run ahead of the cores. No target covers such traffic, and it was not measured. |
+| `GLOBAL.CORES` must be written | A commit with `GLOBAL.CORES` = 0 is refused with `CFG_ERROR` code 22, as is a value above `DEC_CORES`. Software written for release 1.0, which leaves the field at 0, must therefore set it before its first commit. |
+| Carrier indicator of a merged candidate read by the class it keeps | When candidates of two size classes merge, the record takes the class of the earlier candidate, and the carrier indicator is read only where that class has one. A later class with a carrier indicator, merged into one without, gives a record with `CIF_VALID` clear. No case merges such a pair. |
 | Full-CRC false-detection bound at L = 8 not shown | A `make stats` run of 2.4 × 10^8 decodes at A = 12, fixed before it started, measured 4.75e-7, which is the law itself (8 × 2^-24 = 4.77e-7). Its 95% upper bound of 5.55e-7 therefore stays above the law, and more decodes will not bring it below. |
 | N = 32 and 64 never occur through the ports | With K of at least 36 and E = 108 × AL, the mother code is 128 or more. Those paths are checked only in the N-selection sweep of the rate-recovery unit, in the direct N = 64 trial of the decoder and in the decoder proofs of `make formal`. |
 | Decode length proved in parts | The schedule length and the cost of each instruction are proved for all time for all N and L. Rate recovery uses only N = 128 to 512, and the compositions that `make formal` proves at N = 32 and 64 (421 and 842 cycles) therefore apply to no legal code. For each of the 589 legal codes, `make test-list_dec-codes` shows in simulation, instruction by instruction, that the walker issues the schedule of the reference model, whose proved costs then sum to at most 1,053 cycles at L = 8 (A = 140, AL8 or AL16). Two parts are not proved. One is the equality of the walker with the model (simulated once per code and list size), and the other is the cycles in which the CRC check holds the decoder (measured at 15 or fewer at L = 8 and 28 at L = 1, with one payload and one RNTI per code). The 1,068 cycles of the worst trial are therefore a measurement. An arbitrary frozen mask at N = 512 still composes to 6,838 cycles, and the stop bound is proved only to 24 cycles from reset. |
@@ -239,13 +243,13 @@ figures in *Plaster-WUS synthesis*.
 | Mutant equivalence not proved with eqy or mcy | An eqy run on `plw_crc_check`, which no make target repeats, split it into up to 1,988 partitions by net and took over an hour. `dv/mutants/equiv.py` therefore runs the equivalence passes of Yosys directly (M16). M28, M29, M30 and M33 are proved by `dv/mutants/nextstate.py`, which compares the next-state logic of the two copies with the SAT solver of Yosys or with ABC. |
 | Puncturing, shortening and the pre-frozen set checked against a second reading only | py3gpp 0.6.0 implements only the repetition case. `make test-model-polar` compares the model on all 589 legal codes with a separate reference written from TS 38.212 sections 5.3.1 and 5.4.1, and `make test-rate_recover` compares the RTL with the model on the same codes. Both readings come from the same text and share the reliability sequence and input interleaver of py3gpp, and no outside implementation of puncturing or shortening has been run against them. |
 | Platform register-file stubs disagree with their LEF | The Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins. The models in `rtl/macros` follow the LEF and Liberty, and they model a same-cycle read and write of one row as returning the old word. If you use a real macro, you must check it for this. |
-| Reset paths not timed in the whole design | Before placement the synchronized reset is one unbuffered net, and the timing step of `make synth` therefore sets the paths of the synchronizer false. The unit layouts time recovery and removal from the reset port of the unit and meet both at both corners. However, the synchronizer, its buffer tree and the decoder clock gate sit in `plw_top`, which is not laid out whole. The path from the synchronizer to the enable of the clock gate is therefore not timed. |
-| Top-level test on the netlist only at two list paths | `make gl-top` has passed on the two-path netlist (`GL_LIST_MAX=2`), not on the full-size netlist, which has about twice the cells and was not tried. Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing, and Icarus cannot compile the testbench. The run takes the library's models of the combinational cells and cycle models of the three sequential cells, because Verilator turns the timing-check notifier of every library flop into an event trigger and the run with them had not ended after 100 minutes. `make gl-cells` compares the cycle models with the library's models, and unknown values are checked only by `make gl-reset`. |
+| Reset paths not timed in the whole design | Before placement the synchronized reset is one unbuffered net, and the timing step of `make synth` therefore sets the paths of the synchronizer false. The unit layouts time recovery and removal from the reset port of the unit and meet both at both corners. However, the synchronizer, its buffer tree and the clock gates of the decoder cores sit in `plw_top`, which is not laid out whole. The paths from the synchronizer to the enables of the clock gates are therefore not timed. |
+| Top-level test on the netlist only at two list paths and one core | `make gl-top` and `make gl-reset` have run only on netlists of release 1.0, with one decoder core. The two-core netlist has not been simulated. `make gl-top` has passed on the two-path netlist (`GL_LIST_MAX=2`), not on the full-size netlist, which has about twice the cells and was not tried. Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing, and Icarus cannot compile the testbench. The run takes the library's models of the combinational cells and cycle models of the three sequential cells, because Verilator turns the timing-check notifier of every library flop into an event trigger and the run with them had not ended after 100 minutes. `make gl-cells` compares the cycle models with the library's models, and unknown values are checked only by `make gl-reset`. |
 | `plw_skip_ctrl` misses fast-corner hold | Its first layout (`make pnr`, revision `a080201`) meets every check but BC hold, which it misses by 5.7 ps (17.7 ps in total) from `issue_idx[1]` to the read address of a macro of `u_cand_ram`, whose clock pin is reached through 49 ps of wire after hold repair. The second attempt (revision `7986405`) repaired hold to 40 ps instead of 20 ps to cover that wire. Repair could not reach the larger margin, grew the cell area by 34.5 %, and global routing then failed with congestion (GRT-0116, 542 overflows), so the first layout stays the best figure and `make pnr` keeps the 20 ps margin. Its detailed router needs the machine to itself (18.2 GB here, 54 minutes with five threads). A unit layout took 6 minutes to 3 hours here, about two thirds of it in the detailed router. The descrambler at the 40 % utilization of the other units stopped in global routing with congestion too high, so `make pnr` lays it out at 20 %. |
 | Hold repair of unit layouts pessimistic at one corner | An SDC latency cannot differ by corner, so `syn/pnr_repair.tcl` times hold at clock pins of the unit's tree and lowers the minimum port delays of each direction by the most that this view is more optimistic than the routed timing at either corner (up to 51.8 ps for the outputs of `plw_cand_gen` in `make pnr`). At the other corner repair therefore adds hold delay that the routed timing does not need. The routed timing of each corner decides. |
 | Decoder laid out only in part | The whole decoder at two list paths (94,582 cells in the synthesis step of `make pnr UNIT=plw_list_dec`) would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine, so it is laid out as its submodules. The walker, the leaf and the partial sums meet every check. The f and g unit has no flop and misses WC setup by 126.8 ps in two attempts of `make pnr`, because its paths get only the 20 % of the cycle that the port budgets leave. In the decoder it lies on register-to-register paths, the narrowest of which has 422.9 ps of slack in `make synth`. The LLR bank misses WC setup in two attempts, at best by 8.9 ps in the first, on the same kind of path from an input port to an output port (`read_stage_i[3]` to `read_data_a_o[55]`, its read multiplexer). The second, with hold repaired at each corner's own tree, missed by 33.8 ps from `read_row_i[1]`, whose fanout buffers take about 190 ps of the path. The path module at two paths misses WC setup by 405.5 ps in two attempts with the same figures, on paths from an input port to an output port (`split_index_i[1]` to `cand_metric_o[39]`, about 855 ps of cells where the port budgets leave about 450 ps), and meets every other check. The glue of `plw_list_dec` is timed only by `make synth`. |
-| Decoder clock tree not measured | The decoder clock gate sits in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks is not measured. |
-| Two mutant proofs rest on stated limits | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction). Without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants). |
+| Decoder clock trees not measured | The clock gates of the decoder cores sit in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks is not measured. |
+| Two mutant proofs rest on stated limits, and two kills on Verilator's reads past an array | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction). Without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants). M01 and M22 are killed only because Verilator reads a missing array entry from the bits above it, where a four-state simulator would read an undefined value. |
 | A probe fault seen only by an RTL assertion | Of the third fault probe (*Plaster-WUS mutants*, Fault probes), a shift index reduction that leaves a multiple of the bundle count at the count changes no bundle position, because the interleaver sum still wraps it once. The top-level cases find it only through the assertion `plw_fetch_map_shift_reduced`, so a run without the RTL assertions would not. It is a deliberate test bug in a copy. |
 | Records before a reset in `traffic` and `reset_access` not compared | Both cases reset the block during a decode, and the records expected before that reset are allowed to be cut short. Because the design writes none of them before the reset, none is compared, and the AXI bursts before it are only checked not to exceed those records. |
 | Only the newest release tag of a poll compared | `LLR_RELEASE` shows the count of releases and the tag of the newest one. When several releases come between two polls, the tags before the newest are not compared. |
