@@ -9,6 +9,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
 from plw_model import candidates, fetch, polar, scramble  # noqa: E402
+from plw_model.block import check_config  # noqa: E402
 from plw_model.config import (CellCfg, ClassCfg, Command, Config, CoresetCfg,  # noqa: E402,F401
                               FieldCfg, RntiCfg, SearchSpaceCfg, SsCellCfg, WakeCfg)
 
@@ -650,6 +651,27 @@ class Scenario:
         decodes have returned, and after the place of its first wake-up try with window."""
         self.write(CTRL, bits | (tag & 0xFF) << 8, flush_in_queue=in_queue,
                    abort_completed=completed, abort_window=window)
+
+    def commit_refusals(self, base, failing):
+        """Commit a changed copy of the committed base for each (name, change, code, index)
+        of failing, after checking the model's code and index against the specification's.
+        Each commit must be refused with its CFG_ERROR and interrupt, and base is written
+        back after it."""
+        for name, change, code, index in failing:
+            self.say(f"code {code} index {index}: {name}")
+            bad = base.copy()
+            change(bad)
+            if check_config(bad) != (code, index):
+                raise AssertionError(f"{name}: model {check_config(bad)}, specification "
+                                     f"{(code, index)}")
+            self.configure(bad, commit=False, previous=base)
+            self.commit(err=0)
+            self.read(CFG_ERROR)
+            self.read(STATUS, mask=0xFF03)
+            self.read(INT_STATUS, INT_CFG_ERROR, mask=INT_CFG_ERROR)
+            self.irq()
+            self.write(INT_STATUS, INT_CFG_ERROR, err=0)
+            self.configure(base, commit=False, previous=bad)
 
     def wait_commit(self):
         self.drain()

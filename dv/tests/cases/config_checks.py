@@ -1,8 +1,7 @@
 # Index of the failing entry, and the order of the configuration checks
 
-from plw_vectors import (CFG_ERROR, INT_CFG_ERROR, INT_ENABLE, INT_STATUS, STATUS, Command,
-                         Config, CoresetCfg, FieldCfg, RntiCfg, Scenario, SearchSpaceCfg,
-                         candidates)
+from plw_vectors import (CFG_ERROR, INT_ENABLE, Command, Config, CoresetCfg, FieldCfg, RntiCfg,
+                         Scenario, SearchSpaceCfg, candidates)
 from plw_model.block import check_config
 
 C_RNTI = 0x5E5E
@@ -111,21 +110,7 @@ def build():
     sc.wait_commit()
     sc.read(CFG_ERROR, 0)
 
-    for name, change, code, index in failing():
-        sc.say(f"code {code} index {index}: {name}")
-        bad = base.copy()
-        change(bad)
-        if check_config(bad) != (code, index):
-            raise AssertionError(f"{name}: model {check_config(bad)}, specification "
-                                 f"{(code, index)}")
-        sc.configure(bad, commit=False, previous=base)
-        sc.commit(err=0)
-        sc.read(CFG_ERROR)
-        sc.read(STATUS, mask=0xFF03)
-        sc.read(INT_STATUS, INT_CFG_ERROR, mask=INT_CFG_ERROR)
-        sc.irq()
-        sc.write(INT_STATUS, INT_CFG_ERROR, err=0)
-        sc.configure(base, commit=False, previous=bad)
+    sc.commit_refusals(base, failing())
 
     for name, change in passing():
         sc.say(f"passing commit: {name}")

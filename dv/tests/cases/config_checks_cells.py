@@ -1,7 +1,7 @@
 # Commit checks of the cell table, the cross-carrier entries, the carrier indicator and the cores
 
-from plw_vectors import (CFG_ERROR, INT_CFG_ERROR, INT_STATUS, STATUS, Command, Config,
-                         CoresetCfg, FieldCfg, RntiCfg, Scenario, SearchSpaceCfg)
+from plw_vectors import (CFG_ERROR, STATUS, Command, Config, CoresetCfg, FieldCfg, RntiCfg,
+                         Scenario, SearchSpaceCfg)
 from plw_model.block import check_config
 from plw_model.config import CellCfg, SsCellCfg
 from cross_carrier import describe, pick
@@ -139,21 +139,7 @@ def build():
     sc.wait_commit()
     sc.read(CFG_ERROR, 0)
 
-    for name, change, code, index in failing():
-        sc.say(f"code {code} index {index}: {name}")
-        bad = base.copy()
-        change(bad)
-        if check_config(bad) != (code, index):
-            raise AssertionError(f"{name}: model {check_config(bad)}, specification "
-                                 f"{(code, index)}")
-        sc.configure(bad, commit=False, previous=base)
-        sc.commit(err=0)
-        sc.read(CFG_ERROR, code | index << 8)
-        sc.read(STATUS, mask=0xFF03)
-        sc.read(INT_STATUS, INT_CFG_ERROR, mask=INT_CFG_ERROR)
-        sc.irq()
-        sc.write(INT_STATUS, INT_CFG_ERROR, err=0)
-        sc.configure(base, commit=False, previous=bad)
+    sc.commit_refusals(base, failing())
 
     last = base
     for name, change in passing():
