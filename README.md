@@ -169,8 +169,8 @@ coreutils, ccache and python3-venv with apt where they are missing.
 |---|---|
 | `make lint test elab` | Verilator `-Wall` and slang lint, unit and top-level tests (directed, random on fixed seeds), Yosys elaboration checks (latches, loops, drivers, and the reset reaching only asynchronous reset pins) |
 | `make coverage` | merges the line, branch and cover-point coverage that `make test` records and checks it |
-| `make formal` | SymbiYosys proofs of the occasion queue, sorter, dispositions, decoder stop bound, decoder schedule length and decoder instruction costs |
-| `make mutants` | 30 one-line RTL faults, each on a copy of the tree against its test or an equivalence proof |
+| `make formal` | SymbiYosys proofs of the occasion queue, sorter, dispositions, decoder stop bound, decoder schedule length, decoder instruction costs, and the dispatch and merge of the decoder cores |
+| `make mutants` | 43 one-line RTL faults, each on a copy of the tree against its test or an equivalence proof |
 | `make regress SEEDS=N` | N more seeds of the random top-level test (outside CI) |
 | `make stats` | BLER, false-detection and wake-up statistics with the compiled model decoders (outside CI) |
 | `make synth` | whole-design synthesis through the stock flow and unit synthesis, timed at the slow corner (outside CI) |
@@ -205,13 +205,14 @@ and in *Plaster-WUS verification*, section Continuous integration.
 | Wake-up mode on AWGN, steady pattern, 20,000 windows per SNR | at most 1.3 decodes per occasion, miss rate as full search | 1.0135 (−4.6 dB, 1.02% missed) and 1.0867 (−5.5 dB, 7.0% missed) decodes per occasion, with the same windows missed as in full search | `make stats` |
 | Random top-level test, 16 fixed seeds over the whole configuration space | every record, decision and release as the model | all pass | `make test-top-random` |
 | Random top-level test, 450 more seeds outside CI | every record, decision and release as the model | all pass: seeds 40001 to 40150 on revision `477d521` (about 13 minutes with two jobs on two cores), and seeds 40151 to 40450 on revision `a080201` (48 minutes with two jobs on two cores beside two layouts). The RTL has changed only in assertions since then | `make regress SEEDS=150 REGRESS_FIRST=40001`, `make regress SEEDS=300 REGRESS_FIRST=40151` |
-| RTL line and branch coverage (28 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,594 of 1,596), 99.5% of branches (927 of 932) | `make coverage` |
-| Cover-point bins | every bin, or a listed known gap | 143 of 143, no known gap | `make coverage` |
+| RTL line and branch coverage (28 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,685 of 1,687), 99.5% of branches (1,007 of 1,012), on revision `db6602b` | `make coverage` |
+| Cover-point bins | every bin, or a listed known gap | 174 of 174, no known gap, among them core count against outcome order, merges across one to four cells and each new refusal code | `make coverage` |
 | Every candidate configured for an occasion decoded or skipped exactly once, with a recorded reason | proved with SymbiYosys | no counterexample in 16 cycles from reset (bounded), up to three candidates per occasion, every kind of occasion reached within the bound | `make formal` |
+| The dispatch passes every outcome of the decoder cores exactly once and in issue order | proved with SymbiYosys at small sizes | proved for all time (abc pdr) for the dispatch rules, and by k-induction with k = 3 for the merge, at one core and at two cores with merge depths 2 and 3 (43 properties, about 90 s) | `make formal` |
 | The occasion queue loses and duplicates nothing | proved with SymbiYosys | proved for all time at depths 3, 4 and 8 (the product depth) | `make formal` |
 | The sorter keeps the L best paths, proved at small L | proved with SymbiYosys | proved by k-induction for L up to 4, in sorters of two, four and eight paths, and for L up to 8 at eight paths in three parts, composed by an argument in *Plaster-WUS formal proofs* (section Path-metric sorter) | `make formal` |
 | Each decode finishes within a bound | proved with SymbiYosys | A schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost, are proved for all time for N = 32 to 512 and L = 1 to 8. Composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved. At N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget. For the 589 legal codes the walker is shown in simulation to issue the model's schedule, whose proved costs sum to at most 1,053 cycles at L = 8, and the worst trial measures 1,068 cycles with CRC holds. The stop bound (outcome within 16 cycles of an abort or early stop) is proved only to 24 cycles from reset. | `make formal`, `make test-list_dec-codes` |
-| 30 one-line RTL faults, half in control logic | every one killed or proved equivalent, at most two waived | 23 killed, 5 proved equivalent, 2 waived (M01, M26), none surviving | `make mutants` |
+| 43 one-line RTL faults, about half in control logic (13 of them drawn in the units that the second core and cross-carrier scheduling changed) | every one killed or proved equivalent, at most two waived | 36 killed, 6 proved equivalent, 1 waived (M26), none surviving; 26 minutes with three jobs beside a layout | `make mutants` |
 | CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | 11.7 minutes for lint, test and elab and 31.2 minutes in all (formal 7.0, mutants 12.1), with 7,699,390 checks passed, 0 failed and 60 minutes of processor time. The run was limited to two cores, beside a gate-level build on three of the other six, on a clean clone of revision `3b94ed3` with an empty HOME. On two cores the ten-minute and half-hour aims are missed by 1.7 and 1.2 minutes | `.ci/run` |
 | Whole design through the stock flow's synthesis, two decoder cores, slow corner before placement | 2,713 ps | 1,337,701 cells, 164,803 flops, 10 register-file macros, 2 clock gates and 172,492 µm². Worst setup slack 413.8 ps (APB input to output), register to register 571.5 ps (decoder f or g step of core 1). Revision `e71360b` (current RTL), 40 minutes | `make synth-top` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, `plw_dec_core` and `plw_dec_dispatch` included; narrowest register-to-register slack 374.1 ps (decoder state to an LLR bank row in `plw_dec_core`), narrowest port path 318.6 ps (descrambler, input to output). Revision `e71360b` (current RTL) | `make synth` |
