@@ -2234,6 +2234,16 @@ two cores beside a gate-level build on three other cores (702 s, 1 s, 420 s
 and 723 s, 60 minutes of processor time), so the ten-minute aim was missed by
 1.7 minutes and the half hour by 1.2 minutes.
 
+The block with two decoder cores runs every top-level case twice, once with
+two cores in use and once with ``GLOBAL.CORES`` = 1, so the first stage holds
+about twice the top-level runs. A run of revision ``db6602b`` on a clean clone
+with an empty ``HOME``, limited with ``taskset`` to two cores while a layout,
+a random regression and other builds ran on the other six, passed 14,571,326
+checks with 0 failed in 53.3 minutes (1,445 s, 4 s, 488 s and 1,247 s for the
+four stages, 102 minutes of processor time). The ten-minute aim is therefore
+missed by 14.1 minutes and the half hour by 23.3 minutes on two cores, and
+the two-hour limit is met.
+
 Limitations
 -----------
 
