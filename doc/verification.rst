@@ -1115,8 +1115,10 @@ move the start with ``REGRESS_FIRST``.
 
 After the ring reader was fixed, ``make regress SEEDS=200 REGRESS_FIRST=30001``
 passed on all 200 seeds with four jobs. The generator has since been widened
-to the draws in the table above. Because this changes every seed, that run
-cannot be repeated from the current tree. On the current generator,
+twice, for release 1.0 and then for cross-carrier scheduling and the second
+decoder core, to the draws in the table above. Because each widening changes
+every seed, the earlier runs cannot be repeated from the current tree. On the
+generator of release 1.0,
 ``make regress SEEDS=150 REGRESS_FIRST=40001 JOBS=2`` passed on all 150 seeds
 in 24 minutes with two jobs, vectors included. That run used the RTL before
 the valids of the decoder leaf and the sorter got their reset. A later run
@@ -1124,6 +1126,17 @@ of the same seeds on revision ``477d521`` passed in about 13 minutes with two
 jobs on two cores, and
 ``make regress SEEDS=300 REGRESS_FIRST=40151 JOBS=2`` passed on all 300 seeds
 of revision ``a080201`` in 48 minutes on two cores beside two layouts.
+
+On the current generator and the RTL with two decoder cores,
+``make regress SEEDS=120 REGRESS_FIRST=50001 JOBS=3`` passed on all 120 seeds
+of revision ``cb38483`` in 13 minutes with three jobs, vectors included, and
+``make regress SEEDS=360 REGRESS_FIRST=50121 JOBS=3`` passed on all 360 seeds
+of the same revision in 38 minutes, both beside other builds at a load average
+of 10 to 20. The 480 seeds committed 2,006 configurations. Of these, 651 set
+``GLOBAL.CORES`` to 1, 381 commits changed the core count, and 980 had one to
+three configured scheduled cells. Of the 15,453 commands without a command
+error, 4,971 named a scheduled cell and 1,867 named scheduled cells alone,
+and 317 commands failed with ``CELL_MASK``.
 
 With ``make JOBS=2 test-top-random``, on a testbench already built with
 coverage, the 16 seeds took 2 minutes 45 seconds, vectors included, and 5
