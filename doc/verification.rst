@@ -839,7 +839,8 @@ its reason as a known gap in ``dv/cover/known_gaps.txt``.
      - a decode that stands for one or several search space sets, and for
        one, two, three or four scheduled cells
      - every trial issued to the fetch
-     - ``e2e_list1`` (sets), the random test (cells)
+     - ``e2e_list1`` (sets), ``cell_duplicates`` and the random test (two
+       cells), ``cell_merge_all`` (three and four cells)
    * - ``plw_cg_cfg_error``
      - ``CFG_ERROR`` codes 16 to 22 of the cell table, the cross-carrier
        entries, the carrier indicator and the core count
