@@ -1132,12 +1132,16 @@ On the current generator and the RTL with two decoder cores,
 ``make regress SEEDS=120 REGRESS_FIRST=50001 JOBS=3`` passed on all 120 seeds
 of revision ``cb38483`` in 13 minutes with three jobs, vectors included, and
 ``make regress SEEDS=360 REGRESS_FIRST=50121 JOBS=3`` passed on all 360 seeds
-of the same revision in 38 minutes, both beside other builds at a load average
-of 10 to 20. The 480 seeds committed 2,006 configurations. Of these, 651 set
-``GLOBAL.CORES`` to 1, 381 commits changed the core count, and 980 had one to
-three configured scheduled cells. Of the 15,453 commands without a command
-error, 4,971 named a scheduled cell and 1,867 named scheduled cells alone,
-and 317 commands failed with ``CELL_MASK``.
+of the same revision in 38 minutes, and
+``make regress SEEDS=240 REGRESS_FIRST=50481 JOBS=3`` passed on all 240 seeds
+of the same RTL and generator in 22 minutes, all beside other builds at a load
+average of 10 to 20. The 720 seeds committed 3,033 configurations. Of these,
+992 set ``GLOBAL.CORES`` to 1, 597 commits changed the core count, and 1,525
+had one to three configured scheduled cells. Of the 23,458 commands without a
+command error, 7,833 named a scheduled cell and 2,877 named scheduled cells
+alone, and 482 commands failed with ``CELL_MASK``. The seeds merged the
+candidates of three cells into one decode 10 times and never those of four,
+which ``cell_merge_all`` does.
 
 With ``make JOBS=2 test-top-random``, on a testbench already built with
 coverage, the 16 seeds took 2 minutes 45 seconds, vectors included, and 5
