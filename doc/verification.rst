@@ -678,6 +678,13 @@ watchdog expiry or assertion.
        decoded once, and 2_0 and 2_6 of one size kept apart in a wake-up
        occasion
      - X3
+   * - ``cell_merge_all``
+     - the AL16 candidates of three and of four scheduled cells, all classes
+       of one size and each with a carrier indicator, merged into one decode,
+       with a carrier indicator that matches a cell of the mask, the
+       scheduling cell's indicator while that cell is left out, and one that
+       matches no cell
+     - X3
    * - ``cell_left_out``
      - a configured cell left out of the command's cell mask still sets
        M_s,max, so the other cells' candidates do not move
@@ -965,7 +972,8 @@ its reason as a known gap in ``dv/cover/known_gaps.txt``.
        one, two, three or four scheduled cells
      - every trial issued to the fetch
      - ``e2e_list1`` (sets), ``cell_duplicates`` and the random test (two
-       cells), ``cell_merge_all`` (three and four cells)
+       cells), ``cell_duplicates`` and ``cell_merge_all`` (three and four
+       cells)
    * - ``plw_cg_cfg_error``
      - ``CFG_ERROR`` codes 16 to 22 of the cell table, the cross-carrier
        entries, the carrier indicator and the core count
@@ -1266,7 +1274,7 @@ had one to three configured scheduled cells. Of the 23,458 commands without a
 command error, 7,833 named a scheduled cell and 2,877 named scheduled cells
 alone, and 482 commands failed with ``CELL_MASK``. The seeds merged the
 candidates of three cells into one decode 10 times and never those of four,
-which ``cell_merge_all`` does.
+which ``cell_duplicates`` and ``cell_merge_all`` do.
 
 With ``make JOBS=2 test-top-random``, on a testbench already built with
 coverage, the 16 seeds took 2 minutes 45 seconds, vectors included, and 5

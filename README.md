@@ -63,7 +63,7 @@ and path module, and the CI run time on two cores.
   M_s,max over the configured entries move the candidates as TS 38.213
   section 10.1 gives (`cell_wrap`, `cell_mmax`, `cell_left_out`). One PDCCH
   that stands for several cells is decoded once, and its record carries
-  every cell bit (`cell_duplicates`, up to four cells). A size class can
+  every cell bit (`cell_duplicates` and `cell_merge_all`, up to four cells). A size class can
   carry a carrier indicator, which the record gives with a flag when it
   names no cell of the mask (`cell_cif`). An occasion larger than one
   command can be split into commands with disjoint cell masks over one LLR
@@ -204,7 +204,7 @@ and in *Plaster-WUS verification*, section Continuous integration.
 | False detection with 8 of the 24 CRC bits checked, L = 2 and 8 | about L × 2^-8 per candidate | 0.74 to 0.90 of the law, none above it | `make test-stats` |
 | Wake-up mode on AWGN, steady pattern, 20,000 windows per SNR | at most 1.3 decodes per occasion, miss rate as full search | 1.0135 (−4.6 dB, 1.02% missed) and 1.0867 (−5.5 dB, 7.0% missed) decodes per occasion, with the same windows missed as in full search | `make stats` |
 | Random top-level test, 16 fixed seeds over the whole configuration space | every record, decision and release as the model | all pass | `make test-top-random` |
-| Random top-level test, 450 more seeds outside CI | every record, decision and release as the model | all pass: seeds 40001 to 40150 on revision `477d521` (about 13 minutes with two jobs on two cores), and seeds 40151 to 40450 on revision `a080201` (48 minutes with two jobs on two cores beside two layouts). The RTL has changed only in assertions since then | `make regress SEEDS=150 REGRESS_FIRST=40001`, `make regress SEEDS=300 REGRESS_FIRST=40151` |
+| Random top-level test, more seeds outside CI | every record, decision and release as the model | all pass. On the release 1.0 generator and RTL: seeds 40001 to 40450 (revisions `477d521` and `a080201`). On the current generator, which draws the core count, the scheduled-cell table and the cell masks, and the two-core RTL: seeds 50001 to 50720 on revision `cb38483` (13, 38 and 22 minutes with three jobs beside other builds), 3,033 configurations of which 992 at one core, 7,833 commands naming a scheduled cell. The RTL has changed only in documents and tests since then | `make regress SEEDS=120 REGRESS_FIRST=50001`, `make regress SEEDS=360 REGRESS_FIRST=50121`, `make regress SEEDS=240 REGRESS_FIRST=50481` |
 | RTL line and branch coverage (28 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,685 of 1,687), 99.5% of branches (1,007 of 1,012), on revision `db6602b` | `make coverage` |
 | Cover-point bins | every bin, or a listed known gap | 174 of 174, no known gap, among them core count against outcome order, merges across one to four cells and each new refusal code | `make coverage` |
 | Every candidate configured for an occasion decoded or skipped exactly once, with a recorded reason | proved with SymbiYosys | no counterexample in 16 cycles from reset (bounded), up to three candidates per occasion, every kind of occasion reached within the bound | `make formal` |
