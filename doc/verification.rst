@@ -2269,6 +2269,10 @@ checks with 0 failed in 53.3 minutes (1,445 s, 4 s, 488 s and 1,247 s for the
 four stages, 102 minutes of processor time). The ten-minute aim is therefore
 missed by 14.1 minutes and the half hour by 23.3 minutes on two cores, and
 the two-hour limit is met.
+A later run, of revision ``ebcf9f3`` (two more cases and documents), on a
+clean clone with an empty ``HOME`` limited to four cores beside two layouts,
+passed 14,571,844 checks with 0 failed in 29.9 minutes (818 s, 3 s, 263 s and
+696 s, 107 minutes of processor time).
 
 Limitations
 -----------
