@@ -8,7 +8,7 @@ PNR_TIMEOUT ?= 21600
 PNR_DECODER_UNITS := plw_list_dec_sched plw_list_dec_bank plw_list_dec_fg plw_list_dec_leaf \
   plw_list_dec_psum plw_list_dec_paths
 PNR_UNITS := plw_pm_sort plw_crc_check plw_dci_extract plw_report_wr plw_descramble plw_llr_fetch \
-  plw_cand_gen plw_skip_ctrl plw_rate_recover plw_regs $(PNR_DECODER_UNITS)
+  plw_cand_gen plw_skip_ctrl plw_rate_recover plw_regs plw_dec_dispatch $(PNR_DECODER_UNITS)
 # The whole decoder at a reduced list size, only when UNIT names it
 PNR_EXTRA_UNITS := plw_list_dec
 UNIT ?=
@@ -26,6 +26,12 @@ PNR_PARAMS_plw_descramble = CORE_UTILIZATION=20
 # Give the extractor the same room, because at 40 % its incremental global route after
 # timing repair overflowed (GRT-0232) with about 19,500 cells on a core sized for 11,700
 PNR_PARAMS_plw_dci_extract = CORE_UTILIZATION=20
+
+# Repair the skip controller's hold once more after global routing, with the ports at the fast
+# corner's span. The clock pins of its two register-file macros sit behind about 50 ps of
+# routed wire that the repair at clock tree synthesis does not see, and with the repair of the
+# other units its first layout missed fast-corner hold by 5.7 ps at a macro's read address.
+PNR_PARAMS_plw_skip_ctrl = PLW_GLOBAL_ROUTE_HOLD_REPAIR=1
 
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(abspath $(PNR_DIR)/$*) DESIGN_NAME=$* $(PNR_PARAMS_$*) $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES))

@@ -18,6 +18,18 @@ proc plw_repair {args} {
   }
 }
 
+# Return whether the unit asks for a second hold repair after global routing
+proc plw_global_route_hold_repair {} {
+  if {![info exists ::env(PLW_GLOBAL_ROUTE_HOLD_REPAIR)]} {
+    return 0
+  }
+  set value $::env(PLW_GLOBAL_ROUTE_HOLD_REPAIR)
+  if {$value ni {0 1}} {
+    error "timing repair: PLW_GLOBAL_ROUTE_HOLD_REPAIR must be 0 or 1, not '$value'"
+  }
+  return $value
+}
+
 # Once the clock tree exists, repair setup with the port clock at the slow corner's span, then
 # hold with the ports timed at clock pins of the tree. An SDC latency is the same at every
 # corner, and a span of both corners at once would time a hold check between the fast
@@ -59,6 +71,20 @@ if {[info procs orfs_repair_timing_helper] eq ""} {
     plw_restore_port_delays $lines $input_pin $output_pin
     if {$failed} {
       error $message
+    }
+
+    # Repair hold once more on the global-route wires of a unit that opts in, with the ports
+    # at the fast corner's span as the routed timing sees them. The wire to a clock pin at the
+    # end of the tree is missing from the estimate at clock tree synthesis. Setup keeps the
+    # slow corner's span, and the slow corner's hold checks take the fast span too.
+    if {[plw_global_route_hold_repair] && [grt::have_routes]} {
+      puts "Hold repair on the global-route wires, ports at the fast corner's span"
+      plw_set_corner_port_latency BC min
+      set failed [catch {plw_repair -hold {*}$setup_args} message]
+      plw_set_corner_port_latency WC
+      if {$failed} {
+        error $message
+      }
     }
   }
 }
