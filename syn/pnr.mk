@@ -27,6 +27,10 @@ PNR_PARAMS_plw_descramble = CORE_UTILIZATION=20
 # timing repair overflowed (GRT-0232) with about 19,500 cells on a core sized for 11,700
 PNR_PARAMS_plw_dci_extract = CORE_UTILIZATION=20
 
+# Size the dispatch unit's die by its pins too, because its 5,304 port bits need about twice
+# the perimeter of a core of 40 % for its 15,900 cells (PPL-0024)
+PNR_PARAMS_plw_dec_dispatch = CORE_UTILIZATION=8
+
 # Repair the skip controller's hold once more after global routing, with the ports at the fast
 # corner's span. The clock pins of its two register-file macros sit behind about 50 ps of
 # routed wire that the repair at clock tree synthesis does not see, and with the repair of the
