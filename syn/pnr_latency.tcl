@@ -71,20 +71,19 @@ proc plw_core_latency_span {corner} {
   return [list [tcl::mathfunc::min {*}$shortest] [tcl::mathfunc::max {*}$longest]]
 }
 
-# Give port_clock the span of one corner only, min and max alike unless told, because the
-# neighbouring unit's flops sit at the same corner
-proc plw_set_corner_port_latency {corner {analyses {min max}}} {
+# Give port_clock the span of one corner only, min and max alike, because the neighbouring
+# unit's flops sit at the same corner
+proc plw_set_corner_port_latency {corner} {
   if {![get_property [get_clocks core_clock] is_propagated]} {
     puts "Port clock latency: core_clock is ideal, so port_clock keeps zero latency"
     return
   }
   lassign [plw_core_latency_span $corner] early late
-  foreach analysis $analyses {
+  foreach analysis {min max} {
     set_clock_latency -source -$analysis -early $early [get_clocks port_clock]
     set_clock_latency -source -$analysis -late $late [get_clocks port_clock]
   }
-  puts [format "Port clock latency at corner %s (%s): early %.1f ps, late %.1f ps" $corner \
-    [join $analyses " and "] $early $late]
+  puts [format "Port clock latency at corner %s: early %.1f ps, late %.1f ps" $corner $early $late]
 }
 
 # Return the port delay commands that refer to port_clock, as write_sdc gives them, and the

@@ -75,11 +75,12 @@ if {[info procs orfs_repair_timing_helper] eq ""} {
 
     # Repair hold once more on the global-route wires of a unit that opts in, with the ports
     # at the fast corner's span as the routed timing sees them. The wire to a clock pin at the
-    # end of the tree is missing from the estimate at clock tree synthesis. Setup keeps the
-    # slow corner's span, and the slow corner's hold checks take the fast span too.
+    # end of the tree is missing from the estimate at clock tree synthesis. The span is set
+    # for both analyses, because a hold check captures at the late latency of the maximum
+    # one, so the setup checks of this step see the fast span too.
     if {[plw_global_route_hold_repair] && [grt::have_routes]} {
       puts "Hold repair on the global-route wires, ports at the fast corner's span"
-      plw_set_corner_port_latency BC min
+      plw_set_corner_port_latency BC
       set failed [catch {plw_repair -hold {*}$setup_args} message]
       plw_set_corner_port_latency WC
       if {$failed} {
