@@ -657,6 +657,24 @@ shortest paths. The clock uncertainty of 50 ps applies to hold as well as to
 setup. Even a flop that feeds itself through one gate therefore needs that
 margin at the fast corner.
 
+A unit can ask for one more hold repair after global routing by setting
+``PLW_GLOBAL_ROUTE_HOLD_REPAIR=1`` in its ``PNR_PARAMS_<unit>`` in
+``syn/pnr.mk``. Only ``plw_skip_ctrl`` sets it. After the two steps above,
+which the flow runs again on the global-route parasitics, ``syn/pnr_repair.tcl``
+gives ``port_clock`` the fast corner's span, as the routed timing does for
+that corner, and repairs hold once more with the flow's ``repair_timing
+-hold`` and the same 20 ps margin. The flow's detailed placement and
+incremental global route after its repair then place and route the new
+buffers. The span is set for both analyses, because OpenSTA captures a hold
+check at the late latency of the maximum analysis. While this repair runs,
+the slow corner's checks therefore see the fast corner's span too. Its inputs
+are then launched earlier than the slow corner's tree launches them, which is
+pessimistic for hold and optimistic for setup on the input paths at the slow
+corner, by the difference between the two spans (about 115 ps for
+``plw_skip_ctrl``). A hold buffer that this repair adds on such a path can
+take setup slack at the slow corner that the repair does not see, and only the
+routed timing measures it.
+
 Decoder as submodules
 ~~~~~~~~~~~~~~~~~~~~~
 
