@@ -1069,6 +1069,37 @@ minutes of the flow (GRT-0116, 542 overflows against none in the first
 attempt). The miss therefore stands after two attempts with the figures of
 the first, and ``make pnr`` keeps the 20 ps margin for every unit.
 
+The skip controller has since changed (16 trials in flight and the
+``one_core`` flag of the second decoder core), and its layout with the hold
+repair after global routing (see Flow settings) has no routed result. The run
+of ``make pnr UNIT=plw_skip_ctrl`` went from synthesis through clock tree
+synthesis on revision ``4bd7ae6`` and from global routing on ``ee075ef``,
+which differ only in that repair. At clock tree synthesis hold repair found
+9,716 endpoints below the margin, worst −93.2 ps at a write-data pin of a
+``u_cand_ram`` macro, and made 5,287 insertions, which grew the unit from
+68,202 to 103,087 cells (26.6 % more area). It stopped with −13.4 ps left on
+``item_o[528]`` (RSZ-0064). After global routing the flow's repair made 40
+insertions and the added repair at the fast corner's span 16, both ending
+above the 20 ps margin, with 105,859 standard cells. Timed on the
+global-route parasitics with each corner's span, the unit then had 20.3 ps of
+hold slack at the fast corner (38.2 ps on the macro read addresses) and 95.0
+ps at the slow corner, 262.5 ps of setup slack at the fast corner, and
+−0.4 ps at the slow corner on ``outcome_ready_o``. Those are estimates before
+routing and no routed figure.
+
+The detailed router was stopped by the kernel's out-of-memory killer after 27
+minutes, during its first iteration, at 22.9 GB with five threads and no
+other layout on the machine. The release 1.0 layout of 71,926 cells peaked at
+18.2 GB, and at the same memory per cell this one needs about 27 GB, more
+than the build machine has. The route was therefore not run again, with fewer
+threads or otherwise, and the
+unit has no routed layout at the current RTL. An earlier start of the same
+layout, whose extra hold repair set the fast span only on the minimum
+analysis, was stopped in global routing and is not counted. OpenSTA captures
+a hold check at the maximum analysis's late latency, so that view captured
+outputs at the slow corner's span and found 1,087 endpoints down to
+−119.9 ps.
+
 ``plw_list_dec_bank`` misses setup at the slow corner in two attempts. Its
 first attempt, in the table, misses by 8.9 ps (108.4 ps total) on its read
 multiplexer, from ``read_stage_i[3]`` to ``read_data_a_o[55]``. This is a path
