@@ -739,6 +739,56 @@ peak of any flow step (always the detailed router), and run time is that of
 the flow with three threads, two layouts at a time, and tests and other builds
 running on the same machine.
 
+The first table holds the layouts of the RTL with the second decoder core,
+each on the revision named below it. The units that this change touched and
+that are not in it have no layout at that RTL yet, and their rows in the
+second table, the layouts of release 1.0, are kept as history.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (µm²)
+     - Util.
+     - Hold buffers
+     - WC setup
+     - WC hold
+     - WC TNS
+     - BC setup
+     - BC hold
+     - BC TNS
+     - DRC
+     - Unrouted
+     - Skew
+     - Memory (GB)
+     - Run time
+   * - ``plw_report_wr``
+     - 18,454
+     - 2,206
+     - 52 %
+     - 476
+     - 138.2
+     - 79.0
+     - 0.0
+     - 332.0
+     - 17.3
+     - 0.0
+     - 0
+     - 0
+     - 66.9
+     - 6.6
+     - 0:29
+
+``plw_report_wr`` on revision ``3959417`` (``make pnr UNIT=plw_report_wr``)
+meets every check. Its hold repair made 476 insertions after clock tree
+synthesis, where 2,339 endpoints were below the margin, and none after global
+routing. The worst hold path at the fast corner runs from ``rst_ni`` to the
+flop of ``ring_wr_ptr_o[0]`` (17.3 ps). Against the release 1.0 layout it has
+1,109 fewer cells. It ran beside the dispatch unit's layout.
+
+The second table holds the layouts of release 1.0.
+
 The rows of ``plw_report_wr``, ``plw_descramble``, ``plw_cand_gen`` and
 ``plw_llr_fetch`` are on revisions ``09b6a20``, ``275319a``, ``8deed04`` and
 ``275319a`` (the current RTL), repaired in the two steps of Flow settings (for
