@@ -779,6 +779,22 @@ second table, the layouts of release 1.0, are kept as history.
      - 66.9
      - 6.6
      - 0:29
+   * - ``plw_dec_dispatch``
+     - 42,019
+     - 3,453
+     - 17 %
+     - 11
+     - −19.4
+     - 98.2
+     - −115.9
+     - 231.7
+     - 17.1
+     - 0.0
+     - 0
+     - 0
+     - 93.0
+     - 14.5
+     - 1:02
 
 ``plw_report_wr`` on revision ``3959417`` (``make pnr UNIT=plw_report_wr``)
 meets every check. Its hold repair made 476 insertions after clock tree
@@ -786,6 +802,36 @@ synthesis, where 2,339 endpoints were below the margin, and none after global
 routing. The worst hold path at the fast corner runs from ``rst_ni`` to the
 flop of ``ring_wr_ptr_o[0]`` (17.3 ps). Against the release 1.0 layout it has
 1,109 fewer cells. It ran beside the dispatch unit's layout.
+
+``plw_dec_dispatch`` (``make pnr UNIT=plw_dec_dispatch``) misses setup at
+the slow corner by 19.4 ps (115.9 ps in total) in its second layout, and
+meets every other check. Every failing endpoint is a bit of
+``core_ctx_info_o``, on the path from ``ctx_info_i`` through the context
+multiplexer selected by ``core_idx_q``. As a unit this path runs from an
+input port to an output port and gets the 20 % of the cycle that the two
+port budgets leave, less the span of the tree. It also needs hold delay,
+because its inputs are launched at the early edge of the span and its outputs
+captured at the late one. Hold repair put the buffers on it, and at the slow
+corner the worst path carries seven of them in 1,738 ps. The count of 11 in
+the table is the repair's own count of insertions (RSZ-0032), but the final
+netlist has 19,341 hold buffer cells, which with the 5,303 port buffers make up
+most of its 42,019 cells against 15,911 synthesized. In ``plw_top`` the same
+multiplexer lies between the flops of the context pool and those of the
+decoder cores, which ``make synth`` times against the whole cycle.
+
+Its first layout, at 40 % utilization, stopped in pin placement (PPL-0024),
+because its 5,304 port bits need a die perimeter of 509 µm against the
+262 µm of that core. ``make pnr`` now lays it out at 8 %
+(``PNR_PARAMS_plw_dec_dispatch``). The second layout went from synthesis to
+clock tree synthesis on revision ``0ccf2a5`` and from global routing on
+``3959417``, which differ only in the skip controller's repair. Its first
+detailed route was stopped from outside after 22 minutes, with 7,795
+violations left after the first iteration, to give the skip controller's
+router the machine, and it was run again from the global route. The run time
+in the table covers only that run, and the flow's steps add up to 5,085 s
+(1:25). The router converged to no violation in eight iterations and peaked
+at 14.5 GB, more than units of twice its cells, because of the pins and the
+size of the die.
 
 The second table holds the layouts of release 1.0.
 
