@@ -680,6 +680,24 @@ shortest paths. The clock uncertainty of 50 ps applies to hold as well as to
 setup. Even a flop that feeds itself through one gate therefore needs that
 margin at the fast corner.
 
+A unit can ask for one more hold repair after global routing by setting
+``PLW_GLOBAL_ROUTE_HOLD_REPAIR=1`` in its ``PNR_PARAMS_<unit>`` in
+``syn/pnr.mk``. Only ``plw_skip_ctrl`` sets it. After the two steps above,
+which the flow runs again on the global-route parasitics, ``syn/pnr_repair.tcl``
+gives ``port_clock`` the fast corner's span, as the routed timing does for
+that corner, and repairs hold once more with the flow's ``repair_timing
+-hold`` and the same 20 ps margin. The flow's detailed placement and
+incremental global route after its repair then place and route the new
+buffers. The span is set for both analyses, because OpenSTA captures a hold
+check at the late latency of the maximum analysis. While this repair runs,
+the slow corner's checks therefore see the fast corner's span too. Its inputs
+are then launched earlier than the slow corner's tree launches them, which is
+pessimistic for hold and optimistic for setup on the input paths at the slow
+corner, by the difference between the two spans (about 115 ps for
+``plw_skip_ctrl``). A hold buffer that this repair adds on such a path can
+take setup slack at the slow corner that the repair does not see, and only the
+routed timing measures it.
+
 Decoder as submodules
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -743,6 +761,102 @@ reports it, which includes the 50 ps clock uncertainty. Memory is the largest
 peak of any flow step (always the detailed router), and run time is that of
 the flow with three threads, two layouts at a time, and tests and other builds
 running on the same machine.
+
+The first table holds the layouts of the RTL with the second decoder core,
+each on the revision named below it. The units that this change touched and
+that are not in it have no layout at that RTL yet, and their rows in the
+second table, the layouts of release 1.0, are kept as history.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (µm²)
+     - Util.
+     - Hold buffers
+     - WC setup
+     - WC hold
+     - WC TNS
+     - BC setup
+     - BC hold
+     - BC TNS
+     - DRC
+     - Unrouted
+     - Skew
+     - Memory (GB)
+     - Run time
+   * - ``plw_report_wr``
+     - 18,454
+     - 2,206
+     - 52 %
+     - 476
+     - 138.2
+     - 79.0
+     - 0.0
+     - 332.0
+     - 17.3
+     - 0.0
+     - 0
+     - 0
+     - 66.9
+     - 6.6
+     - 0:29
+   * - ``plw_dec_dispatch``
+     - 42,019
+     - 3,453
+     - 17 %
+     - 11
+     - −19.4
+     - 98.2
+     - −115.9
+     - 231.7
+     - 17.1
+     - 0.0
+     - 0
+     - 0
+     - 93.0
+     - 14.5
+     - 1:02
+
+``plw_report_wr`` on revision ``3959417`` (``make pnr UNIT=plw_report_wr``)
+meets every check. Its hold repair made 476 insertions after clock tree
+synthesis, where 2,339 endpoints were below the margin, and none after global
+routing. The worst hold path at the fast corner runs from ``rst_ni`` to the
+flop of ``ring_wr_ptr_o[0]`` (17.3 ps). Against the release 1.0 layout it has
+1,109 fewer cells. It ran beside the dispatch unit's layout.
+
+``plw_dec_dispatch`` (``make pnr UNIT=plw_dec_dispatch``) misses setup at
+the slow corner by 19.4 ps (115.9 ps in total) in its second layout, and
+meets every other check. Every failing endpoint is a bit of
+``core_ctx_info_o``, on the path from ``ctx_info_i`` through the context
+multiplexer selected by ``core_idx_q``. As a unit this path runs from an
+input port to an output port and gets the 20 % of the cycle that the two
+port budgets leave, less the span of the tree. It also needs hold delay,
+because its inputs are launched at the early edge of the span and its outputs
+captured at the late one. Hold repair put the buffers on it, and at the slow
+corner the worst path carries seven of them in 1,738 ps. The count of 11 in
+the table is the repair's own count of insertions (RSZ-0032), but the final
+netlist has 19,341 hold buffer cells, which with the 5,303 port buffers make up
+most of its 42,019 cells against 15,911 synthesized. In ``plw_top`` the same
+multiplexer lies between the flops of the context pool and those of the
+decoder cores, which ``make synth`` times against the whole cycle.
+
+Its first layout, at 40 % utilization, stopped in pin placement (PPL-0024),
+because its 5,304 port bits need a die perimeter of 509 µm against the
+262 µm of that core. ``make pnr`` now lays it out at 8 %
+(``PNR_PARAMS_plw_dec_dispatch``). The second layout went from synthesis to
+clock tree synthesis on revision ``0ccf2a5`` and from global routing on
+``3959417``, which differ only in the skip controller's repair. Its first
+detailed route was stopped from outside after 22 minutes, with 7,795
+violations left after the first iteration, to give the skip controller's
+router the machine, and it was run again from the global route. The run time
+in the table covers only that run, and the flow's steps add up to 5,085 s
+(1:25). The router converged to no violation in eight iterations and peaked
+at 14.5 GB, more than units of twice its cells, because of the pins and the
+size of the die.
+
+The second table holds the layouts of release 1.0.
 
 The rows of ``plw_report_wr``, ``plw_descramble``, ``plw_cand_gen`` and
 ``plw_llr_fetch`` are on revisions ``09b6a20``, ``275319a``, ``8deed04`` and
@@ -1073,6 +1187,36 @@ the margin (RSZ-0064). Global routing then failed with congestion after 32
 minutes of the flow (GRT-0116, 542 overflows against none in the first
 attempt). The miss therefore stands after two attempts with the figures of
 the first, and ``make pnr`` keeps the 20 ps margin for every unit.
+
+The skip controller has since changed (16 trials in flight and the
+``one_core`` flag of the second decoder core), and its layout with the hold
+repair after global routing (see Flow settings) has no routed result. The run
+of ``make pnr UNIT=plw_skip_ctrl`` went from synthesis through clock tree
+synthesis on revision ``4bd7ae6`` and from global routing on ``ee075ef``,
+which differ only in that repair. At clock tree synthesis hold repair found
+9,716 endpoints below the margin, worst −93.2 ps at a write-data pin of a
+``u_cand_ram`` macro, and made 5,287 insertions, which grew the unit from
+68,202 to 103,087 cells (26.6 % more area). It stopped with −13.4 ps left on
+``item_o[528]`` (RSZ-0064). After global routing the flow's repair made 40
+insertions and the added repair at the fast corner's span 16, both ending
+above the 20 ps margin, with 105,859 standard cells. Timed on the
+global-route parasitics with each corner's span, the unit then had 20.3 ps of
+hold slack at the fast corner (38.2 ps on the macro read addresses) and 95.0
+ps at the slow corner, 262.5 ps of setup slack at the fast corner, and
+−0.4 ps at the slow corner on ``outcome_ready_o``. Those are estimates before
+routing and no routed figure.
+
+The detailed router was stopped by the kernel's out-of-memory killer after 27
+minutes, during its first iteration, at 22.9 GB with five threads and no
+other layout on the machine. The release 1.0 layout of 71,926 cells peaked at
+18.2 GB, and at the same memory per cell this one needs about 27 GB, more
+than the build machine has. The route was therefore not run again, with fewer
+threads or otherwise, and the unit has no routed layout at the current RTL. An earlier start of the same
+layout, whose extra hold repair set the fast span only on the minimum
+analysis, was stopped in global routing and is not counted. OpenSTA captures
+a hold check at the maximum analysis's late latency, so that view captured
+outputs at the slow corner's span and found 1,087 endpoints down to
+−119.9 ps.
 
 ``plw_list_dec_bank`` misses setup at the slow corner in two attempts. Its
 first attempt, in the table, misses by 8.9 ps (108.4 ps total) on its read
