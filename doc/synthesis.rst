@@ -860,12 +860,12 @@ The second table holds the layouts of release 1.0.
 
 The rows of ``plw_report_wr``, ``plw_descramble``, ``plw_cand_gen`` and
 ``plw_llr_fetch`` are on revisions ``09b6a20``, ``275319a``, ``8deed04`` and
-``275319a`` (the current RTL), repaired in the two steps of Flow settings (for
+``275319a`` (release 1.0 RTL), repaired in the two steps of Flow settings (for
 ``plw_rate_recover`` see below), setup at the slow corner's span
 and hold at reference pins. The other rows were repaired with one latency
 range for both corners, the slow corner's span as the maximum and the fast
 corner's as the minimum. The rows of ``plw_crc_check`` and ``plw_pm_sort``
-come from an earlier run, on RTL that differs from the current RTL only in the
+come from an earlier run, on RTL that differed from the release 1.0 RTL only in the
 skip controller, and their routed timing also used that range at both corners,
 which is pessimistic for every check. The other rows time each corner with
 the latency of that corner. Each row was measured on the revision before the
@@ -875,7 +875,11 @@ commit that added it: ``5dd87ce`` for ``plw_crc_check`` and ``plw_pm_sort``,
 unit and ``plw_dci_extract``, and ``a080201`` for ``plw_skip_ctrl`` and
 ``plw_list_dec_paths``. Since those revisions only the RTL of the skip
 controller and assertions, which synthesis reads with assertions ignored,
-have changed, so every row is on the current RTL of its unit.
+had changed by release 1.0, so every row is on the release 1.0 RTL of its
+unit. Since then the second decoder core and cross-carrier scheduling changed
+the RTL of ``plw_regs``, ``plw_cand_gen``, ``plw_skip_ctrl``,
+``plw_rate_recover``, ``plw_dci_extract`` and ``plw_report_wr``, and the
+decoder's units moved into ``plw_dec_core``.
 
 .. list-table::
    :header-rows: 1
@@ -1300,7 +1304,7 @@ global route. Its run time in the table covers only that second run. The
 flow's steps add up to 6,708 s (1:52), and the stopped route had run for 31
 minutes before it.
 
-``plw_descramble``, on revision ``275319a`` (the current RTL) with the
+``plw_descramble``, on revision ``275319a`` (release 1.0 RTL, unchanged since) with the
 two-step repair, meets every check in 6 minutes, laid out for 20 % core
 utilization (``PNR_PARAMS_plw_descramble``), which buffering raised to 35 %: 5,932 cells, 211 hold
 buffers, 181.0 ps of setup slack at the slow corner and 17.5 ps of hold slack
@@ -1340,7 +1344,7 @@ from state and with the port delays taken from the ideal clock, are
 superseded by these. They missed fast-corner hold by 0.3 ps
 (``plw_pm_sort``) and 7.4 ps (``plw_crc_check``), and ``plw_descramble``
 missed slow-corner setup by 0.4 ps on the path from ``rst_ni`` to
-``trial_ready_o``, which the current RTL no longer has.
+``trial_ready_o``, which the RTL no longer has.
 
 The first layout of ``plw_rate_recover`` failed in clock tree synthesis
 after 4,004 s. Hold repair found 9,242 endpoints with hold violations, the
@@ -1353,7 +1357,7 @@ captures outputs at the slow corner's longest latency and launches them at the
 fast corner's shortest (see Flow settings), so a flop with an early clock
 needs about 190 ps of hold delay on every output bit.
 
-The second layout, on revision ``38bb23f`` (the current RTL), meets every
+The second layout, on revision ``38bb23f`` (release 1.0 RTL), meets every
 check (row above). Its repair was an earlier form of the two steps of Flow
 settings, from revision ``e4ab608``, which moved the maximum port delays to
 the reference pins as well and did not yet lower the minimum delays. Hold
