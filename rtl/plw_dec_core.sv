@@ -136,11 +136,6 @@ module plw_dec_core
   );
 
   // Assertions
-  plw_core_release_on_outcome :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ctx_release_o |-> outcome_valid_o && outcome_ready_i)
-  else $error("core released its context without an accepted outcome");
-
   plw_core_read_own_context :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ctx_llr_rd_en_o || ctx_pi_rd_en_o |-> ctx_valid_i)

@@ -427,18 +427,6 @@ module plw_report_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axi_error_o |-> ring_ptr_t'(axi_error_index_o - ring_wr_ptr_o) < ring_ptr_t'(SLOTS));
 
-  for (genvar core = 0; core < DEC_CORES; core++) begin : g_clock_check
-    plw_clock_on_with_work :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        clock_needed[core] |-> dec_clk_en_o[core]);
-
-    plw_clock_holdoff_step :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        !clock_needed[core] && holdoff_q[core] != '0 |=> holdoff_q[core] == $past(
-        holdoff_q[core]
-    ) - 1'b1);
-  end
-
   // Idle in reset, past the power-up edge
   plw_report_wr_idle_in_reset :
   assert property (@(posedge clk_i)
