@@ -2273,6 +2273,9 @@ A later run, of revision ``ebcf9f3`` (two more cases and documents), on a
 clean clone with an empty ``HOME`` limited to four cores beside two layouts,
 passed 14,571,844 checks with 0 failed in 29.9 minutes (818 s, 3 s, 263 s and
 696 s, 107 minutes of processor time).
+Revision ``a63fd3a``, which drops three assertions, passed the same checks on
+all eight cores with nothing else running in 17.9 minutes (464 s, 3 s, 269 s
+and 323 s).
 
 Limitations
 -----------
