@@ -9,8 +9,8 @@ PNR_DECODER_UNITS := plw_list_dec_sched plw_list_dec_bank plw_list_dec_fg plw_li
   plw_list_dec_psum plw_list_dec_paths
 PNR_UNITS := plw_pm_sort plw_crc_check plw_dci_extract plw_report_wr plw_descramble plw_llr_fetch \
   plw_cand_gen plw_skip_ctrl plw_rate_recover plw_regs plw_dec_dispatch $(PNR_DECODER_UNITS)
-# The whole decoder at a reduced list size, only when UNIT names it
-PNR_EXTRA_UNITS := plw_list_dec
+# The whole decoder, and the whole decoder core, at a reduced list size, only when UNIT names it
+PNR_EXTRA_UNITS := plw_list_dec plw_dec_core
 UNIT ?=
 
 # Lay out the whole decoder and its path module with fewer list paths. At eight paths the
@@ -18,6 +18,13 @@ UNIT ?=
 PNR_LIST_MAX ?= 2
 PNR_PARAMS_plw_list_dec = VERILOG_TOP_PARAMS="LIST_MAX $(PNR_LIST_MAX)"
 PNR_PARAMS_plw_list_dec_paths = VERILOG_TOP_PARAMS="LIST_MAX $(PNR_LIST_MAX)"
+
+# Lay out the decoder core (list decoder, path-metric sorter and CRC check) as one block with
+# one list path, because at two paths its detailed route needs more memory than the build
+# machine has. Its register-to-register paths through the f and g unit, the LLR bank and the
+# path module are then timed routed; the sorter's and path module's merging across paths is not.
+PNR_CORE_LIST_MAX ?= 1
+PNR_PARAMS_plw_dec_core = VERILOG_TOP_PARAMS="LIST_MAX $(PNR_CORE_LIST_MAX)"
 
 # Size the descrambler's die by its pins, because its 790 port bits reach about 2,200 cells
 # and global routing overflows at the 40 % utilization of the other units
