@@ -20,7 +20,10 @@ You run all mutants of the units listed in ``dv/mutants/enabled.txt`` with
 ``syn``, ``sw`` and the ``Makefile`` into ``build/mutants/<id>``, replaces
 the line (found by its text when it has moved), checks that the copy still
 builds with a Verilator lint of the whole design, and then runs the row's
-check in the copy. The check is one of these:
+check in the copy. When the check ends, the copy is removed and its verdict
+and the end of its output are kept in ``build/mutants/<id>.log``, because
+the copies of a full run need more disk than a build machine may have. Pass
+``--keep`` to ``run.py`` to keep them. The check is one of these:
 
 .. list-table::
    :header-rows: 1

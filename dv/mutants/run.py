@@ -150,6 +150,12 @@ def copy_vectors(args, test, root):
 def timed_run(row, args):
     start = time.monotonic()
     ident, verdict, tail = run_one(row, args)
+    # Keep the verdict and the end of the output, and drop the copy to free its build space
+    root = os.path.abspath(os.path.join(args.workdir, row["id"]))
+    if not args.keep:
+        shutil.rmtree(root, ignore_errors=True)
+    with open(root + ".log", "w") as handle:
+        handle.write(f"{verdict}\n{tail}\n")
     return ident, verdict, tail, time.monotonic() - start
 
 
@@ -213,6 +219,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", help="comma-separated row ids to run, whatever their unit")
+    parser.add_argument("--keep", action="store_true", help="keep each mutant's copy of the tree")
     args = parser.parse_args()
     args.repo = os.path.abspath(args.repo)
 
