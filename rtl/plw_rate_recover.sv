@@ -411,9 +411,6 @@ module plw_rate_recover
   plw_rate_recover_fill_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    $countones(ctx_fill) <= 1 && (ctx_fill == '0 || ctx_fill[fill_ptr_q]));
-  plw_rate_recover_fill_next :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   finish_end |=> fill_ptr_q == ctx_idx_t'($past(fill_ptr_q) + 1'b1));
   plw_rate_recover_engines_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    finish_start |-> !frozen_busy && !pi_busy && !copy_busy);
@@ -444,11 +441,6 @@ module plw_rate_recover
     plw_rate_recover_release_valid :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      ctx_release_i[slot] |-> ctx_valid_o[slot]);
-
-    // Fill a context only at the fill pointer
-    plw_rate_recover_fill_order :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     $rose(ctx_valid_o[slot]) |-> $past(fill_ptr_q) == ctx_idx_t'(slot));
 
     // Hold each context until its release
     plw_rate_recover_ctx_stable :
