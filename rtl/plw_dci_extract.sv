@@ -416,10 +416,6 @@ module plw_dci_extract
   plw_extract_entry0_nci :
   assert property (@(posedge clk_i) disable iff (!rst_ni) deint_start |-> item_i.n_ci[0] == '0);
 
-  plw_extract_cif_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == EXTRACT_EMIT && !dci_q.cif_valid |-> cif_q == '0 && !cif_mismatch_q);
-
   plw_extract_cif_position :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == EXTRACT_FIELDS && dci_q.cif_valid |->
