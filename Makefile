@@ -48,18 +48,22 @@ $(VENV)/.done: dv/requirements.txt
 	$(VENV)/bin/pip install --no-cache-dir --quiet -r dv/requirements.txt
 	touch $@
 
-# Lint the full size and the list size of the reduced builds
-LINT_LIST_MAX := 2
+# Lint the full size and the list sizes of the reduced builds
+LINT_LIST_MAX := 2 1
 
 lint:
 	@echo "== verilator lint"
 	$(VERILATOR) $(VLINT_FLAGS) $(RTL_FILES) $(MACRO_MODEL_FILES)
-	@echo "== verilator lint, LIST_MAX $(LINT_LIST_MAX)"
-	$(VERILATOR) $(VLINT_FLAGS) -GLIST_MAX=$(LINT_LIST_MAX) $(RTL_FILES) $(MACRO_MODEL_FILES)
+	@set -e; for list_max in $(LINT_LIST_MAX); do \
+	  echo "== verilator lint, LIST_MAX $$list_max"; \
+	  $(VERILATOR) $(VLINT_FLAGS) -GLIST_MAX=$$list_max $(RTL_FILES) $(MACRO_MODEL_FILES); \
+	done
 	@echo "== slang"
 	slang --top plw_top $(RTL_FILES) $(MACRO_MODEL_FILES)
-	@echo "== slang, LIST_MAX $(LINT_LIST_MAX)"
-	slang --top plw_top -G LIST_MAX=$(LINT_LIST_MAX) $(RTL_FILES) $(MACRO_MODEL_FILES)
+	@set -e; for list_max in $(LINT_LIST_MAX); do \
+	  echo "== slang, LIST_MAX $$list_max"; \
+	  slang --top plw_top -G LIST_MAX=$$list_max $(RTL_FILES) $(MACRO_MODEL_FILES); \
+	done
 
 ELAB_READ = read_slang --ignore-assertions --no-proc --unroll-limit=65536 $(RTL_FILES) $(MACRO_MODEL_FILES) --top plw_top
 # Lower processes with every proc pass except proc_prune, which takes minutes on the constant

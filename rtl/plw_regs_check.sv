@@ -477,8 +477,8 @@ module plw_regs_check
   assign wake_changed_o = result_wake_changed_q;
 
   // Assertions
-  if (!(LIST_MAX inside {2, 4, 8}) || LIST_MAX > LIST_SIZE_MAX) begin : g_list_max_check
-    $error("LIST_MAX must be 2, 4 or 8 and at most LIST_SIZE_MAX");
+  if (!(LIST_MAX inside {1, 2, 4, 8}) || LIST_MAX > LIST_SIZE_MAX) begin : g_list_max_check
+    $error("LIST_MAX must be 1, 2, 4 or 8 and at most LIST_SIZE_MAX");
   end
 
   if (DEC_CORES < 1 || DEC_CORES > DEC_CORES_MAX) begin : g_dec_cores_check

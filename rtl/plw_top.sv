@@ -399,8 +399,8 @@ module plw_top
     else $fatal(1, "AXI_ID_WIDTH must match plw_pkg");
     assert (MAX_CANDIDATES == plw_pkg::MAX_DECODES)
     else $fatal(1, "MAX_CANDIDATES must match plw_pkg");
-    assert (LIST_MAX inside {2, 4, 8} && LIST_MAX <= plw_pkg::LIST_SIZE_MAX)
-    else $fatal(1, "LIST_MAX must be 2, 4 or 8");
+    assert (LIST_MAX inside {1, 2, 4, 8} && LIST_MAX <= plw_pkg::LIST_SIZE_MAX)
+    else $fatal(1, "LIST_MAX must be 1, 2, 4 or 8");
     assert (DEC_CORES inside {1, 2} && DEC_CORES <= plw_pkg::DEC_CORES_MAX)
     else $fatal(1, "DEC_CORES must be 1 or 2");
   end
