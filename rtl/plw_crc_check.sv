@@ -258,6 +258,10 @@ module plw_crc_check
     end
   end
 
+  // Select a parent path with the index bits of this build. The event carries the package's
+  // eight path entries, and every parent it names is below LIST_MAX.
+  localparam int unsigned PARENT_WIDTH = LIST_MAX > 1 ? $clog2(LIST_MAX) : 1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fail_q <= '0;
@@ -277,7 +281,7 @@ module plw_crc_check
       case (head.kind)
         EV_PERM: begin
           for (int i = 0; i < LIST_MAX; i++) begin
-            fail_q[i] <= fail_q[head.parent[i]];
+            fail_q[i] <= fail_q[head.parent[i][PARENT_WIDTH-1:0]];
           end
           paths_q <= head.paths;
         end
@@ -309,7 +313,7 @@ module plw_crc_check
       end
     end else if (head_valid && head.kind == EV_PERM) begin
       for (int i = 0; i < LIST_MAX; i++) begin
-        syndrome_q[i] <= syndrome_q[head.parent[i]];
+        syndrome_q[i] <= syndrome_q[head.parent[i][PARENT_WIDTH-1:0]];
       end
     end else if (head_valid && head.kind == EV_BITS && bit_ready) begin
       for (int p = 0; p < LIST_MAX; p++) begin
@@ -348,6 +352,13 @@ module plw_crc_check
     head_valid && head.kind == EV_BITS |-> head.bit_count != '0
     && (head.k_start + bit_idx_t'(head.bit_count)) <= k_q)
   else $error("decoded bits past K");
+
+  for (genvar i = 0; i < LIST_MAX; i++) begin : g_parent
+    plw_crc_parent_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_valid && head.kind == EV_PERM |-> 32'(head.parent[i]) < LIST_MAX)
+    else $error("parent of path %0d past LIST_MAX", i);
+  end
 
   plw_crc_paths_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -398,7 +398,7 @@ module plw_list_dec
         crc_event_o.kind = EV_BITS;
         crc_event_o.bit_count = node_bit_count;
         crc_event_o.k_start = instr_q.k_start;
-        crc_event_o.bits = node_bits;
+        crc_event_o.bits = $bits(crc_event_o.bits)'(node_bits);
       end
       DEC_FINISH: begin
         crc_event_valid_o = !stop;
