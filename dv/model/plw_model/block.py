@@ -3,7 +3,7 @@
 Usage from a testbench::
 
     block = Block()                      # state after reset
-    block = Block(list_max=2)            # the same for a build with LIST_MAX = 2
+    block = Block(list_max=2)            # the same for a build with LIST_MAX = 2 (1, 2 or 4)
     block = Block(queue_depth=4)         # or with OCC_QUEUE_DEPTH = 4
     block = Block(dec_cores=1)           # or with DEC_CORES = 1 (the commit check only)
     block.llr_buffer = image             # (1024, 16) int8, snapshot at each push
@@ -402,8 +402,8 @@ class Block:
     """Transaction-level model of plw_top; see the module docstring."""
 
     def __init__(self, queue_depth=OCC_QUEUE_DEPTH, list_max=LIST_MAX, dec_cores=DEC_CORES):
-        if list_max not in (2, 4, 8):
-            raise ValueError(f"largest list size {list_max} is not 2, 4 or 8")
+        if list_max not in (1, 2, 4, 8):
+            raise ValueError(f"largest list size {list_max} is not 1, 2, 4 or 8")
         if not 1 <= queue_depth <= 15:
             raise ValueError(f"queue depth {queue_depth} does not fit QUEUE_STATUS.LEVEL")
         if dec_cores not in (1, 2):

@@ -534,6 +534,17 @@ def block_list_max():
     model.apb_write(block.REG_CTRL, 1)
     expect(model.apb_read(block.REG_CFG_ERROR).data == 0, "list size 2 refused with LIST_MAX 2")
     expect(block.check_config(cfg) == (0, 0), "list size 4 refused at the full size")
+    for size, code in ((1, 0), (2, 1), (4, 1), (8, 1)):
+        other = cfg.copy()
+        other.list_size = size
+        expect(block.check_config(other, 1)[0] == code, f"list size {size} with LIST_MAX 1")
+    expect(block.Block(list_max=1).list_max == 1, "LIST_MAX 1 not taken")
+    for list_max in (0, 3):
+        try:
+            block.Block(list_max=list_max)
+        except ValueError:
+            continue
+        expect(False, f"LIST_MAX {list_max} taken")
 
 
 @check
