@@ -1,13 +1,13 @@
 // List decoder, sorter and CRC check testbench
 
 module tb_list_dec #(
-  parameter int unsigned CRC_QUEUE_DEPTH = 4
+  parameter int unsigned CRC_QUEUE_DEPTH = 4,
+  parameter int unsigned LIST_MAX = plw_pkg::LIST_SIZE_MAX
 );
 
   import plw_pkg::*;
   import plw_dec_pkg::*;
 
-  localparam int unsigned LIST_MAX = LIST_SIZE_MAX;
   localparam int unsigned CANDIDATES = 2 * LIST_MAX;
   localparam int unsigned TRIAL_WATCHDOG = 20000;
   localparam int unsigned ABORT_BOUND = 16;
@@ -224,6 +224,11 @@ module tb_list_dec #(
         );
         if (code != 25) begin
           $display("FAIL unparsed trial line in %s", path);
+          failed++;
+        end
+        if ((1 << trial.list_log2) > LIST_MAX) begin
+          $display("FAIL %s has list size %0d on a build with LIST_MAX %0d", trial.label,
+                   1 << trial.list_log2, LIST_MAX);
           failed++;
         end
         has_sched = 1'b0;
@@ -749,7 +754,7 @@ module tb_list_dec #(
       code_most_holds[l] = -1;
     end
     read_vectors(path);
-    $display("read %0d trials from %s", trials.size(), path);
+    $display("read %0d trials from %s, LIST_MAX %0d", trials.size(), path, LIST_MAX);
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;

@@ -9,6 +9,9 @@ LIST_DEC_RTL := rtl/plw_pkg.sv rtl/plw_dec_pkg.sv rtl/plw_crc_rom.sv rtl/plw_pm_
 LIST_DEC_LISTS ?= 1,2,4,8
 LIST_DEC_RANDOM ?= 24
 LIST_DEC_CODE_DEPTHS ?= 4
+# A build with one list path, on vectors of list size 1 only
+LIST_DEC_ONE_BIN := $(LIST_DEC_BUILD)/obj_list1/Vtb_list_dec
+LIST_DEC_ONE_RANDOM ?= 6
 
 .PHONY: test-list_dec test-list_dec-codes
 
@@ -21,14 +24,27 @@ $(LIST_DEC_BUILD)/obj_q%/Vtb_list_dec: $(LIST_DEC_RTL) $(LIST_DEC_TB) dv/unit/li
 	  -Mdir $(LIST_DEC_BUILD)/obj_q$* -o Vtb_list_dec $(LIST_DEC_RTL) $(LIST_DEC_TB) \
 	  > $(LIST_DEC_BUILD)/build_q$*.log 2>&1 || { tail -40 $(LIST_DEC_BUILD)/build_q$*.log; exit 1; }
 
+$(LIST_DEC_ONE_BIN): $(LIST_DEC_RTL) $(LIST_DEC_TB) dv/unit/list_dec/test.mk
+	@echo "== build list decoder testbench, LIST_MAX 1"
+	mkdir -p $(LIST_DEC_BUILD)
+	$(VERILATOR) $(VSIM_FLAGS) $(VSIM_QUICK_BUILD) --timescale 1ns/1ps --top-module tb_list_dec -GLIST_MAX=1 \
+	  -Mdir $(LIST_DEC_BUILD)/obj_list1 -o Vtb_list_dec $(LIST_DEC_RTL) $(LIST_DEC_TB) \
+	  > $(LIST_DEC_BUILD)/build_list1.log 2>&1 || { tail -40 $(LIST_DEC_BUILD)/build_list1.log; exit 1; }
+
 $(LIST_DEC_BUILD)/vectors.txt: dv/unit/list_dec/gen_vectors.py $(wildcard dv/model/plw_model/*.py) $(VENV)/.done
 	@echo "== list decoder vectors"
 	mkdir -p $(LIST_DEC_BUILD)
 	$(PYTHON) dv/unit/list_dec/gen_vectors.py --out $@ --seed $(SEED) --lists $(LIST_DEC_LISTS) \
 	  --random $(LIST_DEC_RANDOM)
 
+$(LIST_DEC_BUILD)/vectors_list1.txt: dv/unit/list_dec/gen_vectors.py $(wildcard dv/model/plw_model/*.py) $(VENV)/.done
+	@echo "== list decoder vectors, list size 1"
+	mkdir -p $(LIST_DEC_BUILD)
+	$(PYTHON) dv/unit/list_dec/gen_vectors.py --out $@ --seed $(SEED) --lists 1 \
+	  --random $(LIST_DEC_ONE_RANDOM)
+
 test-list_dec: $(LIST_DEC_BUILD)/obj_q4/Vtb_list_dec $(LIST_DEC_BUILD)/obj_q2/Vtb_list_dec \
-  $(LIST_DEC_BUILD)/vectors.txt
+  $(LIST_DEC_ONE_BIN) $(LIST_DEC_BUILD)/vectors.txt $(LIST_DEC_BUILD)/vectors_list1.txt
 	@for depth in 4 2; do \
 	  echo "== list decoder test, CRC queue depth $$depth"; \
 	  set -o pipefail; $(LIST_DEC_BUILD)/obj_q$$depth/Vtb_list_dec \
@@ -37,6 +53,11 @@ test-list_dec: $(LIST_DEC_BUILD)/obj_q4/Vtb_list_dec $(LIST_DEC_BUILD)/obj_q2/Vt
 	  grep -Eq $(TEST_PASSED) $(LIST_DEC_BUILD)/sim_q$$depth.log || \
 	    { echo "test-list_dec failed at CRC queue depth $$depth"; exit 1; }; \
 	done
+	@echo "== list decoder test, LIST_MAX 1"
+	@set -o pipefail; $(LIST_DEC_ONE_BIN) +vectors=$(LIST_DEC_BUILD)/vectors_list1.txt \
+	  $(VSIM_RUN_FLAGS) 2>&1 | tee $(LIST_DEC_BUILD)/sim_list1.log
+	@grep -Eq $(TEST_PASSED) $(LIST_DEC_BUILD)/sim_list1.log || \
+	  { echo "test-list_dec failed at LIST_MAX 1"; exit 1; }
 
 # Every legal code at every list size, at the product CRC queue depth unless asked otherwise
 $(LIST_DEC_BUILD)/codes.txt: dv/unit/list_dec/gen_codes.py dv/unit/list_dec/gen_vectors.py \
