@@ -26,13 +26,13 @@ $(COVER_STAMP):
 	rm -f $(COVER_BUILD)/flags.*
 	touch $@
 
-$(TOP_BIN) $(TOP_SMALL_BIN) $(TOP_PARAM_BIN) $(CAND_GEN_LIST_BIN) $(CAND_GEN_ARITH_BIN) $(FORMAL_SIM_BIN) $(LLR_FETCH_BIN) \
-  $(LIST_DEC_BUILD)/obj_q4/Vtb_list_dec $(LIST_DEC_BUILD)/obj_q2/Vtb_list_dec $(CRC_CHECK_BIN) \
-  $(REPORT_WR_BIN): $(COVER_STAMP)
+$(TOP_BIN) $(TOP_SMALL_BIN) $(TOP_PARAM_BIN) $(TOP_LIST1_BIN) $(CAND_GEN_LIST_BIN) $(CAND_GEN_ARITH_BIN) \
+  $(FORMAL_SIM_BIN) $(LLR_FETCH_BIN) $(LIST_DEC_BUILD)/obj_q4/Vtb_list_dec $(LIST_DEC_BUILD)/obj_q2/Vtb_list_dec \
+  $(LIST_DEC_ONE_BIN) $(CRC_CHECK_BIN) $(REPORT_WR_BIN): $(COVER_STAMP)
 
 # Cover points of the top-level testbench
 TOP_TB_FILES += dv/top/plw_tb_cover.sv
-$(TOP_BIN) $(TOP_SMALL_BIN) $(TOP_PARAM_BIN): dv/top/plw_tb_cover.sv
+$(TOP_BIN) $(TOP_SMALL_BIN) $(TOP_PARAM_BIN) $(TOP_LIST1_BIN): dv/top/plw_tb_cover.sv
 
 .PHONY: coverage
 

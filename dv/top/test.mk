@@ -15,7 +15,8 @@ TOP_CASES += config_checks_cells command_checks_cells cell_duplicates cell_left_
   cores_reset cores_commit cores_wake cell_merge_all
 # A known failing case runs every time, prints its summary with a prefix and does not fail
 # the target; each is listed with its reason under known issues in the README. A case of the
-# parameter build is listed as params-NAME, and a case at one core as core1-NAME.
+# parameter build is listed as params-NAME, one of the build with one list path as list1-NAME,
+# and a case at one core as core1-NAME.
 TOP_KNOWN_FAILING :=
 TOP_TESTS := $(addprefix test-top-,$(TOP_CASES))
 
@@ -36,7 +37,7 @@ TOP_RUN_FLAGS ?=
 top-bin: $(TOP_BIN)
 
 # A second build with fewer list paths, for the cases that need a list size above the build's
-# LIST_MAX. Each such case sets the same LIST_MAX in its scenario.
+# LIST_MAX. The model writes their vectors for that LIST_MAX.
 TOP_SMALL_LIST_MAX := 2
 TOP_SMALL_CASES := list_max
 TOP_SMALL_TESTS := $(addprefix test-top-,$(TOP_SMALL_CASES))
@@ -47,6 +48,9 @@ TOP_TIME := /usr/bin/time -f "%e s, %M kB peak"
 .PHONY: $(TOP_SMALL_TESTS) top-small-bin
 
 top-small-bin: $(TOP_SMALL_BIN)
+
+$(foreach case,$(TOP_SMALL_CASES),$(TOP_BUILD)/$(case)/program.txt \
+  $(TOP_BUILD)/core1/$(case)/program.txt): TOP_VECTOR_FLAGS = --list-max $(TOP_SMALL_LIST_MAX)
 
 # A third build with other values of the parameters that the integrator sets, on which some
 # cases run again from vectors of their own. The model writes these for the queue depth and the
@@ -65,6 +69,18 @@ TOP_PARAM_BIN := $(TOP_PARAM_BUILD)/obj/Vplw_tb_top
 .PHONY: $(TOP_PARAM_TESTS) top-param-bin
 
 top-param-bin: $(TOP_PARAM_BIN)
+
+# A fourth build with one list path, the smallest that plw_top allows, which runs the
+# end-to-end case at list size 1 and the refusal of list size 2. Its C++ is compiled without
+# optimization, because these two cases run for seconds.
+TOP_LIST1_CASES := e2e_list1 list_max
+TOP_LIST1_TESTS := $(addprefix test-top-list1-,$(TOP_LIST1_CASES))
+TOP_LIST1_BUILD := $(BUILD)/top_list1
+TOP_LIST1_BIN := $(TOP_LIST1_BUILD)/obj/Vplw_tb_top
+
+.PHONY: $(TOP_LIST1_TESTS) top-list1-bin
+
+top-list1-bin: $(TOP_LIST1_BIN)
 
 # Build the testbench into folder $(1) with extra flags $(2)
 define TOP_BUILD_TB
@@ -89,16 +105,21 @@ $(TOP_PARAM_BIN): $(RTL_FILES) $(MACRO_MODEL_FILES) $(TOP_TB_FILES) dv/top/test.
 	@echo "== build top-level testbench with $(TOP_PARAM_FLAGS)"
 	$(call TOP_BUILD_TB,$(TOP_PARAM_BUILD),$(TOP_PARAM_FLAGS))
 
+$(TOP_LIST1_BIN): $(RTL_FILES) $(MACRO_MODEL_FILES) $(TOP_TB_FILES) dv/top/test.mk
+	@echo "== build top-level testbench with LIST_MAX 1"
+	$(call TOP_BUILD_TB,$(TOP_LIST1_BUILD),-GLIST_MAX=1 $(VSIM_QUICK_BUILD))
+
 $(TOP_BUILD)/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES) $(VENV)/.done
 	@echo "== vectors for $*"
 	rm -rf $(TOP_BUILD)/$*
-	@$(PYTHON) dv/top/write_vectors.py --case $* --out $(TOP_BUILD)/$* || \
+	@$(PYTHON) dv/top/write_vectors.py --case $* $(TOP_VECTOR_FLAGS) --out $(TOP_BUILD)/$* || \
 	  { rm -rf $(TOP_BUILD)/$*; echo "0 passed, 1 failed"; exit 1; }
 
 $(TOP_BUILD)/core1/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES) $(VENV)/.done
 	@echo "== vectors for $*, one core"
 	rm -rf $(TOP_BUILD)/core1/$*
-	@$(PYTHON) dv/top/write_vectors.py --case $* --cores 1 --out $(TOP_BUILD)/core1/$* || \
+	@$(PYTHON) dv/top/write_vectors.py --case $* --cores 1 $(TOP_VECTOR_FLAGS) \
+	  --out $(TOP_BUILD)/core1/$* || \
 	  { rm -rf $(TOP_BUILD)/core1/$*; echo "0 passed, 1 failed"; exit 1; }
 
 $(TOP_PARAM_BUILD)/vectors/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES) $(VENV)/.done \
@@ -108,6 +129,12 @@ $(TOP_PARAM_BUILD)/vectors/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES)
 	@$(PYTHON) dv/top/write_vectors.py --case $* --queue-depth $(TOP_PARAM_QUEUE_DEPTH) \
 	  --dec-cores $(TOP_PARAM_DEC_CORES) --out $(TOP_PARAM_BUILD)/vectors/$* || \
 	  { rm -rf $(TOP_PARAM_BUILD)/vectors/$*; echo "0 passed, 1 failed"; exit 1; }
+
+$(TOP_LIST1_BUILD)/vectors/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES) $(VENV)/.done
+	@echo "== vectors for $*, LIST_MAX 1"
+	rm -rf $(TOP_LIST1_BUILD)/vectors/$*
+	@$(PYTHON) dv/top/write_vectors.py --case $* --list-max 1 --out $(TOP_LIST1_BUILD)/vectors/$* || \
+	  { rm -rf $(TOP_LIST1_BUILD)/vectors/$*; echo "0 passed, 1 failed"; exit 1; }
 
 # Keep the simulator's closing banner in the log only, so the summary line comes last. A run
 # that ends without its summary line (an assertion stop or a crash) counts as one failure, and
@@ -142,6 +169,9 @@ $(TOP_SMALL_TESTS): test-top-%: $(TOP_SMALL_BIN) $(TOP_BUILD)/%/program.txt
 $(TOP_PARAM_TESTS): test-top-params-%: $(TOP_PARAM_BIN) $(TOP_PARAM_BUILD)/vectors/%/program.txt
 	$(call TOP_RUN_CASE,$(TOP_PARAM_BIN),$(TOP_PARAM_BUILD),params-,$(TOP_PARAM_BUILD)/vectors)
 
+$(TOP_LIST1_TESTS): test-top-list1-%: $(TOP_LIST1_BIN) $(TOP_LIST1_BUILD)/vectors/%/program.txt
+	$(call TOP_RUN_CASE,$(TOP_LIST1_BIN),$(TOP_LIST1_BUILD),list1-,$(TOP_LIST1_BUILD)/vectors)
+
 # A case at one core runs on the build of its two-core run
 .PHONY: $(TOP_CORE1_TESTS)
 
@@ -153,4 +183,4 @@ $(filter-out $(addprefix test-top-core1-,$(TOP_SMALL_CASES)),$(TOP_CORE1_TESTS))
   $(TOP_BIN) $(TOP_BUILD)/core1/%/program.txt
 	$(call TOP_RUN_CASE,$(TOP_BIN),$(TOP_BUILD)/core1,core1-,$(TOP_BUILD)/core1)
 
-TOP_TESTS += $(TOP_SMALL_TESTS) $(TOP_PARAM_TESTS) $(TOP_CORE1_TESTS)
+TOP_TESTS += $(TOP_SMALL_TESTS) $(TOP_PARAM_TESTS) $(TOP_LIST1_TESTS) $(TOP_CORE1_TESTS)

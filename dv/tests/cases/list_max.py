@@ -1,10 +1,10 @@
-# List sizes above LIST_MAX on a build with LIST_MAX = 2
+# List sizes above LIST_MAX on a build with LIST_MAX below 8
 
+import plw_vectors
 from plw_vectors import (CFG_ERROR, CNT_HITS, CTRL_COMMIT, GLOBAL, INT_CFG_ERROR, INT_STATUS,
                          STATUS, CTRL, Command, Config, CoresetCfg, FieldCfg, RntiCfg, Scenario,
                          SearchSpaceCfg, candidates)
 
-LIST_MAX = 2
 C_RNTI = 0x51E3
 SI_RNTI = 0xFFFF
 NOISY = 0.75
@@ -44,7 +44,7 @@ def occasion(sc, cfg, tag, slot, base, sigma=None):
 
 def refused(sc, list_size):
     """Commit the shadow with list_size and check the refusal by hand and by the model."""
-    sc.say(f"commit list size {list_size}, above LIST_MAX {LIST_MAX}")
+    sc.say(f"commit list size {list_size}, above LIST_MAX {sc.list_max}")
     sc.write(INT_STATUS, INT_CFG_ERROR, err=0)
     sc.write(GLOBAL, config(list_size).to_registers()[GLOBAL], err=0)
     sc.write(CTRL, CTRL_COMMIT, err=0)
@@ -55,27 +55,30 @@ def refused(sc, list_size):
 
 
 def build():
-    sc = Scenario("list_max", seed=91, list_max=LIST_MAX)
+    list_max = plw_vectors.BUILD_LIST_MAX
+    if list_max >= 8:
+        raise ValueError("list_max needs vectors for a build with LIST_MAX below 8")
+    sc = Scenario("list_max", seed=91)
     sc.watchdog(300000)
     sc.start(ring_size=6)
 
     # Refused before any commit
-    sc.configure(config(4), commit=False)
-    refused(sc, 4)
+    sc.configure(config(2 * list_max), commit=False)
+    refused(sc, 2 * list_max)
 
-    sc.say(f"commit list size {LIST_MAX}")
-    sc.write(GLOBAL, config(LIST_MAX).to_registers()[GLOBAL], err=0)
+    sc.say(f"commit list size {list_max}")
+    sc.write(GLOBAL, config(list_max).to_registers()[GLOBAL], err=0)
     sc.commit()
     sc.wait_commit()
     sc.read(CFG_ERROR, 0)
     sc.read(STATUS, mask=0xFF01)
-    active = config(LIST_MAX)
+    active = config(list_max)
     occasion(sc, active, 0x40, 1, 0)
     occasion(sc, active, 0x41, 6, 200, sigma=NOISY)
     sc.sync()
     sc.read(CNT_HITS)
 
-    # Refused while list size 2 is in force, which then stays
+    # Refused while the largest list size is in force, which then stays
     refused(sc, 8)
     occasion(sc, active, 0x42, 10, 400, sigma=NOISY)
     sc.sync()
