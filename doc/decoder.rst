@@ -434,7 +434,7 @@ and the merge buffers of both cores.
      - ``DEC_CORES``, 1 or 2 (2 by default), each on its own gated clock
    * - ``plw_dec_core``
      - paths
-     - ``LIST_MAX`` (8 by default)
+     - ``LIST_MAX``, 1, 2, 4 or 8 (8 by default)
    * - ``plw_dec_core``
      - CRC event queue
      - ``CRC_QUEUE_DEPTH`` = 4 events
@@ -859,5 +859,8 @@ priority over the mark, both marked trials end as ``EARLY_STOP`` and fail.
 N = 32 cannot carry the smallest K of 36 and is not tested. The same trials
 run a second time with a two-entry CRC queue to make the decoder wait on a
 full queue, because the four-entry queue does not fill in any of these
-trials. ``make test-list_dec-codes`` then decodes each legal code at each
-list size with the four-entry queue. Both targets are part of ``make test``.
+trials. A third build has ``LIST_MAX`` = 1, the smallest core that
+``plw_top`` takes, and runs the list size 1 part of these trials, with six
+random trials, from vectors of its own. ``make test-list_dec-codes`` then
+decodes each legal code at each list size with the four-entry queue. Both
+targets are part of ``make test``.

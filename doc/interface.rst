@@ -98,9 +98,10 @@ interface are type parameters, with their defaults in ``plw_pkg``.
        any other stops the elaboration of ``plw_top``.
    * - ``LIST_MAX``
      - 8
-     - largest list size, 2, 4 or 8. The list decoder, the path-metric sorter
-       and the CRC check of each decoder core hold this many paths, and a
-       commit of a larger ``GLOBAL.LIST_SIZE`` is refused with code 1.
+     - largest list size, 1, 2, 4 or 8. The list decoder, the path-metric
+       sorter and the CRC check of each decoder core hold this many paths, and
+       a commit of a larger ``GLOBAL.LIST_SIZE`` is refused with code 1. Any
+       other value stops the elaboration of ``plw_top``.
    * - ``DEC_CORES``
      - 2
      - decoder cores, 1 or 2. A commit of a larger ``GLOBAL.CORES`` is

@@ -123,7 +123,8 @@ call ``drain()``, which runs them in order as the block would with all the
 time it needs. You must set ``block.llr_buffer`` (a 1,024 × 16 ``int8`` array)
 before each push, because the model takes a copy of it at the push.
 ``Block(list_max=2)`` models a build of ``plw_top`` with ``LIST_MAX`` = 2, in
-which the commit check also refuses larger list sizes. The default is 8.
+which the commit check also refuses larger list sizes. It takes 1, 2, 4 or 8,
+and the default is 8.
 ``Block(queue_depth=4)`` models a build with ``OCC_QUEUE_DEPTH`` = 4, whose
 queue refuses a push or commit once it holds four entries. The default is 8.
 ``Block(dec_cores=1)`` models a build with ``DEC_CORES`` = 1, whose commit

@@ -22,7 +22,8 @@ with ``--binary --timing --assert`` into ``build/top/obj``, and the build is
 reused for all cases. For the cases that need a build with fewer list paths
 (``TOP_SMALL_CASES`` in ``dv/top/test.mk``), a second build into
 ``build/top_list2/obj`` sets the testbench parameter ``LIST_MAX`` to 2, which
-the testbench passes to ``plw_top``. A third build into
+the testbench passes to ``plw_top``, and the model writes their vectors for
+that ``LIST_MAX``. A third build into
 ``build/top_params/obj`` sets ``LLR_READ_LATENCY`` to 3,
 ``AXI_MAX_OUTSTANDING`` to 2, ``AXI_ID`` to 5, ``OCC_QUEUE_DEPTH`` to 4 and
 ``DEC_CORES`` to 1, which the testbench passes to ``plw_top`` and which its
@@ -45,6 +46,16 @@ every ``GLOBAL`` write whose top byte is strobed. A case that sets the field
 itself, such as ``throughput_mix``, passes ``cores=False`` to its scenario, is
 listed in ``TOP_OWN_CORES_CASES`` and runs once. The case ``list_max`` runs
 at one core on the build with two list paths.
+
+A fourth build into ``build/top_list1/obj`` sets ``LIST_MAX`` to 1, the
+smallest value that ``plw_top`` takes. The cases of ``TOP_LIST1_CASES``
+(``e2e_list1`` and ``list_max``) run on it at two cores as
+``make test-top-list1-<case>``, from vectors that the model writes for one
+list path into ``build/top_list1/vectors``. Its C++ is compiled at ``-O0``,
+because the build is then shorter by more than the runs are longer. With
+coverage, two Verilator jobs and an empty ccache, ``make top-list1-bin`` took
+49 s at ``-O0`` against 101 s at ``-Os``, and the two cases ran for 16 s
+against 3 s.
 
 .. list-table::
    :header-rows: 1
@@ -741,10 +752,11 @@ watchdog expiry or assertion.
        one core and at two on the same build, against the 55 % target
      -
    * - ``list_max``
-     - on the build with ``LIST_MAX`` = 2: commits of list sizes 4 and 8
-       refused with code 1 in ``CFG_ERROR`` and its interrupt, the second
-       while list size 2 is in force, and list size 2 accepted and decoded at
-       high and low SNR before and after the refused commit
+     - on the builds with ``LIST_MAX`` = 2 and 1: commits of list sizes
+       2 × ``LIST_MAX`` and 8 refused with code 1 in ``CFG_ERROR`` and its
+       interrupt, the second while list size ``LIST_MAX`` is in force, and
+       list size ``LIST_MAX`` accepted and decoded at high and low SNR before
+       and after the refused commit
      -
 
 The cases ``e2e_list1``, ``traffic``, ``cover_dispositions``,
@@ -2135,7 +2147,8 @@ runtime is therefore compiled once for all testbenches. The Makefile sets this
 up whenever ``ccache`` is on your ``PATH``, and ``.ci/run`` installs it.
 Because the formal harness simulation and the list decoder testbench with the
 two-entry CRC queue build for minutes and run for seconds, their model code is
-compiled at ``-O0`` (``VSIM_QUICK_BUILD``). All other testbenches are compiled
+compiled at ``-O0`` (``VSIM_QUICK_BUILD``), as is that of the two testbenches
+with one list path. All other testbenches are compiled
 at the Verilator default of ``-Os``. This includes the list decoder testbench
 at the product queue depth, which also runs the sweep of every legal code
 (over four minutes at ``-O0`` against about 40 seconds at ``-Os``). The mutant

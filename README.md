@@ -93,9 +93,12 @@ units that the second core changed are not yet laid out at the current RTL.
   flags and early stop. When several paths pass the CRC, the lowest list index
   wins. The top-level case `two_paths` checks this with two paths that pass
   for two configured RNTIs. You set the largest list size with the parameter
-  `LIST_MAX` of `plw_top` (2, 4 or 8, default 8). A commit of a larger list
-  size is refused with `CFG_ERROR` code 1, which the case `list_max` checks
-  on a two-path build.
+  `LIST_MAX` of `plw_top` (1, 2, 4 or 8, default 8). A commit of a larger
+  list size is refused with `CFG_ERROR` code 1, which the case `list_max`
+  checks on a two-path build and on a one-path build
+  (`make test-top-list1-list_max`). The one-path build also runs `e2e_list1`
+  (`make test-top-list1-e2e_list1`), and the decoder unit test runs a
+  one-path build too.
 - Format 2_6 wake-up mode with a history of earlier wake hits that orders the
   tries, a try budget per occasion after a window decided by a hit, the rest
   of a decided window skipped, and the default decision for a window that
