@@ -818,6 +818,22 @@ second table, the layouts of release 1.0, are kept as history.
      - 93.0
      - 14.5
      - 1:02
+   * - ``plw_dci_extract``
+     - 19,019
+     - 1,991
+     - 27 %
+     - 1,273
+     - 80.1
+     - 80.8
+     - 0.0
+     - 301.7
+     - 14.9
+     - 0.0
+     - 0
+     - 0
+     - 69.6
+     - 5.9
+     - 0:42
 
 ``plw_report_wr`` on revision ``3959417`` (``make pnr UNIT=plw_report_wr``)
 meets every check. Its hold repair made 476 insertions after clock tree
@@ -825,6 +841,14 @@ synthesis, where 2,339 endpoints were below the margin, and none after global
 routing. The worst hold path at the fast corner runs from ``rst_ni`` to the
 flop of ``ring_wr_ptr_o[0]`` (17.3 ps). Against the release 1.0 layout it has
 1,109 fewer cells. It ran beside the dispatch unit's layout.
+
+``plw_dci_extract`` on revision ``05db502`` (``make pnr UNIT=plw_dci_extract``,
+20 % utilization) meets every check in its first layout. Its RTL has since
+lost only an assertion, which synthesis does not read. Hold repair made 1,270
+insertions after clock tree synthesis and 3 after global routing. The worst
+hold path at the fast corner runs from ``rst_ni`` to ``step_q[1]``
+(14.9 ps). It ran beside the whole decoder core's layout, which was stopped
+before its detailed route until this one had ended.
 
 ``plw_dec_dispatch`` (``make pnr UNIT=plw_dec_dispatch``) misses setup at
 the slow corner by 19.4 ps (115.9 ps in total) in its second layout, and
