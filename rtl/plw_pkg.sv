@@ -141,7 +141,8 @@ package plw_pkg;
     CFG_ERR_SET_CELL_UNCONFIGURED = 5'd19,
     CFG_ERR_CELL_CLASS = 5'd20,
     CFG_ERR_CIF_POSITION = 5'd21,
-    CFG_ERR_CORES = 5'd22
+    CFG_ERR_CORES = 5'd22,
+    CFG_ERR_SET_CELL_WAKE = 5'd23
   } plw_cfg_error_e;
 
   typedef enum logic [1:0] {

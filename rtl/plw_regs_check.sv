@@ -19,7 +19,7 @@ module plw_regs_check
   output logic                             wake_changed_o
 );
 
-  localparam int unsigned NUM_CHECKS = 21;
+  localparam int unsigned NUM_CHECKS = 22;
   localparam int unsigned MAX_ENTRIES = NUM_SIZE_CLASSES;
   localparam int unsigned NUM_STAGES = 4;
 
@@ -28,6 +28,7 @@ module plw_regs_check
 
   // Codes in check order. Code 15 is the pending refusal and has no check.
   localparam plw_cfg_error_e [NUM_CHECKS-1:0] CHECK_CODE = {
+    CFG_ERR_SET_CELL_WAKE,
     CFG_ERR_CORES,
     CFG_ERR_CIF_POSITION,
     CFG_ERR_CELL_CLASS,
@@ -100,6 +101,7 @@ module plw_regs_check
     logic [NUM_SEARCH_SPACES-1:0] cell_class;
     logic [NUM_SIZE_CLASSES-1:0]  cif_position;
     logic                         cores;
+    logic [NUM_SEARCH_SPACES-1:0] set_cell_wake;
     logic                         wake_changed;
   } entry_fail_t;
 
@@ -374,6 +376,7 @@ module plw_regs_check
       entry_fail_d.set_cell_common[s]       = shadow_i.search_space[s].common && any_entry;
       entry_fail_d.set_cell_unconfigured[s] = unconfigured;
       entry_fail_d.cell_class[s]            = class_fail;
+      entry_fail_d.set_cell_wake[s]         = shadow_i.search_space[s].wake_up && any_entry;
     end
 
     entry_fail_d.list_size = entry_check_q.list_size;
@@ -426,6 +429,7 @@ module plw_regs_check
     fail_matrix[18][NUM_SEARCH_SPACES-1:0] = entry_fail_q.cell_class;
     fail_matrix[19][NUM_SIZE_CLASSES-1:0]  = entry_fail_q.cif_position;
     fail_matrix[20][0]                     = entry_fail_q.cores;
+    fail_matrix[21][NUM_SEARCH_SPACES-1:0] = entry_fail_q.set_cell_wake;
 
     for (int unsigned k = 0; k < NUM_CHECKS; k++) begin
       check_fail_d[k]  = |fail_matrix[k];
@@ -521,6 +525,29 @@ module plw_regs_check
           |-> shadow_i.sched_cell[c].n_ci != shadow_i.sched_cell[e].n_ci);
     end
   end
+
+  // Check that wake-up sets keep to the scheduling cell
+  for (genvar s = 0; s < NUM_SEARCH_SPACES; s++) begin : g_wake_set_check
+    logic [NUM_CELLS-1:1] entry_configured;
+
+    for (genvar c = 1; c < NUM_CELLS; c++) begin : g_entry
+      assign entry_configured[c] = shadow_i.ss_cell[s][c].configured;
+    end
+
+    plw_regs_check_pass_wake_cells :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_o && code_o == CFG_ERR_NONE && shadow_i.search_space[s].enable && shadow_i.search_space[s].wake_up
+        |-> entry_configured == '0);
+
+    plw_regs_check_wake_cells_index :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_o && code_o == CFG_ERR_SET_CELL_WAKE && 32'(index_o) == s |->
+        shadow_i.search_space[s].enable && shadow_i.search_space[s].wake_up && entry_configured != '0);
+  end
+
+  plw_regs_check_wake_cells_index_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_o && code_o == CFG_ERR_SET_CELL_WAKE |-> 32'(index_o) < NUM_SEARCH_SPACES);
 
   // Check that a failing code carries an index inside its table
   plw_regs_check_index_range :
