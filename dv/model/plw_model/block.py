@@ -368,6 +368,9 @@ def check_config(cfg, list_max=LIST_MAX, dec_cores=DEC_CORES):
             return 21, k
     if cfg.cores == 0 or cfg.cores > dec_cores:
         return 22, 0
+    for s, ss, _ in cross:
+        if ss.wake_up:
+            return 23, s
     return 0, 0
 
 

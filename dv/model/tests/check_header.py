@@ -154,6 +154,7 @@ CONFIG_ERRORS = {
     "CIF_POSITION": lambda c: (setattr(c.size_classes[0], "cif_valid", True),
                                setattr(c.size_classes[0], "cif_position", 38)),
     "CORES": lambda c: setattr(c, "cores", 3),
+    "SET_CELL_WAKE": lambda c: (cross_carrier(c), setattr(c.search_spaces[0], "wake_up", True)),
 }
 
 # Header names that the specification defines only by reference to another register: compared

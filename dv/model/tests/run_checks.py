@@ -1140,6 +1140,14 @@ def cross_carrier_commit_refusals():
                                                     setattr(c.size_classes[1], "dormancy_bits", 6)), (14, 1)),
         ("entry class size 141", lambda c: setattr(c.size_classes[2], "payload_size", 141), (20, 0)),
         ("own class size 141", lambda c: setattr(c.size_classes[0], "payload_size", 141), (10, 0)),
+        ("wake-up set with entries", lambda c: setattr(c.search_spaces[0], "wake_up", True), (23, 0)),
+        ("disabled wake-up set with an entry", lambda c: c.search_spaces.__setitem__(
+            4, config.SearchSpaceCfg(wake_up=True, cells=[config.SsCellCfg(), config.SsCellCfg(True, 1, [1] * 5),
+                                                          config.SsCellCfg(), config.SsCellCfg()])), (0, 0)),
+        ("wake-up set with entries and no cores", lambda c: (setattr(c.search_spaces[0], "wake_up", True),
+                                                             setattr(c, "cores", 0)), (22, 0)),
+        ("common wake-up set with entries", lambda c: (setattr(c.search_spaces[0], "wake_up", True),
+                                                       setattr(c.search_spaces[0], "common", True)), (18, 0)),
     ]
     for name, change, wanted in cases:
         got = _refusal(change)
