@@ -192,8 +192,9 @@ class Draw:
                 ss.wake_up = True
                 ss.rnti_mask |= 1 << ps_entry
 
-            # Cross-carrier entries of UE-specific sets for some of the scheduled cells
-            if not ss.common:
+            # Cross-carrier entries of UE-specific sets for some of the scheduled cells. A
+            # wake-up set gets none, because the commit refuses them.
+            if not ss.common and not ss.wake_up:
                 for c in configured:
                     if self.chance(0.6):
                         ss.cells[c] = SsCellCfg(configured=True,
@@ -208,6 +209,7 @@ class Draw:
             ss = cfg.search_spaces[int(self.choice(chosen))]
             ss.wake_up = True
             ss.rnti_mask |= 1 << ps_entry
+            ss.cells = [SsCellCfg() for _ in range(4)]
         if wake:
             for ss in cfg.search_spaces:
                 if ss.wake_up:
