@@ -232,6 +232,7 @@ module plw_tb_cover #(
       bins cell_class = {CFG_ERR_CELL_CLASS};
       bins cif_position = {CFG_ERR_CIF_POSITION};
       bins cores = {CFG_ERR_CORES};
+      bins set_cell_wake = {CFG_ERR_SET_CELL_WAKE};
     }
   endgroup
 

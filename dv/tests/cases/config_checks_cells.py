@@ -1,4 +1,4 @@
-# Commit checks of the cell table, the cross-carrier entries, the carrier indicator and the cores
+# Commit checks of the cell table, cross-carrier entries, wake-up sets, carrier indicator and cores
 
 from plw_vectors import (CFG_ERROR, STATUS, Command, Config, CoresetCfg, FieldCfg, RntiCfg,
                          Scenario, SearchSpaceCfg)
@@ -108,6 +108,20 @@ def failing():
     yield "duplicate n_CI and a common set with an entry", lambda c: (
         setattr(c.cells[2], "n_ci", 3),
         sets(c)[3].cells.__setitem__(1, entry(1 << 0, [0, 1, 0, 0, 0]))), 17, 2
+    yield "set 6 made a wake-up set with its entry 1", lambda c: setattr(
+        sets(c)[6], "wake_up", True), 23, 6
+    yield "wake-up set 4 with entry 3, cell 3 configured with n_CI 7", lambda c: (
+        c.cells.__setitem__(3, CellCfg(True, 7)), sets(c).__setitem__(4, ue_set(True, 3))), 23, 4
+    yield "wake-up sets 4 and 6, each with an entry", lambda c: (
+        c.cells.__setitem__(3, CellCfg(True, 7)), sets(c).__setitem__(4, ue_set(True, 3)),
+        setattr(sets(c)[6], "wake_up", True)), 23, 4
+    yield "wake-up set 4 on the unconfigured cell 3", lambda c: sets(c).__setitem__(
+        4, ue_set(True, 3)), 19, 4
+    yield "common set 3 made a wake-up set with a cross-carrier entry", lambda c: (
+        setattr(sets(c)[3], "wake_up", True),
+        sets(c)[3].cells.__setitem__(2, entry(1 << 0, [0, 0, 1, 0, 0]))), 18, 3
+    yield "wake-up set 6 with its entry and no cores", lambda c: (
+        setattr(sets(c)[6], "wake_up", True), setattr(c, "cores", 0)), 22, 0
 
 
 def passing():
@@ -122,10 +136,25 @@ def passing():
     yield "CIF position past the payload with CIF_VALID clear", lambda c: setattr(
         c.size_classes[12], "cif_position", 100)
     yield "class 12 with payload 140", lambda c: setattr(c.size_classes[12], "payload_size", 140)
+    yield "UE-specific set 4 with entries 1 and 3, cell 3 configured with n_CI 7", lambda c: (
+        c.cells.__setitem__(3, CellCfg(True, 7)), sets_of(c).__setitem__(4, ue_set(False, 1, 3)))
+    yield "wake-up set 4 with no cross-carrier entry", lambda c: sets_of(c).__setitem__(
+        4, ue_set(True))
+    yield "disabled common set 8 made a wake-up set with its entry 3", lambda c: setattr(
+        sets_of(c)[8], "wake_up", True)
 
 
 def sets_of(cfg):
     return cfg.search_spaces
+
+
+def ue_set(wake_up, *cells):
+    """An enabled UE-specific set on class 1 with the given cross-carrier entries."""
+    ss = SearchSpaceCfg(enable=True, coreset=0, common=False, wake_up=wake_up, class_mask=1 << 1,
+                        rnti_mask=0b01, num_candidates=[0, 1, 1, 0, 0])
+    for c in cells:
+        ss.cells[c] = entry(1 << 1, [0, 1, 0, 0, 0])
+    return ss
 
 
 def build():
