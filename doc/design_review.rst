@@ -307,3 +307,18 @@ it at each of its commits.
        ``make test-top-cores_backup``, ``make test-top-cores_order``,
        ``make test-top-cores_commit`` and ``make test-top-cores_wake``; all
        pass at both core counts
+   * - X6
+     - An enabled UE-specific wake-up set with a configured cross-carrier
+       entry passed the commit check. The wake-up history keys on the set,
+       aggregation level and m, not on the entry, so a wake hit on one cell
+       put the candidates at that place first on every cell. DCI format 2_6
+       carries no carrier indicator and applies to the scheduling cell
+       (TS 38.212 section 7.3.1.3.7, TS 38.213 section 10.3), and the
+       standard gives such a configuration no meaning
+     - low
+     - the commit refuses it with ``SET_CELL_WAKE`` (code 23), the last of
+       the checks, with the set in ``CFG_ERROR.INDEX``
+     - ``make test-top-config_checks_cells`` (wake-up sets with entry 1 and
+       with entry 3 refused, codes 18, 19 and 22 ahead of code 23, and a
+       normal UE-specific set with the same entries and a disabled wake-up
+       set with an entry accepted); passes at both core counts

@@ -200,7 +200,7 @@ that fails is reported, with the index of the failing entry in
 ``CFG_ERROR.INDEX``. That index is:
 
 * the CORESET for codes 2 to 7
-* the search space set for codes 8, 9, 11, 18, 19 and 20
+* the search space set for codes 8, 9, 11, 18, 19, 20 and 23
 * the size class for codes 10, 13, 14 and 21
 * the second flagged RNTI entry for code 12
 * the scheduled-cell entry for code 16, and the later of the two entries for
@@ -293,6 +293,9 @@ classes that only cross-carrier entries name are checked by code 20.
    * - 22
      - ``CORES``
      - ``GLOBAL.CORES`` is 0 or above ``DEC_CORES``
+   * - 23
+     - ``SET_CELL_WAKE``
+     - an enabled wake-up set has a configured cross-carrier entry
 
 The commit also records whether it changes the wake-up part of the
 configuration, which consists of the following:
@@ -402,10 +405,10 @@ Candidates
 A search space set has up to four entries, one per scheduled cell. Entry 0
 is the scheduling cell itself, with n_CI = 0, the counts of ``SS_COUNTS`` and
 the classes of ``SS_CLASSES``. Entries 1 to 3 are the cross-carrier entries of
-a UE-specific set. An entry c of set s takes part when ``SS_CELL_CFG(s,
-c).CONFIGURED`` is set, with its own counts and classes and the n_CI of cell
-table entry c. A command searches the entries that both its
-``SEARCH_SPACE_MASK`` and its ``CELL_MASK`` name. An entry that is
+a UE-specific set that is not a wake-up set. An entry c of set s takes part
+when ``SS_CELL_CFG(s, c).CONFIGURED`` is set, with its own counts and classes
+and the n_CI of cell table entry c. A command searches the entries that both
+its ``SEARCH_SPACE_MASK`` and its ``CELL_MASK`` name. An entry that is
 configured but left out of ``CELL_MASK`` produces no candidates, but it still
 counts toward M_max below.
 
@@ -613,7 +616,11 @@ A wake hit is a ``HIT`` of a wake-up candidate whose matched RNTI entry has
 ``PS_RNTI`` set. The block keeps the last four wake hits, most recent first,
 each as the (search space set, aggregation level, m) of the hit candidate,
 where the set is the lowest-numbered set of the candidate. A new hit moves an
-equal entry to the front. A commit that changes the wake-up configuration
+equal entry to the front. Because the key names no scheduled cell, a wake-up
+set has entry 0 only, and the commit refuses a cross-carrier entry on it with
+code 23. DCI format 2_6 carries no carrier indicator either (TS 38.212 section
+7.3.1.3.7), and it applies to the scheduling cell (TS 38.213 section 10.3). A
+commit that changes the wake-up configuration
 clears the history when it takes effect, and a wake hit from a command older
 than that commit is not entered.
 

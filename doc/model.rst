@@ -224,7 +224,7 @@ The candidate list follows TS 38.213 section 10.1 with the n_CI term and
 M_max taken over entry 0 and the configured entries of the set, whatever the
 command's cell mask. The entry order, the duplicate key on payload size, the
 class rule for wake-up candidates, the command check on the cell mask, the
-commit checks 16 to 22, and the record fields follow the interface
+commit checks 16 to 23, and the record fields follow the interface
 specification. ``Candidate`` carries its entry (``cell``), its ``n_ci``, the
 entries it stands for after merging (``cell_mask``), its ``payload_size``, and
 ``own_wake``, which tells whether its own set is a wake-up set in a wake-up

@@ -661,10 +661,11 @@ watchdog expiry or assertion.
      -
    * - ``config_checks_cells``
      - each commit refusal of the cell table, the cross-carrier entries, the
-       carrier indicator and the core count (``CFG_ERROR`` codes 16 to 22)
-       with its index and interrupt, the passing commits at their limits,
-       and decodes on every cell under the configuration kept in force
-     - X2
+       carrier indicator, the core count and the cross-carrier entries of a
+       wake-up set (``CFG_ERROR`` codes 16 to 23) with its index and
+       interrupt, the passing commits at their limits, and decodes on every
+       cell under the configuration kept in force
+     - X2, X6
    * - ``command_checks_cells``
      - the command check of the cell mask (empty, or naming an entry that is
        not configured) in its place in the check order, the raw and decode
@@ -975,8 +976,8 @@ its reason as a known gap in ``dv/cover/known_gaps.txt``.
        cells), ``cell_duplicates`` and ``cell_merge_all`` (three and four
        cells)
    * - ``plw_cg_cfg_error``
-     - ``CFG_ERROR`` codes 16 to 22 of the cell table, the cross-carrier
-       entries, the carrier indicator and the core count
+     - ``CFG_ERROR`` codes 16 to 23 of the cell table, the cross-carrier
+       entries, the carrier indicator, the core count and the wake-up sets
      - every read of ``CFG_ERROR``
      - the directed case of the configuration checks
    * - ``plw_cg_cmd_error``
@@ -1139,10 +1140,10 @@ configurations pass the commit checks. The draws are:
        3 or 8
    * - scheduled cells
      - in half of the configurations one to three configured entries of the
-       cell table with distinct n_CI from 1 to 7. Each UE-specific set has a
-       cross-carrier entry for each configured cell with a chance of 0.6,
-       with counts and size classes of its own. Small changes between commits
-       move an n_CI or the counts of an entry
+       cell table with distinct n_CI from 1 to 7. Each UE-specific set that
+       is not a wake-up set has a cross-carrier entry for each configured
+       cell with a chance of 0.6, with counts and size classes of its own.
+       Small changes between commits move an n_CI or the counts of an entry
    * - size classes
      - 4, 6, 8, 12 or 16 classes with payload sizes 12 to 140, the sizes near
        both ends more often, four random fields and a wake-up position, and
