@@ -1289,14 +1289,13 @@ alone, and 482 commands failed with ``CELL_MASK``. The seeds merged the
 candidates of three cells into one decode 10 times and never those of four,
 which ``cell_duplicates`` and ``cell_merge_all`` do.
 
-With ``make JOBS=2 test-top-random``, on a testbench already built with
-coverage, the 16 seeds took 2 minutes 45 seconds, vectors included, and 5
-minutes 21 seconds of processor time. Each seed simulated 85,000 to 249,000
-cycles, and their expected summaries held 355 ``HIT``, 54 ``CRC_FAIL``, 4,675
-``EARLY_STOP``, 1,310 ``DUPLICATE``, 1,959 ``INFEASIBLE``, 233 ``FOUND``, 150
-``BUDGET``, 393 ``WINDOW`` and 459 ``ABORTED`` dispositions in 662 commands
-(64 of them with a command error), with 91 power decisions, 65 commits, 34
-aborts, 30 flushes and 26 AXI error responses. These counts come from the
+The vectors of the 16 seeds of ``make test-top-random`` (generator and model
+of revision ``bec8c6c``) hold 540 occasions, 79 of them with a command error,
+163 commands that name a scheduled cell, 63 commits (24 of them to one core),
+34 aborts, 23 flushes, 24 AXI error responses and 74 power decisions. Their
+expected summaries hold 309 ``HIT``, 38 ``CRC_FAIL``, 4,768 ``EARLY_STOP``,
+921 ``DUPLICATE``, 1,445 ``INFEASIBLE``, 232 ``FOUND``, 46 ``BUDGET``, 318
+``WINDOW`` and 741 ``ABORTED`` dispositions. These counts come from the
 model, which takes each abort as landing before the first decode of its
 command.
 
