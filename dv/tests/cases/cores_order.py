@@ -1,5 +1,6 @@
 # Short trials that finish behind a long one leave in issue order
 
+import plw_vectors
 from plw_vectors import (CNT_HITS, CNT_TRIALS, Command, Config, CoresetCfg, RntiCfg, Scenario,
                          SearchSpaceCfg)
 from cross_carrier import pick
@@ -7,10 +8,11 @@ from cross_carrier import pick
 C_RNTI = 0x6B01
 SET_LONG = 0        # one AL16 candidate of 140 bits, the worst decode
 SET_SHORT = 1       # AL1 and AL2 candidates of 12 bits
+LIST_SIZE = 8
 
 
-def config():
-    cfg = Config(numerology=1, list_size=8, cell_id=17, c_rnti=C_RNTI)
+def config(list_size=LIST_SIZE):
+    cfg = Config(numerology=1, list_size=list_size, cell_id=17, c_rnti=C_RNTI)
     cfg.coresets[0] = CoresetCfg(enable=True, num_groups=45, duration=2, bundle_size=6)
     cfg.search_spaces[SET_LONG] = SearchSpaceCfg(enable=True, coreset=0, common=False,
                                                  class_mask=1 << 0, rnti_mask=0b1,
@@ -39,8 +41,10 @@ def occasion(sc, cfg, tag, slot, mask, wanted):
 
 
 def build():
+    # Decode at the build's largest list size where it is below 8, so that the case also runs on
+    # the two-path netlist of the gate-level test
     sc = Scenario("cores_order", seed=1201)
-    cfg = config()
+    cfg = config(min(LIST_SIZE, plw_vectors.BUILD_LIST_MAX))
     sc.start_committed(cfg)
 
     sc.say("each command decodes the worst trial, then four short ones")
