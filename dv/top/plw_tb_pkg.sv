@@ -66,11 +66,15 @@ package plw_tb_pkg;
   bit abort_work[CORES_MAX];
   longint unsigned abort_cycle;
 
-  // Contexts handed to each core, and the longest decode from hand-over to outcome
+  // Contexts handed to each core, the longest decode from hand-over to outcome, and the
+  // outcomes that a core gave while the other core still decoded an older trial
   int unsigned core_contexts[CORES_MAX];
   int unsigned core_decodes[CORES_MAX];
   longint unsigned core_longest[CORES_MAX];
   longint unsigned core_longest_total[CORES_MAX];
+  bit core_timing[CORES_MAX];
+  longint unsigned core_handed_over[CORES_MAX];
+  int unsigned core_overtakes[CORES_MAX];
 
   function automatic gate_activity_t gate_sum(gate_activity_t activity[CORES_MAX]);
     gate_activity_t sum = '{default: 0};
@@ -158,8 +162,9 @@ package plw_tb_pkg;
     for (int unsigned core = 0; core < gate_cores; core++) begin
       $display("clock gate of core %0d checked every cycle: %s", core,
                gate_describe(gate_total[core]));
-      $display("core %0d: %0d contexts handed over, %0d outcomes, longest decode %0d cycles",
-               core, core_contexts[core], core_decodes[core], core_longest_total[core]);
+      $display("core %0d: %0d contexts handed over, %0d outcomes, %0d ahead of an older trial, longest decode %0d cycles",
+               core, core_contexts[core], core_decodes[core], core_overtakes[core],
+               core_longest_total[core]);
     end
   endfunction
 

@@ -782,24 +782,34 @@ module plw_tb_top
         .decoder_requests(requests)
     );
 
-    bit timing;
     longint unsigned handed_over;
 
     always @(posedge clk) begin
       if ($sampled(in_reset)) begin
-        timing = 1'b0;
+        core_timing[core] = 1'b0;
       end else begin
         if ($sampled(u_dut.core_ctx_valid[core]) && !$past(u_dut.core_ctx_valid[core])) begin
           core_contexts[core]++;
-          timing = 1'b1;
+          core_timing[core] = 1'b1;
           handed_over = cycle;
+          core_handed_over[core] = cycle;
         end
-        if (timing && $sampled(u_dut.core_outcome_valid[core])) begin
-          timing = 1'b0;
+        if (core_timing[core] && $sampled(u_dut.core_outcome_valid[core])) begin
+          core_timing[core] = 1'b0;
           core_decodes[core]++;
           if (cycle - handed_over > core_longest[core]) core_longest[core] = cycle - handed_over;
           if (cycle - handed_over > core_longest_total[core]) begin
             core_longest_total[core] = cycle - handed_over;
+          end
+
+          // Count an outcome ahead of an older trial that is still decoding. The dispatch hands
+          // over one trial per cycle, in issue order.
+          for (int unsigned other = 0; other < DEC_CORES; other++) begin
+            if (other != core && core_timing[other] &&
+                !$sampled(u_dut.core_outcome_valid[other]) &&
+                core_handed_over[other] < handed_over) begin
+              core_overtakes[core]++;
+            end
           end
         end
       end
