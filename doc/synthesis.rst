@@ -347,42 +347,60 @@ Whole design at two list paths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The netlist of the gate-level test comes from ``make synth-top
-GL_LIST_MAX=2``. The figures below are those of release 1.0, with one decoder
-core, and have not been measured again on the two-core design. It was run on
-revision ``ccc408f`` on the shared build machine beside two layouts, a second synthesis and
-the tests. A second run, on revision ``7986405`` beside a layout, gave the
-same cells, area and slacks with the flow's synthesis in 11 minutes (631 s),
-and its netlist is the one that the current gate-level test ran on.
+GL_LIST_MAX=2``. The figures below are of the two-core design (``DEC_CORES``
+= 2) at two list paths, run on revision ``05db502``, whose RTL is the
+current RTL, on the shared build machine beside two layouts and a second
+synthesis. The release 1.0 column is the one-core netlist of revision
+``ccc408f``, kept for comparison.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Value
+     - Two cores (``05db502``)
+     - Release 1.0, one core (``ccc408f``)
    * - cells
+     - 657,801
      - 320,871
    * - flops
+     - 95,131
      - 45,715
    * - macros
-     - 2 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``, 2 ``fakeregfile_64x64``
+     - 2 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``
+     - 2 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``, 2
+       ``fakeregfile_64x64``
    * - clock gates
+     - 2 ``ICGx1_ASAP7_75t_R``
      - 1 ``ICGx1_ASAP7_75t_R``
    * - area
+     - 88,584 µm², macros included
      - 44,612 µm², macros included
    * - flow synthesis
+     - 20 minutes (1,208 s), 1.7 GB peak in Yosys
      - 13 minutes (795 s), 1.0 GB peak in Yosys
+   * - whole ``make synth-top`` with timing
+     - 22 minutes (1,313 s), 2.7 GB peak
+     - not recorded
    * - worst setup slack
-     - 408.2 ps, ``apb_req_i[53]`` to ``apb_rsp_o[33]``, input to output
+     - 413.8 ps, ``apb_req_i[53]`` to ``apb_rsp_o[33]``, input to output
+     - 408.2 ps, the same path
    * - worst register-to-register slack
+     - 871.7 ps, ``u_list_dec/state_q[1]`` of core 1 to an LLR bank row of
+       path 1
      - 800.0 ps, ``u_list_dec/state_q[2]`` to an LLR bank row of path 1
    * - worst hold slack
      - −27.3 ps, ``apb_req_i[53]`` to ``u_regs/decoded_q``, as in the full
        design
+     - −27.3 ps, the same path
 
 Two paths instead of eight remove about half of the design, and the worst
-path is again the APB response of ``plw_regs``. An earlier two-path netlist,
-of the RTL before the abort fixes of the skip controller, had 319,255 cells
-and 836.5 ps of register-to-register slack.
+path is again the APB response of ``plw_regs``. With two cores the two-path
+netlist has about as many cells as the full-size netlist of release 1.0
+(659,397). A second run of release 1.0, on revision ``7986405``, gave the same
+cells, area and slacks with the flow's synthesis in 11 minutes (631 s), and
+its netlist is the one that the release 1.0 gate-level rows ran on. An
+earlier two-path netlist, of the RTL before the abort fixes of the skip
+controller, had 319,255 cells and 836.5 ps of register-to-register slack.
 
 Units
 ~~~~~
