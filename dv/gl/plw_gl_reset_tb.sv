@@ -39,8 +39,8 @@ module plw_gl_reset_tb;
 
   `include "plw_gl_probes.svh"
 
-  localparam int unsigned CONTROL_COUNT = 9;
   localparam int unsigned PORT_COUNT = 8;
+  localparam int unsigned CONTROL_COUNT = PORT_COUNT + CLOCK_GATE_COUNT;
   wire [CONTROL_COUNT-1:0] control;
   string control_name[CONTROL_COUNT];
 
@@ -66,7 +66,9 @@ module plw_gl_reset_tb;
     control_name[5] = "BREADY";
     control_name[6] = "pwr_req_o.valid";
     control_name[7] = "irq_o";
-    control_name[8] = "decoder clock enable";
+    for (int unsigned gate = 0; gate < CLOCK_GATE_COUNT; gate++) begin
+      control_name[PORT_COUNT+gate] = {"clock enable of ", clock_gate_name(gate)};
+    end
   end
 
   bit control_failed[CONTROL_COUNT];

@@ -14,6 +14,9 @@ GL_SEQ_CYCLE_MODELS := dv/gl/plw_gl_seq_cells.v
 GL_TOP_CELL_MODELS = $(filter-out $(GL_SEQ_LIB_MODELS),$(GL_CELL_MODELS)) $(GL_SEQ_CYCLE_MODELS)
 GL_PKG_FILES := rtl/plw_pkg.sv
 GL_JOBS ?= 2
+# Decoder cores of the netlist, which make synth-top leaves at the default of plw_top, each with
+# one clock gate cell
+GL_DEC_CORES ?= 2
 
 # The flags of the RTL build without coverage, which means nothing on a netlist. Every
 # generated file is compiled on its own, because Verilator otherwise joins them into one
@@ -51,7 +54,7 @@ $(GL_NETLIST):
 # List the ready and valid nets that the netlist still names
 $(GL_BUILD)/plw_gl_probes.svh: $(GL_NETLIST) dv/gl/gl_probes.py | gl-netlist
 	@mkdir -p $(@D)
-	python3 dv/gl/gl_probes.py --netlist $(GL_NETLIST) --out $@
+	python3 dv/gl/gl_probes.py --netlist $(GL_NETLIST) --clock-gates $(GL_DEC_CORES) --out $@
 
 # Icarus from X, with the macro models' concurrent assertions left out
 $(GL_BUILD)/reset.vvp: $(GL_BUILD)/plw_gl_probes.svh $(GL_RESET_FILES) $(MACRO_MODEL_FILES) | gl-netlist
