@@ -306,7 +306,11 @@ netlist. The design has two decoder cores (``DEC_CORES`` = 2) at eight list
 paths. The run used revision ``e71360b``, whose RTL is the current RTL. It
 took 40 minutes (2,425 s) on the shared build machine beside a layout and the
 tests, and 3.3 GB at its peak in Yosys. The unit rows under Units come from
-the same ``make synth`` run.
+the same ``make synth`` run. A second ``make synth-top``, on revision
+``05db502`` with the same RTL, gave the same cells, flops, area and slacks.
+Its flow synthesis took 40 minutes (2,429 s) at 3.3 GB, and the whole target
+with timing 44 minutes (2,653 s) at 5.1 GB, beside two layouts and a second
+synthesis.
 
 .. list-table::
    :header-rows: 1

@@ -1866,9 +1866,10 @@ The outputs are sampled right after ``rst_ni`` falls and in the middle of
 each cycle after that. From the fall of ``rst_ni`` until the second rising
 edge after it rises (the internal reset), ``PREADY``, ``PSLVERR``,
 ``llr_req_o.en``, the AW and W valids, ``BREADY``, ``pwr_req_o.valid`` and
-``irq_o`` must be 0, and the enable of the decoder clock gate (the ``ENA``
-pin of its ICG cell) must be 0 or 1. After the internal reset all nine must be
-0 or 1 for 200 cycles. From the cycle in which ``rst_ni`` rises, all internal
+``irq_o`` must be 0, and the enable of each decoder core's clock gate (the
+``ENA`` pin of its ICG cell) must be 0 or 1. After the internal reset these
+eight ports and the enables (ten with two cores) must be 0 or 1 for 200
+cycles. From the cycle in which ``rst_ni`` rises, all internal
 ready and valid nets must be 0 or 1 as well.
 
 The internal nets are listed at build time by ``dv/gl/gl_probes.py`` from the
@@ -1876,7 +1877,9 @@ netlist, into ``build/gl/plw_gl_probes.svh``: every named net and port of the
 hierarchy below ``plw_top`` whose name contains ``ready`` or ``valid``, and
 the output of every flop whose register name contains either word. The
 top-level ports are checked by name as above. The script fails when the list
-is empty or when the netlist does not hold exactly one clock gate cell.
+is empty or when the netlist does not hold exactly ``GL_DEC_CORES`` clock gate
+cells, one per decoder core. The default is 2, because ``make synth-top``
+leaves ``DEC_CORES`` at the default of ``plw_top``.
 Icarus leaves out the concurrent assertions of the macro models
 (``-gsupported-assertions``), which it cannot run.
 
