@@ -1896,7 +1896,11 @@ set to ``GL_LIST_MAX``, and the vectors are written by the model for that
 ``LIST_MAX`` into ``build/gl_list2/vectors`` (``build/gl/vectors`` at the full
 size). A program whose ``listmax`` line differs from the build therefore
 fails. Nothing in the netlist states its ``LIST_MAX``, and the netlist and the
-testbench agree only because both come from the same make variable.
+testbench agree only because both come from the same make variable. The
+commit of a list size above ``GL_LIST_MAX`` is refused, so a case must
+configure none. ``cores_order`` decodes at list size 8, or at ``LIST_MAX``
+where the vectors are written for less, so that it runs on the two-path
+netlist.
 
 Verilator takes the library's models of the combinational cells and ignores
 their ``specify`` blocks. The three sequential cells of the netlist
@@ -1928,17 +1932,79 @@ build, a run that stops without its summary (an assertion, a crash or the
 watchdog) and a run that checked nothing fail. ``make gl`` stops at the first
 target that fails, and you can run both with ``make -k gl``.
 
-Figures
-~~~~~~~
+Figures of the two-core design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures below are from ``make gl-reset`` on five netlists of ``make
+The two-core design (``DEC_CORES`` = 2) has been simulated at gate level on
+its two-path netlist only. That netlist comes from ``make synth-top
+GL_LIST_MAX=2`` on revision ``05db502``, whose RTL is the current RTL, and
+holds 657,801 cells and macros with two clock gates. The testbench is that of
+revision ``580f149``. The runs were made on the shared 8-core machine beside
+two layouts and other builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Build
+     - Run
+   * - ``make gl-cells GL_LIST_MAX=2``
+     - 299,999 checks passed, 0 failed
+     - not measured
+     - not measured
+   * - ``make gl-reset GL_LIST_MAX=2``
+     - the eight control ports 0 in reset and known after it, both clock
+       enables known in every cycle, and all 377 internal ready and valid
+       nets known from the release on: 78,204 checks passed, 0 failed
+     - 56 s, 7.0 GB peak
+     - 78 s, 2.6 GB peak
+   * - ``make gl-top GL_LIST_MAX=2``
+     - no result yet (see below)
+     - not finished
+     - not run
+
+``make gl-top GL_LIST_MAX=2`` has not finished a build on this netlist. The
+first build was stopped after about 4 minutes at 6.2 GB, because the free
+memory of the machine fell below 3 GB beside the other builds. The second was
+stopped from outside after 59 minutes, still verilating at a constant 6.2 GB.
+A profile of that step, taken 47 minutes in, shows 99.8 % of its time in one
+loop that walks a linked list, beside the inlining decision of Verilator. The release 1.0 netlist at two paths, with
+half the cells, took 29 to 45 minutes in the same step. As a separate check,
+Verilator 5.052 took 147 s to verilate a chain of 20,000 instances of a
+one-line module, with and without ``--inline-mult 0``.
+
+Each case that the build is meant to run was run on the RTL build of two list
+paths (``make top-small-bin``) with the vectors that
+``dv/top/write_vectors.py --list-max 2`` writes. All three pass there:
+``e2e_list1`` (348 checks, ends at cycle 37,316), ``registers`` (3,295
+checks, cycle 6,735) and ``cores_order`` (342 checks, cycle 11,942). In
+``cores_order`` both cores decode (29 and 16 trials), and 24 outcomes leave a
+core while the other core still decodes an older trial. At list size 8
+(``make test-top-cores_order``) the same case has 26 such outcomes. The
+testbench prints these counts for each core from the probes of the RTL, which
+the netlist run leaves out, so the netlist run can show only that the case
+passes. The RTL and the netlist run with zero delay from the same vectors, and
+``e2e_list1`` ended at the same cycle in both on the release 1.0 netlist.
+
+The full-size two-core netlist of ``make synth-top`` (1,337,701 cells and
+macros) has not been simulated. Its Icarus build for ``make gl-reset`` is
+expected to need about twice the 6.8 GB of the release 1.0 netlist, and it was
+not started beside a layout of the decoder core. Its top-level test was not
+tried, for the reason given under the release 1.0 figures below.
+
+Figures of release 1.0
+~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below are of netlists with one decoder core, kept as history.
+They are from ``make gl-reset`` on five netlists of ``make
 synth-top``, on the shared 8-core machine with other builds running. The first
 was synthesized from the RTL before the flops named below got their reset, the
 second after it (and before the abort was keyed to the bank of the command).
 The third is the two-path netlist of ``make synth-top GL_LIST_MAX=2``, checked
 with ``make gl-reset GL_LIST_MAX=2`` on the RTL with the ``LIST_MAX`` check of
 the commit. The fourth and fifth are the full-size and two-path netlists of
-revision ``ccc408f``, whose RTL is the current RTL. An earlier pair of
+revision ``ccc408f``, the RTL of release 1.0. An earlier pair of
 netlists of the RTL before the abort fixes of the skip controller (662,657 and
 320,552 cells) passed with the same check counts.
 
@@ -1949,8 +2015,8 @@ netlists of the RTL before the abort fixes of the skip controller (662,657 and
      - First netlist
      - Second netlist
      - Two list paths
-     - Current RTL
-     - Two list paths, current RTL
+     - Release 1.0
+     - Two list paths, release 1.0
    * - cells and macros
      - 656,475
      - 661,427
@@ -2009,9 +2075,9 @@ list was not looked into. The nets are counted twice where a port and the flop
 that drives it carry the same name. ``make gl-reset`` also passes on the
 fourth and fifth netlists.
 
-``make gl-top GL_LIST_MAX=2`` passes ``e2e_list1`` on the two-path netlist of
-revision ``7986405`` (the current RTL), with the testbench of revision
-``3b94ed3`` (the current testbench), bit for bit against the model's
+``make gl-top GL_LIST_MAX=2`` passes ``e2e_list1`` on the one-core two-path
+netlist of revision ``7986405`` (release 1.0 RTL), with the testbench of
+revision ``3b94ed3`` (release 1.0), bit for bit against the model's
 vectors: 26 records, 10 releases and 26 AXI bursts, 196 checks passed and 0
 failed. The case ends at cycle 70,316, the cycle at which it ends in the RTL
 run. The build took 40 minutes (2,424 s) at 6.2 GB peak on the shared
@@ -2033,7 +2099,7 @@ passed 192 checks, and its steps are in the table below.
    * - run of ``e2e_list1``
      - 12 s, about 5,800 cycles per second
 
-The current build also passes ``wake_modes`` (362 checks, 12 s) and
+The same build also passes ``wake_modes`` (362 checks, 12 s) and
 ``registers`` (1,491 checks, 1 s) with ``GL_CASE``, and ``make gl-reset
 GL_LIST_MAX=2`` passes on the same netlist (56,991 checks, run 48 s). A case must configure no
 list size above ``GL_LIST_MAX``. ``traffic`` and ``abort`` configure list sizes
@@ -2054,9 +2120,9 @@ alone. The second built in 97 minutes at 8.5 GB into 583 MB of C++, and its
 run of ``e2e_list1`` had not ended after 100 minutes. A profile of that run
 showed its time spent testing the notifier triggers.
 
-The full-size netlist was not tried. Because Verilator builds each cell into
-the model, the build grows with the cell count, and the full netlist has about
-twice the cells of the two-path netlist.
+The full-size netlist of release 1.0 was not tried. Because Verilator builds
+each cell into the model, the build grows with the cell count, and the full
+netlist has about twice the cells of the two-path netlist.
 
 The hierarchical mode of Verilator was tried as well, with a configuration
 that marks the units of the netlist and the path modules of its decoder as
