@@ -1979,7 +1979,8 @@ two layouts and other builds.
 ``make gl-top GL_LIST_MAX=2`` has not finished a build on this netlist. The
 first build was stopped after about 4 minutes at 6.2 GB, because the free
 memory of the machine fell below 3 GB beside the other builds. The second was
-stopped from outside after 59 minutes, still verilating at a constant 6.2 GB.
+stopped after 59 minutes, still verilating at a constant 6.2 GB, to give its
+memory to the detailed route of the decoder core's layout.
 A profile of that step, taken 47 minutes in, shows 99.8 % of its time in one
 loop that walks a linked list, beside the inlining decision of Verilator. The release 1.0 netlist at two paths, with
 half the cells, took 29 to 45 minutes in the same step. As a separate check,

@@ -224,7 +224,7 @@ and in *Plaster-WUS verification*, section Continuous integration.
 | Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the one-core netlist of release 1.0 (revision `ccc408f`, 659,397 cells and macros; not yet run on the two-core netlist of 1,337,701 cells, whose Icarus build needs about 13 GB) for the eight control ports, the decoder clock enable and 417 internal ready and valid nets, with 86,079 checks. Build 49 s and 6.8 GB, run 57 s | `make gl-reset` |
 | Whole design at two list paths (`LIST_MAX` = 2), two decoder cores, slow corner before placement | 2,713 ps | 657,801 cells, 95,131 flops, 10 macros, 2 clock gates and 88,584 µm², with the flow's synthesis in 20 minutes (1,208 s) at 1.7 GB. Worst setup slack 413.8 ps (APB input to output), register to register 871.7 ps (decoder state of core 1 to an LLR bank row). Revision `05db502` (current RTL). Release 1.0, with one core, gave 320,871 cells and 800.0 ps register to register (revision `7986405`) | `make synth-top GL_LIST_MAX=2` |
 | Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-core netlist above for the eight control ports, both clock enables and 377 internal nets, with 78,204 checks. Build 56 s and 7.0 GB, run 78 s and 2.6 GB. Release 1.0 (one core, 273 internal nets) passed with 56,991 checks | `make gl-reset GL_LIST_MAX=2` |
-| Top-level test on the netlist | one top-level case bit for bit | On the two-core two-path netlist no build has finished: one was stopped from outside after 59 minutes of verilation at 6.2 GB. On the one-core two-path netlist of release 1.0 (revision `7986405`) with the testbench of revision `3b94ed3`, `e2e_list1` passes with 26 records, 10 releases, 26 AXI bursts and 196 checks, and ends at cycle 70,316 as in the RTL. Build 40 minutes (2,424 s) at 6.2 GB peak beside a two-core CI run, run 18 s. `wake_modes` (362 checks, 12 s) and `registers` (1,491 checks, 1 s) pass on it too. The sequential cells come from cycle models that `make gl-cells` checks against the library's models (299,999 checks) | `make gl-top GL_LIST_MAX=2` |
+| Top-level test on the netlist | one top-level case bit for bit | On the two-core two-path netlist no build has finished: one was stopped after 59 minutes of verilation at 6.2 GB to give the memory to the decoder core's layout. On the one-core two-path netlist of release 1.0 (revision `7986405`) with the testbench of revision `3b94ed3`, `e2e_list1` passes with 26 records, 10 releases, 26 AXI bursts and 196 checks, and ends at cycle 70,316 as in the RTL. Build 40 minutes (2,424 s) at 6.2 GB peak beside a two-core CI run, run 18 s. `wake_modes` (362 checks, 12 s) and `registers` (1,491 checks, 1 s) pass on it too. The sequential cells come from cycle models that `make gl-cells` checks against the library's models (299,999 checks) | `make gl-top GL_LIST_MAX=2` |
 
 The decoder figures are bit-exact against the reference model at every list
 size. You will find the statistical figures, with their methods and
