@@ -577,7 +577,8 @@ report, one unit at a time, with the same ``syn/config.mk`` and
 therefore still reads the whole design from the same file. The whole design is
 659,397 cells, and a 60,000-cell route on ASAP7 takes about 18 GB of the 24 GB
 of the build machine and about two hours. The block is therefore laid out unit
-by unit, and the decoder as its submodules (see Decoder as submodules).
+by unit, and the decoder core whole at one list path (see Decoder core laid
+out whole).
 
 Running it
 ~~~~~~~~~~
@@ -720,38 +721,58 @@ corner, by the difference between the two spans (about 115 ps for
 take setup slack at the slow corner that the repair does not see, and only the
 routed timing measures it.
 
-Decoder as submodules
-~~~~~~~~~~~~~~~~~~~~~
+Decoder core laid out whole
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The decoder is laid out as its submodules, each as a unit of its own from the
-same ``syn/config.mk`` and SDC. These are the schedule walker
+The decoder core ``plw_dec_core`` (list decoder, path-metric sorter and CRC
+check) is laid out as one unit with one list path, by ``make pnr
+UNIT=plw_dec_core``, which sets ``LIST_MAX`` from ``PNR_CORE_LIST_MAX``
+(default 1) through ``VERILOG_TOP_PARAMS``. At one path its synthesis gives
+60,750 cells and 7,940 µm². At two paths the decoder alone synthesizes to
+94,582 cells, and at the 0.25 to 0.35 MB per final cell that the detailed
+router took in the unit layouts it would need 28 to 33 GB, more than the
+24 GB of the build machine. One path is therefore the largest list size that
+fits. ``LIST_MAX`` = 1 is a legal build, which passes ``make test-list_dec``
+and the top-level cases of ``make test-top-list1-e2e_list1`` and
+``make test-top-list1-list_max`` (the commit refuses every larger list size
+with code 1).
+
+The layout of revision ``05db502`` meets every check at both corners (the
+``plw_dec_core`` row of the first table under Layout results). All of the
+LLR bank, the f and g unit, the leaf, the partial sums, the walker and the
+path module sit in it with their register-to-register paths, which are timed
+routed at both corners. The worst of them at the slow corner runs from the
+decoder's ``phase_q`` through the f and g unit into an LLR bank row of
+stage 8, with 304.0 ps of slack. The worst setup path of the unit, 58.1 ps,
+is the input-to-output pass from ``outcome_ready_i`` to ``ctx_release_o``
+under the port budgets. The sorter's and the path module's merging across
+paths is trivial at one path, and the decoder at two, four and eight paths,
+including L = 8, is timed only by ``make synth``.
+
+Since ``05db502`` the RTL of the core changed in two places. The CRC check
+indexes its parent paths with the index bits of the build (an equivalence
+check with undefined values modelled shows the old and new RTL equal at one
+path, and they differ only where the old one read past the end of a vector),
+and the decoder widens its bit event explicitly, which changes no logic.
+
+The layout ran with four threads. Its detailed router peaked at 18.9 GB. The
+flow was stopped for 73 minutes before its detailed route, to let the DCI
+extractor's layout and a gate-level build finish, so its run time of 2:43 in
+the table holds about 1:30 of work.
+
+Release 1.0 laid out the decoder as its submodules, each as a unit of its own
+from the same ``syn/config.mk`` and SDC: the schedule walker
 ``plw_list_dec_sched``, the LLR bank ``plw_list_dec_bank``, the f and g unit
 ``plw_list_dec_fg``, the leaf ``plw_list_dec_leaf`` and the partial sums
 ``plw_list_dec_psum``, each at the full size, and the path module
-``plw_list_dec_paths`` at ``PNR_LIST_MAX`` paths. At eight paths the path
-module alone synthesizes to 96,927 cells, as large as the whole decoder at
-two. The bank, the f and g unit and the leaf are repeated once per path in the
-decoder. The glue of ``plw_list_dec`` itself (its state machine,
-the path multiplexers and the hand-over to the sorter and the CRC check) is
-timed only by ``make synth`` above.
-
-The whole decoder was not tried. At two paths, the smallest size, the flow's
-synthesis of ``plw_list_dec`` gives 94,582 cells and 12,208 µm². Each path
-brings its LLR bank (about 21,200 cells), its f and g unit (4,175) and its
-leaf (8,375), and the path state, the scheduler and the rest of the decoder
-are about 27,100 more. The detailed router of the unit layouts peaked at 0.30
-to 0.35 MB per final cell, which gives 28 to 33 GB for the decoder at two
-paths, more than the 24 GB of the build machine. The flow's support for hardened blocks
-was not tried either. You can still lay out the whole decoder with ``make pnr
-UNIT=plw_list_dec``, which sets its list size from ``PNR_LIST_MAX`` (default
-2) through ``VERILOG_TOP_PARAMS``. Give such a run the machine to itself.
-
-``plw_list_dec_fg`` has no flop. As a unit, each of its paths runs from an
-input port to an output port and gets only the 20 % of the cycle that the
-input and output budgets leave. In the decoder the same logic lies on a
-register-to-register path from the LLR bank back into it. The narrowest
-register-to-register path of the decoder has 422.9 ps of slack in ``make
-synth`` (Units).
+``plw_list_dec_paths`` at ``PNR_LIST_MAX`` paths. Their rows in the second
+table are kept as history. ``plw_list_dec_fg`` has no flop, so as a unit
+each of its paths runs from an input port to an output port and gets only the
+20 % of the cycle that the input and output budgets leave. The misses of the
+f and g unit, the LLR bank and the path module were all of that kind, and
+the whole-core layout above times the same logic between flops. You can
+still lay out these submodules with ``make pnr UNIT=<name>``, and the whole
+decoder ``plw_list_dec`` with ``PNR_LIST_MAX``.
 
 What the layouts do not cover
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -762,9 +783,8 @@ What the layouts do not cover
   clock gate's enable, which also carries the reset term that holds the gate
   open in reset, or the skew between the gated decoder sinks and the
   free-running sinks.
-* The decoder is laid out only as its submodules, and the glue of
-  ``plw_list_dec`` between them is timed only by ``make synth`` (Units),
-  before placement.
+* The decoder core is laid out whole only at one list path. At two, four
+  and eight paths it is timed only by ``make synth``, before placement.
 * A path between two units is timed as two halves against the port budgets of
   the SDC, each launched or captured at the span of the clock tree of its unit
   rather than at the flop of the other unit.
@@ -856,6 +876,22 @@ second table, the layouts of release 1.0, are kept as history.
      - 69.6
      - 5.9
      - 0:42
+   * - ``plw_dec_core``
+     - 75,505
+     - 9,115
+     - 46 %
+     - 12,846
+     - 58.1
+     - 83.1
+     - 0.0
+     - 281.9
+     - 13.5
+     - 0.0
+     - 0
+     - 0
+     - 94.5
+     - 18.9
+     - 2:43
 
 ``plw_report_wr`` on revision ``3959417`` (``make pnr UNIT=plw_report_wr``)
 meets every check. Its hold repair made 476 insertions after clock tree
@@ -1213,7 +1249,7 @@ units.
 ``plw_list_dec_fg`` misses setup at the slow corner by 126.8 ps, from
 ``alpha_a_i[33]`` to ``alpha_o[34]`` through 13 cells in 620 ps. It has no
 flop, and its paths get only the 20 % of the cycle that the port budgets
-leave (see Decoder as submodules). Its second layout gave the same slack to
+leave (see Decoder core laid out whole). Its second layout gave the same slack to
 the tenth of a picosecond, so the miss stands after two attempts. In the
 decoder the same logic lies on register-to-register paths, the narrowest of
 which has 422.9 ps of slack in ``make synth``.

@@ -35,9 +35,11 @@ feature below is exercised by a top-level case of `make test`. The results
 table gives each target beside its figure and the make target that measured
 it. The targets that are missed stay in the known issues with their best
 figures. These are the full-CRC false-detection bound at L = 8, the unit
-layouts of the skip controller, the dispatch unit and the decoder's f and g
-unit, LLR bank and path module, and the CI run time on two cores. Several
-units that the second core changed are not yet laid out at the current RTL.
+layouts of the skip controller and the dispatch unit, and the CI run time on
+two cores. The decoder core is laid out whole at one list path and meets
+every check there. Three units that the second core changed are not yet laid
+out at the current RTL, and no top-level case has yet run on the two-core
+netlist.
 
 ## Features
 
@@ -220,7 +222,7 @@ and in *Plaster-WUS verification*, section Continuous integration.
 | CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants, and within two hours on two cores | 24.1 minutes for lint, test and elab and 53.3 minutes in all (formal 8.1, mutants 20.8), with 14,571,326 checks passed, 0 failed and 102 minutes of processor time. The run was limited to two cores, beside a layout and a random regression on the other six, on a clean clone of revision `db6602b` with an empty HOME. On two cores the ten-minute and half-hour aims are missed by 14.1 and 23.3 minutes; the two-hour limit is met. On four cores, revision `ebcf9f3` passed 14,571,844 checks in 29.9 minutes (13.6 for lint, test and elab), and on all eight cores with nothing else running revision `a63fd3a` passed the same checks in 17.9 minutes (7.7 for lint, test and elab) | `.ci/run` |
 | Whole design through the stock flow's synthesis, two decoder cores, slow corner before placement | 2,713 ps | 1,337,701 cells, 164,803 flops, 10 register-file macros, 2 clock gates and 172,492 µm². Worst setup slack 413.8 ps (APB input to output), register to register 571.5 ps (decoder f or g step of core 1). Revision `e71360b` (current RTL), 40 minutes | `make synth-top` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, `plw_dec_core` and `plw_dec_dispatch` included; narrowest register-to-register slack 374.1 ps (decoder state to an LLR bank row in `plw_dec_core`), narrowest port path 318.6 ps (descrambler, input to output). Revision `e71360b` (current RTL) | `make synth` |
-| Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder as its submodules (*Plaster-WUS synthesis*, section Layout, which names the revision of each row). At the current RTL: `plw_report_wr` (18,454 cells, WC setup 138.2 ps, BC hold 17.3 ps) meets every check; `plw_dec_dispatch` (42,019 cells) misses WC setup by 19.4 ps on input-to-output paths in two attempts; `plw_dci_extract` (19,019 cells, WC setup 80.1 ps, BC hold 14.9 ps) meets every check; `plw_skip_ctrl` has no routed layout, because its detailed router was stopped by the out-of-memory killer at 22.9 GB; `plw_cand_gen`, `plw_rate_recover` and `plw_regs` have no layout at the current RTL yet. Release 1.0 layouts, kept as history: `plw_report_wr` (19,563 cells, WC setup 110.4 ps, BC hold 13.5 ps), `plw_descramble` (5,932 cells, 181.0 and 17.5 ps), `plw_cand_gen` (58,258 cells, 112.0 and 13.9 ps), `plw_llr_fetch` (36,439 cells, 771.0 and 14.6 ps) and `plw_rate_recover` (64,257 cells with its register-file macros, 427.7 and 1.8 ps), with hold repaired at each corner's own clock tree, and `plw_crc_check` (25,060 cells, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 726.4 and 12.0 ps), `plw_regs` (42,411 cells, 70.6 and 12.6 ps), `plw_dci_extract` (21,607 cells, 0.1 and 16.3 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets in two attempts; `plw_list_dec_bank` (32,831 cells) misses WC setup by 8.9 ps on an input-to-output path at best in two attempts; the path module at two paths (20,111 cells) misses WC setup by 405.5 ps on input-to-output paths in two attempts; `plw_skip_ctrl` (71,926 cells with its two register-file macros) misses BC hold by 5.7 ps at best in two attempts | `make pnr` |
+| Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder core whole at one list path (*Plaster-WUS synthesis*, section Layout, which names the revision of each row). At the current RTL: `plw_report_wr` (18,454 cells, WC setup 138.2 ps, BC hold 17.3 ps) meets every check; `plw_dec_dispatch` (42,019 cells) misses WC setup by 19.4 ps on input-to-output paths in two attempts; `plw_dci_extract` (19,019 cells, WC setup 80.1 ps, BC hold 14.9 ps) and the decoder core `plw_dec_core` laid out whole at one list path (75,505 cells, WC setup 58.1 ps, register to register 304.0 ps, BC hold 13.5 ps, `make pnr UNIT=plw_dec_core`) meet every check; `plw_skip_ctrl` has no routed layout, because its detailed router was stopped by the out-of-memory killer at 22.9 GB; `plw_cand_gen`, `plw_rate_recover` and `plw_regs` have no layout at the current RTL yet. Release 1.0 layouts, kept as history: `plw_report_wr` (19,563 cells, WC setup 110.4 ps, BC hold 13.5 ps), `plw_descramble` (5,932 cells, 181.0 and 17.5 ps), `plw_cand_gen` (58,258 cells, 112.0 and 13.9 ps), `plw_llr_fetch` (36,439 cells, 771.0 and 14.6 ps) and `plw_rate_recover` (64,257 cells with its register-file macros, 427.7 and 1.8 ps), with hold repaired at each corner's own clock tree, and `plw_crc_check` (25,060 cells, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 726.4 and 12.0 ps), `plw_regs` (42,411 cells, 70.6 and 12.6 ps), `plw_dci_extract` (21,607 cells, 0.1 and 16.3 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets in two attempts; `plw_list_dec_bank` (32,831 cells) misses WC setup by 8.9 ps on an input-to-output path at best in two attempts; the path module at two paths (20,111 cells) misses WC setup by 405.5 ps on input-to-output paths in two attempts; `plw_skip_ctrl` (71,926 cells with its two register-file macros) misses BC hold by 5.7 ps at best in two attempts | `make pnr` |
 | Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the one-core netlist of release 1.0 (revision `ccc408f`, 659,397 cells and macros; not yet run on the two-core netlist of 1,337,701 cells, whose Icarus build needs about 13 GB) for the eight control ports, the decoder clock enable and 417 internal ready and valid nets, with 86,079 checks. Build 49 s and 6.8 GB, run 57 s | `make gl-reset` |
 | Whole design at two list paths (`LIST_MAX` = 2), two decoder cores, slow corner before placement | 2,713 ps | 657,801 cells, 95,131 flops, 10 macros, 2 clock gates and 88,584 µm², with the flow's synthesis in 20 minutes (1,208 s) at 1.7 GB. Worst setup slack 413.8 ps (APB input to output), register to register 871.7 ps (decoder state of core 1 to an LLR bank row). Revision `05db502` (current RTL). Release 1.0, with one core, gave 320,871 cells and 800.0 ps register to register (revision `7986405`) | `make synth-top GL_LIST_MAX=2` |
 | Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-core netlist above for the eight control ports, both clock enables and 377 internal nets, with 78,204 checks. Build 56 s and 7.0 GB, run 78 s and 2.6 GB. Release 1.0 (one core, 273 internal nets) passed with 56,991 checks | `make gl-reset GL_LIST_MAX=2` |
@@ -254,7 +256,7 @@ figures in *Plaster-WUS synthesis*.
 | `plw_dec_dispatch` misses slow-corner setup as a unit | Two attempts of `make pnr UNIT=plw_dec_dispatch`: the first stopped in pin placement at 40 % utilization (5,304 port bits), the second, at 8 %, misses WC setup by 19.4 ps (115.9 ps in total) and meets every other check. Every failing endpoint is a bit of `core_ctx_info_o`, on the pass-through from `ctx_info_i` through the context multiplexer, which as a unit gets only the 20 % of the cycle that the port budgets leave and carries hold buffers. In `plw_top` the multiplexer lies between flops of the context pool and of the cores, which `make synth` times against the whole cycle (379.2 ps of slack through the port budgets in the unit synthesis). |
 | Units changed by the second core not laid out again | `plw_cand_gen`, `plw_rate_recover` and `plw_regs` changed with cross-carrier scheduling and the context pool, and their layouts are those of release 1.0. `make synth` times each of them at the current RTL with positive slack. Their layouts at the current RTL have not been tried, because the machine's memory went to the decoder core's layout. `plw_dci_extract` meets every check at the current RTL. |
 | Hold repair of unit layouts pessimistic at one corner | An SDC latency cannot differ by corner, so `syn/pnr_repair.tcl` times hold at clock pins of the unit's tree and lowers the minimum port delays of each direction by the most that this view is more optimistic than the routed timing at either corner (up to 51.8 ps for the outputs of `plw_cand_gen` in `make pnr`). At the other corner repair therefore adds hold delay that the routed timing does not need. The routed timing of each corner decides. |
-| Decoder laid out only in part | The whole decoder at two list paths (94,582 cells in the synthesis step of `make pnr UNIT=plw_list_dec`) would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine, so it is laid out as its submodules. The walker, the leaf and the partial sums meet every check. The f and g unit has no flop and misses WC setup by 126.8 ps in two attempts of `make pnr`, because its paths get only the 20 % of the cycle that the port budgets leave. In the decoder it lies on register-to-register paths, the narrowest of which has 422.9 ps of slack in `make synth`. The LLR bank misses WC setup in two attempts, at best by 8.9 ps in the first, on the same kind of path from an input port to an output port (`read_stage_i[3]` to `read_data_a_o[55]`, its read multiplexer). The second, with hold repaired at each corner's own tree, missed by 33.8 ps from `read_row_i[1]`, whose fanout buffers take about 190 ps of the path. The path module at two paths misses WC setup by 405.5 ps in two attempts with the same figures, on paths from an input port to an output port (`split_index_i[1]` to `cand_metric_o[39]`, about 855 ps of cells where the port budgets leave about 450 ps), and meets every other check. The glue of `plw_list_dec` is timed only by `make synth`. |
+| Decoder core laid out whole only at one list path | At two paths the decoder alone synthesizes to 94,582 cells and would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine. `make pnr UNIT=plw_dec_core` therefore lays out the core at `LIST_MAX` = 1, where it meets every check (75,505 cells, WC setup 58.1 ps, register to register 304.0 ps through the f and g unit into an LLR bank row, BC hold 13.5 ps) on revision `05db502`. The core at two, four and eight paths, and L = 8 in particular, is timed only by `make synth` (register to register 571.5 ps). The release 1.0 layouts of the decoder's submodules are kept as history. Three of them miss WC setup on paths from an input port to an output port under the port budgets (the f and g unit by 126.8 ps, the LLR bank by 8.9 ps and the path module at two paths by 405.5 ps, each after two attempts), the kind of path that the whole-core layout times between flops. |
 | Decoder clock trees not measured | The clock gates of the decoder cores sit in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks is not measured. |
 | Two mutant proofs rest on stated limits, and two kills on Verilator's reads past an array | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction). Without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants). M01 and M22 are killed only because Verilator reads a missing array entry from the bits above it, where a four-state simulator would read an undefined value. |
 | A probe fault seen only by an RTL assertion | Of the third fault probe (*Plaster-WUS mutants*, Fault probes), a shift index reduction that leaves a multiple of the bundle count at the count changes no bundle position, because the interleaver sum still wraps it once. The top-level cases find it only through the assertion `plw_fetch_map_shift_reduced`, so a run without the RTL assertions would not. It is a deliberate test bug in a copy. |
