@@ -2359,6 +2359,13 @@ passed 14,571,844 checks with 0 failed in 29.9 minutes (818 s, 3 s, 263 s and
 Revision ``a63fd3a``, which drops three assertions, passed the same checks on
 all eight cores with nothing else running in 17.9 minutes (464 s, 3 s, 269 s
 and 323 s).
+Revision ``2c17674``, which removes each mutant's copy of the tree when its
+check ends, passed the same 14,571,844 checks on a clean clone with an empty
+``HOME``, limited to two cores beside a layout and a gate-level build, in
+49.6 minutes (1,442 s, 4 s, 454 s and 1,071 s). Its build folder ended at
+4.8 GB, where an earlier run that kept the copies had filled the machine's
+disk. The ten-minute aim is missed by 14.0 minutes and the half hour by 19.6
+minutes on two cores, and the two-hour limit is met.
 
 Limitations
 -----------
