@@ -1948,9 +1948,11 @@ Figures of the two-core design
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The two-core design (``DEC_CORES`` = 2) has been simulated at gate level on
-its two-path netlist only. That netlist comes from ``make synth-top
-GL_LIST_MAX=2`` on revision ``05db502``, whose RTL is the current RTL, and
-holds 657,801 cells and macros with two clock gates. The testbench is that of
+its two-path netlist and, for the reset check, on its full-size netlist. The
+two-path netlist comes from ``make synth-top GL_LIST_MAX=2`` on revision
+``05db502`` and holds 657,801 cells and macros with two clock gates. The
+full-size netlist comes from ``make synth-top`` on the same revision and holds
+1,337,701 cells and macros. The testbench is that of
 revision ``580f149``. The runs were made on the shared 8-core machine beside
 two layouts and other builds.
 
@@ -1971,6 +1973,12 @@ two layouts and other builds.
        nets known from the release on: 78,204 checks passed, 0 failed
      - 56 s, 7.0 GB peak
      - 78 s, 2.6 GB peak
+   * - ``make gl-reset``
+     - the eight control ports 0 in reset and known after it, both clock
+       enables known in every cycle, and all 665 internal ready and valid
+       nets known from the release on: 136,380 checks passed, 0 failed
+     - 118 s, 13.8 GB peak
+     - 121 s, 5.0 GB peak
    * - ``make gl-top GL_LIST_MAX=2``
      - no result yet (see below)
      - not finished
