@@ -2374,6 +2374,10 @@ check ends, passed the same 14,571,844 checks on a clean clone with an empty
 4.8 GB, where an earlier run that kept the copies had filled the machine's
 disk. The ten-minute aim is missed by 14.0 minutes and the half hour by 19.6
 minutes on two cores, and the two-hour limit is met.
+Revision ``6a907c4``, which adds the one-path builds of the decoder unit test
+and the top level and the wake-up set check, passed 14,573,631 checks with 0
+failed on a clean clone with an empty ``HOME`` on all eight cores in 17.9
+minutes (536 s, 3 s, 230 s and 301 s), beside a gate-level reset check.
 
 Limitations
 -----------

@@ -219,7 +219,7 @@ and in *Plaster-WUS verification*, section Continuous integration.
 | The sorter keeps the L best paths, proved at small L | proved with SymbiYosys | proved by k-induction for L up to 4, in sorters of two, four and eight paths, and for L up to 8 at eight paths in three parts, composed by an argument in *Plaster-WUS formal proofs* (section Path-metric sorter) | `make formal` |
 | Each decode finishes within a bound | proved with SymbiYosys | A schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost, are proved for all time for N = 32 to 512 and L = 1 to 8. Composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved. At N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget. For the 589 legal codes the walker is shown in simulation to issue the model's schedule, whose proved costs sum to at most 1,053 cycles at L = 8, and the worst trial measures 1,068 cycles with CRC holds. The stop bound (outcome within 16 cycles of an abort or early stop) is proved only to 24 cycles from reset. | `make formal`, `make test-list_dec-codes` |
 | 43 one-line RTL faults, about half in control logic (13 of them drawn in the units that the second core and cross-carrier scheduling changed) | every one killed or proved equivalent, at most two waived | 36 killed, 6 proved equivalent, 1 waived (M26), none surviving; 20.8 minutes with two jobs in the two-core `.ci/run` of revision `db6602b` | `make mutants` |
-| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants, and within two hours on two cores | 49.6 minutes in all on two cores (24.0 for lint, test and elab, 0.1 coverage, 7.6 formal, 17.9 mutants), with 14,571,844 checks passed and 0 failed, on a clean clone of revision `2c17674` with an empty HOME, limited to two cores beside a layout and a gate-level build on the others. On two cores the ten-minute and half-hour aims are missed by 14.0 and 19.6 minutes; the two-hour limit is met. The later revisions add the one-path builds of `make test-list_dec` and the top level and one more configuration check, and were run on all eight cores (figure in *Plaster-WUS verification*, section Continuous integration). On all eight cores with nothing else running revision `a63fd3a` passed in 17.9 minutes (7.7 for lint, test and elab) | `.ci/run` |
+| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants, and within two hours on two cores | 49.6 minutes in all on two cores (24.0 for lint, test and elab, 0.1 coverage, 7.6 formal, 17.9 mutants), with 14,571,844 checks passed and 0 failed, on a clean clone of revision `2c17674` with an empty HOME, limited to two cores beside a layout and a gate-level build on the others. On two cores the ten-minute and half-hour aims are missed by 14.0 and 19.6 minutes; the two-hour limit is met. The later revisions add the one-path builds of `make test-list_dec` and the top level and one more configuration check, and revision `6a907c4` passed 14,573,631 checks with 0 failed on all eight cores in 17.9 minutes (8.9 for lint, test and elab). On all eight cores with nothing else running revision `a63fd3a` passed in 17.9 minutes (7.7 for lint, test and elab) | `.ci/run` |
 | Whole design through the stock flow's synthesis, two decoder cores, slow corner before placement | 2,713 ps | 1,337,701 cells, 164,803 flops, 10 register-file macros, 2 clock gates and 172,492 µm². Worst setup slack 413.8 ps (APB input to output), register to register 571.5 ps (decoder f or g step of core 1). Revision `e71360b` (current RTL), 40 minutes | `make synth-top` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, `plw_dec_core` and `plw_dec_dispatch` included; narrowest register-to-register slack 374.1 ps (decoder state to an LLR bank row in `plw_dec_core`), narrowest port path 318.6 ps (descrambler, input to output). Revision `e71360b` (current RTL) | `make synth` |
 | Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder core whole at one list path (*Plaster-WUS synthesis*, section Layout, which names the revision of each row). At the current RTL: `plw_report_wr` (18,454 cells, WC setup 138.2 ps, BC hold 17.3 ps) meets every check; `plw_dec_dispatch` (42,019 cells) misses WC setup by 19.4 ps on input-to-output paths in two attempts; `plw_dci_extract` (19,019 cells, WC setup 80.1 ps, BC hold 14.9 ps) and the decoder core `plw_dec_core` laid out whole at one list path (75,505 cells, WC setup 58.1 ps, register to register 304.0 ps, BC hold 13.5 ps, `make pnr UNIT=plw_dec_core`) meet every check; `plw_skip_ctrl` has no routed layout, because its detailed router was stopped by the out-of-memory killer at 22.9 GB; `plw_cand_gen`, `plw_rate_recover` and `plw_regs` have no layout at the current RTL yet. Release 1.0 layouts, kept as history: `plw_report_wr` (19,563 cells, WC setup 110.4 ps, BC hold 13.5 ps), `plw_descramble` (5,932 cells, 181.0 and 17.5 ps), `plw_cand_gen` (58,258 cells, 112.0 and 13.9 ps), `plw_llr_fetch` (36,439 cells, 771.0 and 14.6 ps) and `plw_rate_recover` (64,257 cells with its register-file macros, 427.7 and 1.8 ps), with hold repaired at each corner's own clock tree, and `plw_crc_check` (25,060 cells, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 726.4 and 12.0 ps), `plw_regs` (42,411 cells, 70.6 and 12.6 ps), `plw_dci_extract` (21,607 cells, 0.1 and 16.3 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets in two attempts; `plw_list_dec_bank` (32,831 cells) misses WC setup by 8.9 ps on an input-to-output path at best in two attempts; the path module at two paths (20,111 cells) misses WC setup by 405.5 ps on input-to-output paths in two attempts; `plw_skip_ctrl` (71,926 cells with its two register-file macros) misses BC hold by 5.7 ps at best in two attempts | `make pnr` |
