@@ -509,12 +509,17 @@ def block_queue_depth():
     expect(model.apb_read(block.REG_INT_STATUS).data >> block.INT_QUEUE_OVERFLOW & 1, "QUEUE_OVERFLOW")
     model.drain()
     expect(model.releases == list(range(4)), "four commands released")
-    for depth in (0, 16):
+    _expect_refused(lambda depth: block.Block(queue_depth=depth), (0, 16), "queue depth")
+
+
+def _expect_refused(build, values, name):
+    # Check that a block parameter outside its range raises
+    for value in values:
         try:
-            block.Block(queue_depth=depth)
+            build(value)
         except ValueError:
             continue
-        expect(False, f"queue depth {depth} taken")
+        expect(False, f"{name} {value} taken")
 
 
 @check
@@ -539,12 +544,7 @@ def block_list_max():
         other.list_size = size
         expect(block.check_config(other, 1)[0] == code, f"list size {size} with LIST_MAX 1")
     expect(block.Block(list_max=1).list_max == 1, "LIST_MAX 1 not taken")
-    for list_max in (0, 3):
-        try:
-            block.Block(list_max=list_max)
-        except ValueError:
-            continue
-        expect(False, f"LIST_MAX {list_max} taken")
+    _expect_refused(lambda list_max: block.Block(list_max=list_max), (0, 3), "LIST_MAX")
 
 
 @check
