@@ -545,15 +545,15 @@ module plw_regs_check
         shadow_i.search_space[s].enable && shadow_i.search_space[s].wake_up && entry_configured != '0);
   end
 
-  plw_regs_check_wake_cells_index_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    done_o && code_o == CFG_ERR_SET_CELL_WAKE |-> 32'(index_o) < NUM_SEARCH_SPACES);
-
   // Check that a failing code carries an index inside its table
   plw_regs_check_index_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_o && code_o inside {CFG_ERR_CELL_NCI_ZERO, CFG_ERR_CELL_NCI_DUP} |->
       index_o != '0 && 32'(index_o) < NUM_CELLS);
+
+  plw_regs_check_wake_cells_index_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_o && code_o == CFG_ERR_SET_CELL_WAKE |-> 32'(index_o) < NUM_SEARCH_SPACES);
 
   // Check in reset, so no disable. The first edge is skipped, because a reset that is
   // low from power-up has no falling edge to clear the flops before it.

@@ -109,32 +109,30 @@ $(TOP_LIST1_BIN): $(RTL_FILES) $(MACRO_MODEL_FILES) $(TOP_TB_FILES) dv/top/test.
 	@echo "== build top-level testbench with LIST_MAX 1"
 	$(call TOP_BUILD_TB,$(TOP_LIST1_BUILD),-GLIST_MAX=1 $(VSIM_QUICK_BUILD))
 
+# Write the model's vectors for a case into folder $(1) with extra flags $(2)
+define TOP_WRITE_VECTORS
+	rm -rf $(1)
+	@$(PYTHON) dv/top/write_vectors.py --case $* $(2) --out $(1) || \
+	  { rm -rf $(1); echo "0 passed, 1 failed"; exit 1; }
+endef
+
 $(TOP_BUILD)/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES) $(VENV)/.done
 	@echo "== vectors for $*"
-	rm -rf $(TOP_BUILD)/$*
-	@$(PYTHON) dv/top/write_vectors.py --case $* $(TOP_VECTOR_FLAGS) --out $(TOP_BUILD)/$* || \
-	  { rm -rf $(TOP_BUILD)/$*; echo "0 passed, 1 failed"; exit 1; }
+	$(call TOP_WRITE_VECTORS,$(TOP_BUILD)/$*,$(TOP_VECTOR_FLAGS))
 
 $(TOP_BUILD)/core1/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES) $(VENV)/.done
 	@echo "== vectors for $*, one core"
-	rm -rf $(TOP_BUILD)/core1/$*
-	@$(PYTHON) dv/top/write_vectors.py --case $* --cores 1 $(TOP_VECTOR_FLAGS) \
-	  --out $(TOP_BUILD)/core1/$* || \
-	  { rm -rf $(TOP_BUILD)/core1/$*; echo "0 passed, 1 failed"; exit 1; }
+	$(call TOP_WRITE_VECTORS,$(TOP_BUILD)/core1/$*,--cores 1 $(TOP_VECTOR_FLAGS))
 
 $(TOP_PARAM_BUILD)/vectors/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES) $(VENV)/.done \
   dv/top/test.mk
 	@echo "== vectors for $*, queue depth $(TOP_PARAM_QUEUE_DEPTH), $(TOP_PARAM_DEC_CORES) core"
-	rm -rf $(TOP_PARAM_BUILD)/vectors/$*
-	@$(PYTHON) dv/top/write_vectors.py --case $* --queue-depth $(TOP_PARAM_QUEUE_DEPTH) \
-	  --dec-cores $(TOP_PARAM_DEC_CORES) --out $(TOP_PARAM_BUILD)/vectors/$* || \
-	  { rm -rf $(TOP_PARAM_BUILD)/vectors/$*; echo "0 passed, 1 failed"; exit 1; }
+	$(call TOP_WRITE_VECTORS,$(TOP_PARAM_BUILD)/vectors/$*,--queue-depth $(TOP_PARAM_QUEUE_DEPTH) \
+	  --dec-cores $(TOP_PARAM_DEC_CORES))
 
 $(TOP_LIST1_BUILD)/vectors/%/program.txt: dv/tests/cases/%.py $(TOP_MODEL_FILES) $(VENV)/.done
 	@echo "== vectors for $*, LIST_MAX 1"
-	rm -rf $(TOP_LIST1_BUILD)/vectors/$*
-	@$(PYTHON) dv/top/write_vectors.py --case $* --list-max 1 --out $(TOP_LIST1_BUILD)/vectors/$* || \
-	  { rm -rf $(TOP_LIST1_BUILD)/vectors/$*; echo "0 passed, 1 failed"; exit 1; }
+	$(call TOP_WRITE_VECTORS,$(TOP_LIST1_BUILD)/vectors/$*,--list-max 1)
 
 # Keep the simulator's closing banner in the log only, so the summary line comes last. A run
 # that ends without its summary line (an assertion stop or a crash) counts as one failure, and
