@@ -221,7 +221,8 @@ logic and six in data logic. The dispatch unit joined
        ``plw_skip_issued_complete``
    * - M41
      - candidate generator
-     - lowest set of a mask always taken as set 0
+     - lowest set bit of a set, entry, level or size-class mask taken as
+       the highest
      - killed by ``test-cand_gen`` on the assertion
        ``plw_list_read_written``
    * - M42
@@ -284,6 +285,15 @@ undefined value.
 with no compiler cache. It ended with ``42 passed, 0 failed``: 36 mutants
 killed, M16, M28, M29, M30, M33 and M37 proved equivalent, and M26 waived.
 No mutant is listed as a known survivor.
+
+The candidate enumerator now searches its set, entry, level and size-class
+masks for their lowest set bit with one function instead of four. The lines of
+M11 and M41 moved, and both rows keep their text with the new line number.
+M41's line is now the search of all four masks, so its fault reaches each of
+them. ``dv/mutants/run.py --only M11,M41`` kills both with ``test-cand_gen``,
+M41 again on the assertion ``plw_list_read_written``. With
+``+verilator+noassert``, the M41 binary fails 461, 459 and 460 list checks on
+seeds 1, 2 and 3.
 
 Surviving lines
 ---------------

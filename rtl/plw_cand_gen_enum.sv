@@ -26,15 +26,17 @@ module plw_cand_gen_enum
   output logic last_o
 );
 
-  localparam int unsigned CLASS_WIDTH = $bits(class_idx_t);
   localparam int unsigned SS_WIDTH = $bits(ss_idx_t);
-  localparam int unsigned LEVEL_WIDTH = $bits(al_log2_t);
-  localparam int unsigned CELL_WIDTH = $bits(cell_idx_t);
   localparam int unsigned REQUIRED_WIDTH = 9;
   localparam int unsigned AVAILABLE_WIDTH = 11;
+  // Widest mask searched for its lowest set bit
+  localparam int unsigned SCAN_WIDTH = NUM_SIZE_CLASSES;
+  localparam int unsigned SCAN_INDEX_WIDTH = $clog2(SCAN_WIDTH);
 
   typedef logic [NUM_LEVELS-1:0] level_mask_t;
   typedef logic [COUNT_WIDTH-1:0] count_t;
+  typedef logic [SCAN_WIDTH-1:0] scan_t;
+  typedef logic [SCAN_INDEX_WIDTH-1:0] scan_idx_t;
 
   typedef struct packed {
     plw_cand_t cand;
@@ -87,50 +89,14 @@ module plw_cand_gen_enum
   cce_t cce_first;
   side_t cce_side;
 
-  function automatic ss_idx_t lowest_set(ss_mask_t mask);
+  function automatic scan_idx_t lowest_one(scan_t mask);
     logic found;
     found = 1'b0;
-    lowest_set = '0;
-    for (int unsigned i = 0; i < NUM_SEARCH_SPACES; i++) begin
+    lowest_one = '0;
+    for (int unsigned i = 0; i < SCAN_WIDTH; i++) begin
       if (mask[i] && !found) begin
         found = 1'b1;
-        lowest_set = SS_WIDTH'(i);
-      end
-    end
-  endfunction
-
-  function automatic cell_idx_t lowest_entry(cell_mask_t mask);
-    logic found;
-    found = 1'b0;
-    lowest_entry = '0;
-    for (int unsigned i = 0; i < NUM_CELLS; i++) begin
-      if (mask[i] && !found) begin
-        found = 1'b1;
-        lowest_entry = CELL_WIDTH'(i);
-      end
-    end
-  endfunction
-
-  function automatic al_log2_t lowest_level(level_mask_t mask);
-    logic found;
-    found = 1'b0;
-    lowest_level = '0;
-    for (int unsigned i = 0; i < NUM_LEVELS; i++) begin
-      if (mask[i] && !found) begin
-        found = 1'b1;
-        lowest_level = LEVEL_WIDTH'(i);
-      end
-    end
-  endfunction
-
-  function automatic class_idx_t lowest_class(class_mask_t mask);
-    logic found;
-    found = 1'b0;
-    lowest_class = '0;
-    for (int unsigned i = 0; i < NUM_SIZE_CLASSES; i++) begin
-      if (mask[i] && !found) begin
-        found = 1'b1;
-        lowest_class = CLASS_WIDTH'(i);
+        lowest_one = SCAN_INDEX_WIDTH'(i);
       end
     end
   endfunction
@@ -154,10 +120,10 @@ module plw_cand_gen_enum
       level_mask_q <= start_levels;
       for (int unsigned s = 0; s < NUM_SEARCH_SPACES; s++) begin
         for (int unsigned e = 0; e < NUM_CELLS; e++) begin
-          first_level_q[s][e] <= lowest_level(start_levels[s][e]);
-          first_class_q[s][e] <= lowest_class(entry_i[s][e].class_mask);
+          first_level_q[s][e] <= al_log2_t'(lowest_one(scan_t'(start_levels[s][e])));
+          first_class_q[s][e] <= class_idx_t'(lowest_one(scan_t'(entry_i[s][e].class_mask)));
         end
-        first_entry_q[s] <= lowest_entry(start_entries[s]);
+        first_entry_q[s] <= cell_idx_t'(lowest_one(scan_t'(start_entries[s])));
       end
     end
   end
@@ -184,9 +150,9 @@ module plw_cand_gen_enum
   assign levels_above = level_mask_q[set_q][entry_q] & ~level_mask_t'((2 << level_q) - 1);
   assign entries_above = entry_active & ~cell_mask_t'((2 << entry_q) - 1);
   assign sets_above = active_q & ~ss_mask_t'((2 << set_q) - 1);
-  assign first_set = lowest_set(active_q);
-  assign next_set = lowest_set(sets_above);
-  assign next_entry = lowest_entry(entries_above);
+  assign first_set = ss_idx_t'(lowest_one(scan_t'(active_q)));
+  assign next_set = ss_idx_t'(lowest_one(scan_t'(sets_above)));
+  assign next_entry = cell_idx_t'(lowest_one(scan_t'(entries_above)));
   assign emit = state_q == ENUM_RUN;
   assign last = last_index && classes_above == '0 && levels_above == '0 && entries_above == '0
     && sets_above == '0;
@@ -222,9 +188,9 @@ module plw_cand_gen_enum
           if (last_index) begin
             index_q <= '0;
             if (classes_above != '0) begin
-              class_q <= lowest_class(classes_above);
+              class_q <= class_idx_t'(lowest_one(scan_t'(classes_above)));
             end else if (levels_above != '0) begin
-              level_q <= lowest_level(levels_above);
+              level_q <= al_log2_t'(lowest_one(scan_t'(levels_above)));
               class_q <= first_class_q[set_q][entry_q];
             end else if (entries_above != '0) begin
               entry_q <= next_entry;
@@ -301,6 +267,11 @@ module plw_cand_gen_enum
   assign last_o = cce_side.last;
 
   // Assertions
+  if (SCAN_WIDTH < NUM_SEARCH_SPACES || SCAN_WIDTH < NUM_CELLS || SCAN_WIDTH < NUM_LEVELS)
+  begin : g_scan_width_check
+    $error("SCAN_WIDTH must cover every mask searched for its lowest set bit");
+  end
+
   plw_enum_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == ENUM_IDLE);
 
