@@ -43,21 +43,21 @@ $(LIST_DEC_BUILD)/vectors_list1.txt: dv/unit/list_dec/gen_vectors.py $(wildcard 
 	$(PYTHON) dv/unit/list_dec/gen_vectors.py --out $@ --seed $(SEED) --lists 1 \
 	  --random $(LIST_DEC_ONE_RANDOM)
 
+# Run the testbench of folder obj_$(1) on vectors file $(2), with $(3) naming the build in its
+# messages
+define LIST_DEC_RUN
+	@echo "== list decoder test, $(3)"
+	@set -o pipefail; $(LIST_DEC_BUILD)/obj_$(1)/Vtb_list_dec +vectors=$(LIST_DEC_BUILD)/$(2) \
+	  $(VSIM_RUN_FLAGS) 2>&1 | tee $(LIST_DEC_BUILD)/sim_$(1).log
+	@grep -Eq $(TEST_PASSED) $(LIST_DEC_BUILD)/sim_$(1).log || \
+	  { echo "test-list_dec failed at $(3)"; exit 1; }
+endef
+
 test-list_dec: $(LIST_DEC_BUILD)/obj_q4/Vtb_list_dec $(LIST_DEC_BUILD)/obj_q2/Vtb_list_dec \
   $(LIST_DEC_ONE_BIN) $(LIST_DEC_BUILD)/vectors.txt $(LIST_DEC_BUILD)/vectors_list1.txt
-	@for depth in 4 2; do \
-	  echo "== list decoder test, CRC queue depth $$depth"; \
-	  set -o pipefail; $(LIST_DEC_BUILD)/obj_q$$depth/Vtb_list_dec \
-	    +vectors=$(LIST_DEC_BUILD)/vectors.txt $(VSIM_RUN_FLAGS) \
-	    2>&1 | tee $(LIST_DEC_BUILD)/sim_q$$depth.log || exit 1; \
-	  grep -Eq $(TEST_PASSED) $(LIST_DEC_BUILD)/sim_q$$depth.log || \
-	    { echo "test-list_dec failed at CRC queue depth $$depth"; exit 1; }; \
-	done
-	@echo "== list decoder test, LIST_MAX 1"
-	@set -o pipefail; $(LIST_DEC_ONE_BIN) +vectors=$(LIST_DEC_BUILD)/vectors_list1.txt \
-	  $(VSIM_RUN_FLAGS) 2>&1 | tee $(LIST_DEC_BUILD)/sim_list1.log
-	@grep -Eq $(TEST_PASSED) $(LIST_DEC_BUILD)/sim_list1.log || \
-	  { echo "test-list_dec failed at LIST_MAX 1"; exit 1; }
+	$(call LIST_DEC_RUN,q4,vectors.txt,CRC queue depth 4)
+	$(call LIST_DEC_RUN,q2,vectors.txt,CRC queue depth 2)
+	$(call LIST_DEC_RUN,list1,vectors_list1.txt,LIST_MAX 1)
 
 # Every legal code at every list size, at the product CRC queue depth unless asked otherwise
 $(LIST_DEC_BUILD)/codes.txt: dv/unit/list_dec/gen_codes.py dv/unit/list_dec/gen_vectors.py \
