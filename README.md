@@ -28,99 +28,82 @@ controller its wake-up and SCell dormancy decision.
                            └ clock enable of each decoder core
 ```
 
-Release 1.0 of Plaster-WUS was stated for the block with one decoder core.
-This revision adds a second decoder core and cross-carrier scheduling, and no
-release is stated for it yet. Every unit runs at the top level, and every
-feature below is exercised by a top-level case of `make test`. The results
-table gives each target beside its figure and the make target that measured
-it. The targets that are missed stay in the known issues with their best
-figures. These are the full-CRC false-detection bound at L = 8, the unit
-layouts of the skip controller and the dispatch unit, and the CI run time on
-two cores. The decoder core is laid out whole at one list path and meets
-every check there. Three units that the second core changed are not yet laid
-out at the current RTL, and no top-level case has yet run on the two-core
-netlist.
+This revision of Plaster-WUS adds a second decoder core and cross-carrier
+scheduling to release 1.0, which was stated for the block with one decoder
+core. It is not stated as a release yet, because four units that the second
+core changed (`plw_cand_gen`, `plw_rate_recover`, `plw_regs` and
+`plw_skip_ctrl`) have no routed layout at the current RTL, and no top-level
+case has run on the two-core netlist (`make gl-top GL_LIST_MAX=2`). Every
+unit runs at the top level, and every feature in the table below is
+exercised by the top-level cases named beside it, all of which run in
+`make test`. The results table gives each target beside its figure and the
+make target that measured it. The targets that are missed stay in the known
+issues with their best figures. These are the full-CRC false-detection bound
+at L = 8, the unit layouts of the skip controller and the dispatch unit, and
+the CI run time on two cores. The decoder core is laid out whole at one list
+path and meets every check there. No known issue is a data corruption, a
+hang or a missing feature of the RTL.
 
 ## Features
 
-- APB4 configuration with shadow registers. What you write takes effect at an
-  occasion boundary through a commit marker in the occasion queue. You set
-  the depth of the queue with the parameter `OCC_QUEUE_DEPTH` of `plw_top`
-  (default 8). The parameter build of the testbench runs thirteen top-level
-  cases at depth 4, five of which fill, flush or overflow the queue
-  (`make test-top-params-commit_order`, for example).
-- Up to three CORESETs (interleaved or not, any bundle size, durations 1 to
-  3), ten search space sets, sixteen DCI size classes (payloads of 12 to 140
-  bits), eight RNTIs, subcarrier spacing 15 to 120 kHz. The case
-  `size_classes_many` uses ten classes at once.
-- Search-space hashing per TS 38.213 section 10.1 with reciprocal tables and a
-  constant power table, and duplicate merging on first CCE, aggregation
-  level, payload size and scrambling across sets, scheduled cells and size
-  classes, with up to 96 candidates and 64 decodes per command. The
-  top-level case `largest_occasion` decodes occasions of exactly 96
-  candidates and 64 decodes and checks the commands one past either limit.
-- Cross-carrier scheduling: a table of four scheduled cells (the scheduling
-  cell and three entries with their own n_CI), and for each UE-specific set
-  and entry the candidates per aggregation level and the size classes. Each
-  command names the entries it monitors in a cell mask. The n_CI term and
-  M_s,max over the configured entries move the candidates as TS 38.213
-  section 10.1 gives (`cell_wrap`, `cell_mmax`, `cell_left_out`). One PDCCH
-  that stands for several cells is decoded once, and its record carries
-  every cell bit (`cell_duplicates` and `cell_merge_all`, up to four cells). A size class can
-  carry a carrier indicator, which the record gives with a flag when it
-  names no cell of the mask (`cell_cif`). An occasion larger than one
-  command can be split into commands with disjoint cell masks over one LLR
-  region (`cell_split`). The commit and command checks of the cell table
-  have codes of their own (`config_checks_cells`, `command_checks_cells`).
-- Two decoder cores (`DEC_CORES` of `plw_top`, 1 or 2, default 2), each on
-  its own gated clock, fed from a pool of four trial contexts by a dispatch
-  that merges their outcomes back into issue order. `GLOBAL.CORES` sets the
-  cores that an epoch uses. A short trial in core 1 that finishes before a
-  long one in core 0 leaves after it (`cores_order`). Aborts reach trials in
-  the contexts, both cores and the merge (`cores_abort`), a full ring and a
-  held power decision back up both cores (`cores_backup`), reset returns
-  both to idle (`cores_reset`), a commit changes the core count with trials
-  in flight (`cores_commit`), and a wake-up try runs in one core beside
-  normal trials in the other (`cores_wake`). Every top-level case runs with
-  two cores in use (`make test-top-NAME`) and again with `GLOBAL.CORES` = 1
-  on the same build (`make test-top-core1-NAME`), against the same expected
-  outputs. `throughput_cores`, `throughput_mix` and `cores_commit` set the
-  core count themselves and run once. The parameter build has one core
-  (`DEC_CORES` = 1) and runs thirteen cases (`make test-top-params-NAME`).
-- CCE-to-REG demapping in transmit order, descrambling with a one-cycle jump
-  over the Gold sequence warm-up, polar rate recovery (repetition, puncturing,
-  shortening) and code construction in hardware.
-- Fast-SSCL list decoder with Rate-0, Rate-1, repetition and SPC nodes, list
-  size 1, 2, 4 or 8 at run time, N up to 512, distributed CRC with sticky fail
-  flags and early stop. When several paths pass the CRC, the lowest list index
-  wins. The top-level case `two_paths` checks this with two paths that pass
-  for two configured RNTIs. You set the largest list size with the parameter
-  `LIST_MAX` of `plw_top` (1, 2, 4 or 8, default 8). A commit of a larger
-  list size is refused with `CFG_ERROR` code 1, which the case `list_max`
-  checks on a two-path build and on a one-path build
-  (`make test-top-list1-list_max`). The one-path build also runs `e2e_list1`
-  (`make test-top-list1-e2e_list1`), and the decoder unit test runs a
-  one-path build too.
-- Format 2_6 wake-up mode with a history of earlier wake hits that orders the
-  tries, a try budget per occasion after a window decided by a hit, the rest
-  of a decided window skipped, and the default decision for a window that
-  ends undecided.
-- DCI records and occasion summaries as 64-byte AXI4 bursts into a ring, with
-  replay after a write error.
-- Wake-up decisions to the power controller through a four-entry queue.
-- RAMs over 4,096 bits behind the one-read, one-write wrapper
-  `plw_ram_1r1w`, which synthesis maps onto ASAP7 fakeregfile macros (twelve
-  in the `make synth-top` netlist of the current design) and simulation runs
-  on the models in `rtl/macros`.
-- A clock gate for each decoder core, which is the library's integrated
-  clock-gate cell in synthesis and a latch-and-AND model in simulation. It is
-  open while its core has work and for `CLK_CTRL.HOLDOFF` idle cycles after. If you set
-  `CLK_CTRL.FORCE_CLOCK` or drive `test_enable_i` high, it is always open.
-  All top-level tests check the gate against that rule in each cycle, and
-  the case `clock_scan` drives `test_enable_i` high across idle and busy
-  stretches. The gate is also held open while the internal reset is
-  asserted. This is the one use of the reset as logic that `make elab`
-  allows.
+The table gives each feature of the *Plaster-WUS interface specification*
+with the top-level cases (`dv/tests/cases`) that exercise it. You run a case
+with `make test-top-NAME`.
+
+| Feature | Top-level cases |
+|---|---|
+| APB4 configuration into shadow registers, with byte strobes, `PSLVERR` on unmapped and read-only addresses, and the status, interrupt and counter registers | `registers`, `interrupt_events`, `epoch_wrap` |
+| Commit of the shadow configuration through a marker in the occasion queue, so that it takes effect between the commands pushed before and after it, also while an occasion decodes | `commit_order`, `list_sizes`, `wake_modes` |
+| Commit checks, each refusal with its code (1 to 23) and entry index, and a second commit refused while one is pending | `registers`, `config_checks`, `config_checks_cells`, `commit_order`, `list_max` |
+| Occasion queue of `OCC_QUEUE_DEPTH` entries (parameter of `plw_top`, default 8), a push to a full queue refused, and flush | `commit_order`, `flush`, `flush_pop`, `cover_queue`, `wake_stall_overflow` |
+| Command checks (codes 1 to 8), and one summary record for every accepted command | `command_checks`, `command_checks_cells`, `limits` |
+| Up to three CORESETs, interleaved or not, with every allowed bundle and interleaver size and durations 1 to 3 | `e2e_list1`, `cover_dispositions`, `config_checks` |
+| Ten search space sets, sixteen DCI size classes of 12 to 140 bits and eight RNTI entries | `limits` (ten sets), `size_classes_many` (eleven classes in one occasion), `cover_payloads` (every payload size), `randomized` (hits on all eight RNTI entries in the CI seeds) |
+| Subcarrier spacing of 15 to 120 kHz, with the slot range of each numerology | `cover_payloads`, `e2e_list1`, `traffic` and `throughput` (numerologies 0 to 3), `limits` (slot range) |
+| Search-space hashing of TS 38.213 section 10.1 with reciprocal tables and a constant power table in place of a divider, and the wrap at the CORESET end | `e2e_list1`, `crnti_zero`, `cell_wrap` |
+| Duplicate merging on first CCE, aggregation level, payload size and scrambling across sets, scheduled cells and size classes, and infeasible candidates | `e2e_list1`, `limits`, `cell_duplicates`, `cell_merge_all` |
+| Up to 96 candidates and 64 decodes per command | `largest_occasion`, `limits` |
+| Cross-carrier scheduling: a table of four scheduled cells, counts and classes of each UE-specific set per cell, a cell mask in each command, and the n_CI term and M_s,max of TS 38.213 section 10.1 | `cell_wrap`, `cell_mmax`, `cell_left_out`, `cores_commit` |
+| One decode for a PDCCH that stands for several cells, with every cell bit in its record | `cell_duplicates`, `cell_merge_all` |
+| Carrier indicator in the record, with a flag when it names no cell of the mask | `cell_cif`, `cell_merge_all` |
+| An occasion split into commands with disjoint cell masks over one LLR region | `cell_split` |
+| CCE-to-REG demapping in transmit order, LLR fetch, and a buffer release for every command | `e2e_list1`, `traffic`, `cell_split`, and every case through its release tags |
+| Descrambling with a one-cycle jump over the Gold sequence warm-up, with the cell ID or the scrambling ID of the CORESET, common and UE-specific | `common_scrambling`, `e2e_list1` |
+| Polar rate recovery (repetition, puncturing, shortening) and code construction in hardware | `cover_payloads` (puncturing and shortening), `shortened_noisy`, `throughput` (repetition) |
+| Fast-SSCL list decoder with Rate-0, Rate-1, repetition and SPC nodes, list size 1, 2, 4 or 8 at run time, N up to 512 | `e2e_list1`, `list_sizes`, `cover_dispositions` |
+| Distributed CRC with sticky fail flags and early stop, the final CRC with RNTI unmasking, and the lowest list index winning when several paths pass | `cover_dispositions`, `two_paths` |
+| Largest list size set by `LIST_MAX` of `plw_top` (1, 2, 4 or 8, default 8), with larger list sizes refused at commit | `list_max` (`make test-top-list_max`, `make test-top-list1-list_max`), `e2e_list1` (`make test-top-list1-e2e_list1`) |
+| Two decoder cores (`DEC_CORES` of `plw_top`, 1 or 2, default 2) fed from a pool of four trial contexts, with their outcomes merged back into issue order, and `GLOBAL.CORES` setting the cores of an epoch | `cores_order`, `cores_commit`, `throughput_cores`, `throughput_mix`, and every case again at one core |
+| Abort, backpressure, reset and wake-up tries with both cores busy | `cores_abort`, `cores_backup`, `cores_reset`, `cores_wake` |
+| DCI field extraction, four fields per size class | `e2e_list1`, `size_classes_many` |
+| Format 2_6 wake-up mode: a history of four wake hits that orders the tries, a try budget after a window decided by a hit, the rest of a decided window skipped, and the default decision for a window that ends undecided | `wake_modes`, `wake_order`, `wake_window`, `wake_steady`, `cover_dispositions` |
+| Wake-up history cleared by a commit that changes the wake-up configuration | `wake_history`, `wake_commit`, `epoch_wrap` |
+| Wake-up decisions with the SCell dormancy bits to the power controller through a queue of four, which holds tries and defaults while it is full | `wake_stall`, `wake_queue_full`, `wake_stall_overflow`, `cores_backup` |
+| DCI records and occasion summaries as 64-byte AXI4 bursts into a ring, which advances on OKAY responses and waits while it is full | `traffic`, `ring_wrap`, `ring_offset`, `interrupt_events` |
+| Writer halted by a write error and the failed records written again after `AXI_ERROR_CLEAR` | `axi_errors`, `traffic`, `ring_wrap` |
+| Abort by tag of a command in its list, its decodes or its 2_6 tries, also where two commands share the tag | `abort`, `abort_shared`, `abort_twice`, `abort_twice_made`, `abort_flushed`, `abort_meet`, `abort_window`, `abort_window_discard`, `abort_window_late`, `abort_window_behind`, `abort_window_reuse`, `ctrl_bits` |
+| Reset in mid-traffic, and an APB access in the first cycle after it | `traffic`, `reset_access`, `cores_reset` |
+| A gated clock for each decoder core, with `CLK_CTRL.HOLDOFF`, `CLK_CTRL.FORCE_CLOCK` and `test_enable_i` | `clock_gating`, `clock_scan`, and every case through the gate checker |
+| The integrator's parameters `LLR_READ_LATENCY`, `AXI_MAX_OUTSTANDING`, `AXI_ID`, `OCC_QUEUE_DEPTH` and `DEC_CORES` | thirteen cases on the parameter build (`make test-top-params-NAME`) |
+| All of the above drawn together on fixed seeds | `randomized` (`make test-top-random`) |
+
+Every case runs with two cores in use (`make test-top-NAME`) and again with
+`GLOBAL.CORES` = 1 on the same build (`make test-top-core1-NAME`), against
+the same expected outputs. `throughput_cores`, `throughput_mix` and
+`cores_commit` set the core count themselves and run once. The parameter
+build sets `LLR_READ_LATENCY` to 3, `AXI_MAX_OUTSTANDING` to 2, `AXI_ID` to
+5, `OCC_QUEUE_DEPTH` to 4 and `DEC_CORES` to 1, and five of its thirteen
+cases fill, flush or overflow the queue at that depth. A checker holds the
+clock gate of each core to the rule of the specification in every cycle of
+every case.
+
+RAMs over 4,096 bits sit behind the one-read, one-write wrapper
+`plw_ram_1r1w`, which synthesis maps onto ASAP7 fakeregfile macros (ten in
+the `make synth-top` netlist of the two-core design) and simulation runs on
+the models in `rtl/macros`. The clock gate of each core is the library's
+integrated clock-gate cell in synthesis and a latch-and-AND model in
+simulation. It is also held open while the internal reset is asserted. This
+is the one use of the reset as logic that `make elab` allows.
 
 ## Documents
 
