@@ -900,8 +900,11 @@ summaries are tied to the counter.
      - 51.0 % (23,640 against 46,340)
      - ``test-top-throughput_mix``
 
-The measured values are from runs with ``SEED`` 1 on revision ``e71360b``,
-whose RTL is the current RTL. The 32-decode figure is that of
+The measured values are from runs with ``SEED`` 1 on revision ``e71360b``.
+The one change of logic since then is the commit check of code 23 in the
+register block. The values were not measured again, and the eight-core CI run
+of revision ``6a907c4``, which holds that check, passed all six targets. The
+32-decode figure is that of
 ``test-top-core1-throughput``, with one core in use. With two cores the same
 32 decodes take 17,544 cycles.
 
@@ -1054,24 +1057,29 @@ gains a point, so that it is then counted.
      - Make target
    * - lines of ``rtl/`` hit
      - at least 90 %
-     - 99.9 % (1,594 of 1,596)
+     - 99.9 % (1,685 of 1,687)
      - ``coverage``
    * - branches of ``rtl/`` hit
      - at least 90 %
-     - 99.5 % (927 of 932)
+     - 99.5 % (1,007 of 1,012)
      - ``coverage``
    * - cover point bins hit
      - every bin that is not a known gap
-     - 143 of 143, no known gap
+     - 174 of 174, no known gap
      - ``coverage``
 
-The figures are from ``make test`` with ``SEED`` 1 followed by
+The figures are from the CI run of revision ``db6602b`` (see Continuous
+integration), which runs ``make test`` with ``SEED`` 1 followed by
 ``make coverage``, with 28 points excluded, on a clean clone with the CI seeds
-of the random test included. The weakest files are ``plw_rate_recover_params``
+of the random test included. The bin of refusal code 23 was added after that
+run. The coverage stage of the eight-core CI run of revision ``6a907c4``,
+which holds that bin, passed. The file figures that follow come from an
+earlier run of the block with one decoder core (1,594 of 1,596 lines, 927 of
+932 branches and 143 bins). The weakest files were ``plw_rate_recover_params``
 (21 of 22 branches), ``plw_cand_gen_enum`` (23 of 24 branches),
 ``plw_list_dec_paths`` (58 of 59 lines, 29 of 30 branches),
 ``plw_skip_ctrl_bank`` (31 of 32 branches) and ``plw_skip_ctrl`` (48 of 49
-lines, 73 of 74 branches). The 7 points that no test reaches are listed in
+lines, 73 of 74 branches). The points that no test reaches are listed in
 ``build/cover/uncovered.txt``. The branch of ``plw_skip_ctrl_bank`` is the
 failing side of a function that only an assertion calls.
 
@@ -1662,10 +1670,11 @@ first cycle after a reset must therefore be taken by the second cycle. A second
 bench checks the remainder of every value from 0 to 65,536 by every CCE count
 from 1 to 135, the first CCE of every candidate position, and 1,440 hashing
 cases from the model. Each result must carry the operands sent, in the order
-they were sent. Each seed holds one occasion of 64 candidates and one of
-96 candidates, both with 64 decodes, sent without backpressure, and the test
-fails when either takes more than 400 cycles from the pop to its first
-candidate or to its occasion information.
+they were sent. Each seed holds one occasion of 64 candidates, one of 96
+candidates of one cell and one of 96 candidates of four scheduled cells, all
+with 64 decodes and sent without backpressure. The test fails when any of
+them takes more than 400 cycles from the pop to its first candidate or to its
+occasion information.
 
 .. list-table:: Candidate generator measurements (``make test-cand_gen``)
    :header-rows: 1
@@ -1674,11 +1683,17 @@ candidate or to its occasion information.
      - Pop to first candidate
      - Pop to occasion information
    * - 64 candidates, 64 decodes
-     - 90 cycles
-     - 155 cycles
-   * - 96 candidates, 64 decodes
-     - 122 cycles
-     - 219 cycles
+     - 107 cycles
+     - 172 cycles
+   * - 96 candidates of one cell, 64 decodes
+     - 139 cycles
+     - 236 cycles
+   * - 96 candidates of four scheduled cells, 64 decodes
+     - 139 cycles
+     - 236 cycles
+
+Before cross-carrier scheduling, the generator took 90 and 155 cycles for
+the first occasion and 122 and 219 cycles for the second.
 
 The top-level case ``largest_occasion`` runs occasions of 96 candidates and 64
 decodes through the whole block. In the vectors of the CI seeds of
@@ -2009,10 +2024,8 @@ passes. The RTL and the netlist run with zero delay from the same vectors, and
 ``e2e_list1`` ended at the same cycle in both on the release 1.0 netlist.
 
 The full-size two-core netlist of ``make synth-top`` (1,337,701 cells and
-macros) has not been simulated. Its Icarus build for ``make gl-reset`` is
-expected to need about twice the 6.8 GB of the release 1.0 netlist, and it was
-not started beside a layout of the decoder core. Its top-level test was not
-tried, for the reason given under the release 1.0 figures below.
+macros) passes ``make gl-reset``, as the table shows. Its top-level test was
+not tried, for the reason given under the release 1.0 figures below.
 
 Figures of release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2358,8 +2371,7 @@ with an empty ``HOME``, limited with ``taskset`` to two cores while a layout,
 a random regression and other builds ran on the other six, passed 14,571,326
 checks with 0 failed in 53.3 minutes (1,445 s, 4 s, 488 s and 1,247 s for the
 four stages, 102 minutes of processor time). The ten-minute aim is therefore
-missed by 14.1 minutes and the half hour by 23.3 minutes on two cores, and
-the two-hour limit is met.
+missed by 14.1 minutes and the half hour by 23.3 minutes on two cores.
 A later run, of revision ``ebcf9f3`` (two more cases and documents), on a
 clean clone with an empty ``HOME`` limited to four cores beside two layouts,
 passed 14,571,844 checks with 0 failed in 29.9 minutes (818 s, 3 s, 263 s and
@@ -2373,7 +2385,7 @@ check ends, passed the same 14,571,844 checks on a clean clone with an empty
 49.6 minutes (1,442 s, 4 s, 454 s and 1,071 s). Its build folder ended at
 4.8 GB, where an earlier run that kept the copies had filled the machine's
 disk. The ten-minute aim is missed by 14.0 minutes and the half hour by 19.6
-minutes on two cores, and the two-hour limit is met.
+minutes on two cores.
 Revision ``6a907c4``, which adds the one-path builds of the decoder unit test
 and the top level and the wake-up set check, passed 14,573,631 checks with 0
 failed on a clean clone with an empty ``HOME`` on all eight cores in 17.9
