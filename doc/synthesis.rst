@@ -303,7 +303,9 @@ The figures below come from ``make synth-top``, the first step of ``make
 synth``, which runs the flow's synthesis of ``plw_top`` with
 ``syn/config.mk`` and then the timing step of ``syn/sta_top.tcl`` on its
 netlist. The design has two decoder cores (``DEC_CORES`` = 2) at eight list
-paths. The run used revision ``e71360b``, whose RTL is the current RTL. It
+paths. The run used revision ``e71360b``. The one change of logic since then
+is the commit check of code 23 in ``plw_regs``, which these figures do not
+include. It
 took 40 minutes (2,425 s) on the shared build machine beside a layout and the
 tests, and 3.3 GB at its peak in Yosys. The unit rows under Units come from
 the same ``make synth`` run. A second ``make synth-top``, on revision
@@ -352,9 +354,12 @@ Whole design at two list paths
 
 The netlist of the gate-level test comes from ``make synth-top
 GL_LIST_MAX=2``. The figures below are of the two-core design (``DEC_CORES``
-= 2) at two list paths, run on revision ``05db502``, whose RTL is the
-current RTL, on the shared build machine beside two layouts and a second
-synthesis. The release 1.0 column is the one-core netlist of revision
+= 2) at two list paths, run on revision ``05db502`` on the shared build
+machine beside two layouts and a second synthesis. Since then the RTL has
+gained the commit check of code 23 in ``plw_regs``, and the CRC check indexes
+its parent paths with the index bits of the build, which differs from the old
+RTL only where that read past the end of a vector. The figures include
+neither. The release 1.0 column is the one-core netlist of revision
 ``ccc408f``, kept for comparison.
 
 .. list-table::
@@ -411,7 +416,8 @@ Units
 
 All rows come from the whole ``make synth`` run named above, which synthesizes
 each unit separately with ``make build/synth/<unit>/done`` after the top, on
-revision ``e71360b``, whose RTL is the current RTL. The clock is 2,713 ps and
+revision ``e71360b``, before the commit check of code 23 was added to
+``plw_regs``. The clock is 2,713 ps and
 slack is in picoseconds. "Worst path" includes the port budgets of the SDC,
 and "internal path" runs from a register or RAM macro to a register or RAM
 macro. ``plw_dec_core`` is one decoder core (list decoder, path-metric sorter
@@ -575,7 +581,7 @@ report, one unit at a time, with the same ``syn/config.mk`` and
 ``syn/constraint.sdc`` as ``make synth``. The unit is passed to the flow as
 ``DESIGN_NAME``, which is ``plw_top`` when nothing sets it, and ``make synth``
 therefore still reads the whole design from the same file. The whole design is
-659,397 cells, and a 60,000-cell route on ASAP7 takes about 18 GB of the 24 GB
+1,337,701 cells, and a 60,000-cell route on ASAP7 takes about 18 GB of the 24 GB
 of the build machine and about two hours. The block is therefore laid out unit
 by unit, and the decoder core whole at one list path (see Decoder core laid
 out whole).
