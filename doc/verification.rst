@@ -1995,8 +1995,8 @@ two layouts and other builds.
      - 118 s, 13.8 GB peak
      - 121 s, 5.0 GB peak
    * - ``make gl-top GL_LIST_MAX=2``
-     - no result yet (see below)
-     - not finished
+     - not run, because no build has finished (see below)
+     - stopped twice
      - not run
 
 ``make gl-top GL_LIST_MAX=2`` has not finished a build on this netlist. The
