@@ -95,7 +95,7 @@ the known-issues list of the README.
      - medium
      - split loop of at most three cycles; node, split and cycle counts from
        the schedule before the RTL; parallelism chosen from them
-     - ``make test-list_dec-codes`` (worst trial over every legal code 760, 825, 944 and 1,068 cycles at L = 1, 2, 4 and 8, budget 1,250, three cycles per split) and ``make test-top-throughput`` (32 worst-case decodes in 34,536 of 46,080 cycles); passes
+     - ``make test-list_dec-codes`` (worst trial over every legal code 760, 825, 944 and 1,068 cycles at L = 1, 2, 4 and 8, budget 1,250, three cycles per split) and ``make test-top-core1-throughput`` (32 worst-case decodes in 34,550 of 46,080 cycles with one core in use); passes
    * - R12
      - One-port macros collided on every f/g step, and the list of
        macro-sized arrays was wrong
