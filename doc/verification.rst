@@ -2473,7 +2473,8 @@ These are not checked at the top level:
   ``RING_BASE`` or ``RING_SIZE`` write;
 * a ``CTRL`` write with ``ABORT`` whose ``ABORT_TAG`` byte has its strobe
   low. ``registers`` checks the unstrobed byte of ``COMMIT`` only;
-* the wrap of the ring pointers with a ring of more than 64 slots.
+* the wrap of the ring pointers with a ring of more than 64 slots;
+* the wrap of the 32-bit counters, which no case drives that far.
 
 The queue-fill steps take the block as stalled once the queue level has held
 for 3,000 cycles with the ring reader stopped or the decision queue full. A
