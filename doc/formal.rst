@@ -544,8 +544,8 @@ Results
 The figures below were measured by ``make formal JOBS=2 FORMAL_JOBS=2`` on
 the shared eight-core machine, at a load average of 4 to 7, before the six
 tasks of the decoder dispatch and merge were added (their run is given under
-Decoder dispatch and merge). The eighteen tasks took 353 seconds in all. Each time in the table is the wall-clock time
-of that task. The occasion queue at depth 8 and the three tasks that prove
+Decoder dispatch and merge). The eighteen tasks took 353 seconds in all. Each
+time in the table is the wall-clock time of that task. The occasion queue at depth 8 and the three tasks that prove
 the sorter at eight paths in parts take 314 seconds of one core together. An
 earlier run without the queue at depth 8, at a load average of about 9, took
 264 seconds for the other seventeen tasks, with each of them within 15

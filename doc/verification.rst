@@ -1068,10 +1068,9 @@ gains a point, so that it is then counted.
      - 174 of 174, no known gap
      - ``coverage``
 
-The figures are from the CI run of revision ``db6602b`` (see Continuous
-integration), which runs ``make test`` with ``SEED`` 1 followed by
-``make coverage``, with 28 points excluded, on a clean clone with the CI seeds
-of the random test included. The bin of refusal code 23 was added after that
+The figures are from ``make test`` with ``SEED`` 1 followed by
+``make coverage`` on revision ``db6602b``, with 28 points excluded and the CI
+seeds of the random test included. The bin of refusal code 23 was added after that
 run. The coverage stage of the eight-core CI run of revision ``6a907c4``,
 which holds that bin, passed. The file figures that follow come from an
 earlier run of the block with one decoder core (1,594 of 1,596 lines, 927 of
