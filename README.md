@@ -28,99 +28,82 @@ controller its wake-up and SCell dormancy decision.
                            └ clock enable of each decoder core
 ```
 
-Release 1.0 of Plaster-WUS was stated for the block with one decoder core.
-This revision adds a second decoder core and cross-carrier scheduling, and no
-release is stated for it yet. Every unit runs at the top level, and every
-feature below is exercised by a top-level case of `make test`. The results
-table gives each target beside its figure and the make target that measured
-it. The targets that are missed stay in the known issues with their best
-figures. These are the full-CRC false-detection bound at L = 8, the unit
-layouts of the skip controller and the dispatch unit, and the CI run time on
-two cores. The decoder core is laid out whole at one list path and meets
-every check there. Three units that the second core changed are not yet laid
-out at the current RTL, and no top-level case has yet run on the two-core
-netlist.
+This revision of Plaster-WUS adds a second decoder core and cross-carrier
+scheduling to release 1.0, which was stated for the block with one decoder
+core. It is not stated as a release yet, because four units that the second
+core changed (`plw_cand_gen`, `plw_rate_recover`, `plw_regs` and
+`plw_skip_ctrl`) have no routed layout at the current RTL, and no top-level
+case has run on the two-core netlist (`make gl-top GL_LIST_MAX=2`). Every
+unit runs at the top level, and every feature in the table below is
+exercised by the top-level cases named beside it, all of which run in
+`make test`. The results table gives each target beside its figure and the
+make target that measured it. The targets that are missed stay in the known
+issues with their best figures. These are the full-CRC false-detection bound
+at L = 8, the unit layouts of the skip controller and the dispatch unit, and
+the CI run time on two cores. The decoder core is laid out whole at one list
+path and meets every check there. No known issue is a data corruption, a
+hang or a missing feature of the RTL.
 
 ## Features
 
-- APB4 configuration with shadow registers. What you write takes effect at an
-  occasion boundary through a commit marker in the occasion queue. You set
-  the depth of the queue with the parameter `OCC_QUEUE_DEPTH` of `plw_top`
-  (default 8). The parameter build of the testbench runs thirteen top-level
-  cases at depth 4, five of which fill, flush or overflow the queue
-  (`make test-top-params-commit_order`, for example).
-- Up to three CORESETs (interleaved or not, any bundle size, durations 1 to
-  3), ten search space sets, sixteen DCI size classes (payloads of 12 to 140
-  bits), eight RNTIs, subcarrier spacing 15 to 120 kHz. The case
-  `size_classes_many` uses ten classes at once.
-- Search-space hashing per TS 38.213 section 10.1 with reciprocal tables and a
-  constant power table, and duplicate merging on first CCE, aggregation
-  level, payload size and scrambling across sets, scheduled cells and size
-  classes, with up to 96 candidates and 64 decodes per command. The
-  top-level case `largest_occasion` decodes occasions of exactly 96
-  candidates and 64 decodes and checks the commands one past either limit.
-- Cross-carrier scheduling: a table of four scheduled cells (the scheduling
-  cell and three entries with their own n_CI), and for each UE-specific set
-  and entry the candidates per aggregation level and the size classes. Each
-  command names the entries it monitors in a cell mask. The n_CI term and
-  M_s,max over the configured entries move the candidates as TS 38.213
-  section 10.1 gives (`cell_wrap`, `cell_mmax`, `cell_left_out`). One PDCCH
-  that stands for several cells is decoded once, and its record carries
-  every cell bit (`cell_duplicates` and `cell_merge_all`, up to four cells). A size class can
-  carry a carrier indicator, which the record gives with a flag when it
-  names no cell of the mask (`cell_cif`). An occasion larger than one
-  command can be split into commands with disjoint cell masks over one LLR
-  region (`cell_split`). The commit and command checks of the cell table
-  have codes of their own (`config_checks_cells`, `command_checks_cells`).
-- Two decoder cores (`DEC_CORES` of `plw_top`, 1 or 2, default 2), each on
-  its own gated clock, fed from a pool of four trial contexts by a dispatch
-  that merges their outcomes back into issue order. `GLOBAL.CORES` sets the
-  cores that an epoch uses. A short trial in core 1 that finishes before a
-  long one in core 0 leaves after it (`cores_order`). Aborts reach trials in
-  the contexts, both cores and the merge (`cores_abort`), a full ring and a
-  held power decision back up both cores (`cores_backup`), reset returns
-  both to idle (`cores_reset`), a commit changes the core count with trials
-  in flight (`cores_commit`), and a wake-up try runs in one core beside
-  normal trials in the other (`cores_wake`). Every top-level case runs with
-  two cores in use (`make test-top-NAME`) and again with `GLOBAL.CORES` = 1
-  on the same build (`make test-top-core1-NAME`), against the same expected
-  outputs. `throughput_cores`, `throughput_mix` and `cores_commit` set the
-  core count themselves and run once. The parameter build has one core
-  (`DEC_CORES` = 1) and runs thirteen cases (`make test-top-params-NAME`).
-- CCE-to-REG demapping in transmit order, descrambling with a one-cycle jump
-  over the Gold sequence warm-up, polar rate recovery (repetition, puncturing,
-  shortening) and code construction in hardware.
-- Fast-SSCL list decoder with Rate-0, Rate-1, repetition and SPC nodes, list
-  size 1, 2, 4 or 8 at run time, N up to 512, distributed CRC with sticky fail
-  flags and early stop. When several paths pass the CRC, the lowest list index
-  wins. The top-level case `two_paths` checks this with two paths that pass
-  for two configured RNTIs. You set the largest list size with the parameter
-  `LIST_MAX` of `plw_top` (1, 2, 4 or 8, default 8). A commit of a larger
-  list size is refused with `CFG_ERROR` code 1, which the case `list_max`
-  checks on a two-path build and on a one-path build
-  (`make test-top-list1-list_max`). The one-path build also runs `e2e_list1`
-  (`make test-top-list1-e2e_list1`), and the decoder unit test runs a
-  one-path build too.
-- Format 2_6 wake-up mode with a history of earlier wake hits that orders the
-  tries, a try budget per occasion after a window decided by a hit, the rest
-  of a decided window skipped, and the default decision for a window that
-  ends undecided.
-- DCI records and occasion summaries as 64-byte AXI4 bursts into a ring, with
-  replay after a write error.
-- Wake-up decisions to the power controller through a four-entry queue.
-- RAMs over 4,096 bits behind the one-read, one-write wrapper
-  `plw_ram_1r1w`, which synthesis maps onto ASAP7 fakeregfile macros (twelve
-  in the `make synth-top` netlist of the current design) and simulation runs
-  on the models in `rtl/macros`.
-- A clock gate for each decoder core, which is the library's integrated
-  clock-gate cell in synthesis and a latch-and-AND model in simulation. It is
-  open while its core has work and for `CLK_CTRL.HOLDOFF` idle cycles after. If you set
-  `CLK_CTRL.FORCE_CLOCK` or drive `test_enable_i` high, it is always open.
-  All top-level tests check the gate against that rule in each cycle, and
-  the case `clock_scan` drives `test_enable_i` high across idle and busy
-  stretches. The gate is also held open while the internal reset is
-  asserted. This is the one use of the reset as logic that `make elab`
-  allows.
+The table gives each feature of the *Plaster-WUS interface specification*
+with the top-level cases (`dv/tests/cases`) that exercise it. You run a case
+with `make test-top-NAME`.
+
+| Feature | Top-level cases |
+|---|---|
+| APB4 configuration into shadow registers, with byte strobes, `PSLVERR` on unmapped and read-only addresses, and the status, interrupt and counter registers | `registers`, `interrupt_events`, `epoch_wrap` |
+| Commit of the shadow configuration through a marker in the occasion queue, so that it takes effect between the commands pushed before and after it, also while an occasion decodes | `commit_order`, `list_sizes`, `wake_modes` |
+| Commit checks, each refusal with its code (1 to 23) and entry index, and a second commit refused while one is pending | `registers`, `config_checks`, `config_checks_cells`, `commit_order`, `list_max` |
+| Occasion queue of `OCC_QUEUE_DEPTH` entries (parameter of `plw_top`, default 8), a push to a full queue refused, and flush | `commit_order`, `flush`, `flush_pop`, `cover_queue`, `wake_stall_overflow` |
+| Command checks (codes 1 to 8), and one summary record for every accepted command | `command_checks`, `command_checks_cells`, `limits` |
+| Up to three CORESETs, interleaved or not, with every allowed bundle and interleaver size and durations 1 to 3 | `e2e_list1`, `cover_dispositions`, `config_checks` |
+| Ten search space sets, sixteen DCI size classes of 12 to 140 bits and eight RNTI entries | `limits` (ten sets), `size_classes_many` (eleven classes in one occasion), `cover_payloads` (every payload size), `randomized` (hits on all eight RNTI entries in the CI seeds) |
+| Subcarrier spacing of 15 to 120 kHz, with the slot range of each numerology | `cover_payloads`, `e2e_list1`, `traffic` and `throughput` (numerologies 0 to 3), `limits` (slot range) |
+| Search-space hashing of TS 38.213 section 10.1 with reciprocal tables and a constant power table in place of a divider, and the wrap at the CORESET end | `e2e_list1`, `crnti_zero`, `cell_wrap` |
+| Duplicate merging on first CCE, aggregation level, payload size and scrambling across sets, scheduled cells and size classes, and infeasible candidates | `e2e_list1`, `limits`, `cell_duplicates`, `cell_merge_all` |
+| Up to 96 candidates and 64 decodes per command | `largest_occasion`, `limits` |
+| Cross-carrier scheduling: a table of four scheduled cells, counts and classes of each UE-specific set per cell, a cell mask in each command, and the n_CI term and M_s,max of TS 38.213 section 10.1 | `cell_wrap`, `cell_mmax`, `cell_left_out`, `cores_commit` |
+| One decode for a PDCCH that stands for several cells, with every cell bit in its record | `cell_duplicates`, `cell_merge_all` |
+| Carrier indicator in the record, with a flag when it names no cell of the mask | `cell_cif`, `cell_merge_all` |
+| An occasion split into commands with disjoint cell masks over one LLR region | `cell_split` |
+| CCE-to-REG demapping in transmit order, LLR fetch, and a buffer release for every command | `e2e_list1`, `traffic`, `cell_split`, and every case through its release tags |
+| Descrambling with a one-cycle jump over the Gold sequence warm-up, with the cell ID or the scrambling ID of the CORESET, common and UE-specific | `common_scrambling`, `e2e_list1` |
+| Polar rate recovery (repetition, puncturing, shortening) and code construction in hardware | `cover_payloads` (puncturing and shortening), `shortened_noisy`, `throughput` (repetition) |
+| Fast-SSCL list decoder with Rate-0, Rate-1, repetition and SPC nodes, list size 1, 2, 4 or 8 at run time, N up to 512 | `e2e_list1`, `list_sizes`, `cover_dispositions` |
+| Distributed CRC with sticky fail flags and early stop, the final CRC with RNTI unmasking, and the lowest list index winning when several paths pass | `cover_dispositions`, `two_paths` |
+| Largest list size set by `LIST_MAX` of `plw_top` (1, 2, 4 or 8, default 8), with larger list sizes refused at commit | `list_max` (`make test-top-list_max`, `make test-top-list1-list_max`), `e2e_list1` (`make test-top-list1-e2e_list1`) |
+| Two decoder cores (`DEC_CORES` of `plw_top`, 1 or 2, default 2) fed from a pool of four trial contexts, with their outcomes merged back into issue order, and `GLOBAL.CORES` setting the cores of an epoch | `cores_order`, `cores_commit`, `throughput_cores`, `throughput_mix`, and every case again at one core |
+| Abort, backpressure, reset and wake-up tries with both cores busy | `cores_abort`, `cores_backup`, `cores_reset`, `cores_wake` |
+| DCI field extraction, four fields per size class | `e2e_list1`, `size_classes_many` |
+| Format 2_6 wake-up mode: a history of four wake hits that orders the tries, a try budget after a window decided by a hit, the rest of a decided window skipped, and the default decision for a window that ends undecided | `wake_modes`, `wake_order`, `wake_window`, `wake_steady`, `cover_dispositions` |
+| Wake-up history cleared by a commit that changes the wake-up configuration | `wake_history`, `wake_commit`, `epoch_wrap` |
+| Wake-up decisions with the SCell dormancy bits to the power controller through a queue of four, which holds tries and defaults while it is full | `wake_stall`, `wake_queue_full`, `wake_stall_overflow`, `cores_backup` |
+| DCI records and occasion summaries as 64-byte AXI4 bursts into a ring, which advances on OKAY responses and waits while it is full | `traffic`, `ring_wrap`, `ring_offset`, `interrupt_events` |
+| Writer halted by a write error and the failed records written again after `AXI_ERROR_CLEAR` | `axi_errors`, `traffic`, `ring_wrap` |
+| Abort by tag of a command in its list, its decodes or its 2_6 tries, also where two commands share the tag | `abort`, `abort_shared`, `abort_twice`, `abort_twice_made`, `abort_flushed`, `abort_meet`, `abort_window`, `abort_window_discard`, `abort_window_late`, `abort_window_behind`, `abort_window_reuse`, `ctrl_bits` |
+| Reset in mid-traffic, and an APB access in the first cycle after it | `traffic`, `reset_access`, `cores_reset` |
+| A gated clock for each decoder core, with `CLK_CTRL.HOLDOFF`, `CLK_CTRL.FORCE_CLOCK` and `test_enable_i` | `clock_gating`, `clock_scan`, and every case through the gate checker |
+| The integrator's parameters `LLR_READ_LATENCY`, `AXI_MAX_OUTSTANDING`, `AXI_ID`, `OCC_QUEUE_DEPTH` and `DEC_CORES` | thirteen cases on the parameter build (`make test-top-params-NAME`) |
+| All of the above drawn together on fixed seeds | `randomized` (`make test-top-random`) |
+
+Every case runs with two cores in use (`make test-top-NAME`) and again with
+`GLOBAL.CORES` = 1 on the same build (`make test-top-core1-NAME`), against
+the same expected outputs. `throughput_cores`, `throughput_mix` and
+`cores_commit` set the core count themselves and run once. The parameter
+build sets `LLR_READ_LATENCY` to 3, `AXI_MAX_OUTSTANDING` to 2, `AXI_ID` to
+5, `OCC_QUEUE_DEPTH` to 4 and `DEC_CORES` to 1, and five of its thirteen
+cases fill, flush or overflow the queue at that depth. A checker holds the
+clock gate of each core to the rule of the specification in every cycle of
+every case.
+
+RAMs over 4,096 bits sit behind the one-read, one-write wrapper
+`plw_ram_1r1w`, which synthesis maps onto ASAP7 fakeregfile macros (ten in
+the `make synth-top` netlist of the two-core design) and simulation runs on
+the models in `rtl/macros`. The clock gate of each core is the library's
+integrated clock-gate cell in synthesis and a latch-and-AND model in
+simulation. It is also held open while the internal reset is asserted. This
+is the one use of the reset as logic that `make elab` allows.
 
 ## Documents
 
@@ -210,28 +193,32 @@ and in *Plaster-WUS verification*, section Continuous integration.
 | False detection with 8 of the 24 CRC bits checked, L = 2 and 8 | about L × 2^-8 per candidate | 0.74 to 0.90 of the law, none above it | `make test-stats` |
 | Wake-up mode on AWGN, steady pattern, 20,000 windows per SNR | at most 1.3 decodes per occasion, miss rate as full search | 1.0135 (−4.6 dB, 1.02% missed) and 1.0867 (−5.5 dB, 7.0% missed) decodes per occasion, with the same windows missed as in full search | `make stats` |
 | Random top-level test, 16 fixed seeds over the whole configuration space | every record, decision and release as the model | all pass | `make test-top-random` |
-| Random top-level test, more seeds outside CI | every record, decision and release as the model | all pass. On the release 1.0 generator and RTL: seeds 40001 to 40450 (revisions `477d521` and `a080201`). On the current generator, which draws the core count, the scheduled-cell table and the cell masks, and the two-core RTL: seeds 50001 to 50720 on revision `cb38483` (13, 38 and 22 minutes with three jobs beside other builds), 3,033 configurations of which 992 at one core, 7,833 commands naming a scheduled cell. The RTL has changed only in documents and tests since then | `make regress SEEDS=120 REGRESS_FIRST=50001`, `make regress SEEDS=360 REGRESS_FIRST=50121`, `make regress SEEDS=240 REGRESS_FIRST=50481` |
-| RTL line and branch coverage (28 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,685 of 1,687), 99.5% of branches (1,007 of 1,012), on revision `db6602b` | `make coverage` |
-| Cover-point bins | every bin, or a listed known gap | 174 of 174, no known gap, among them core count against outcome order, merges across one to four cells and each new refusal code | `make coverage` |
+| Random top-level test, more seeds outside CI | every record, decision and release as the model | all pass. On the release 1.0 generator and RTL: seeds 40001 to 40450 (revisions `477d521` and `a080201`). On the current generator, which draws the core count, the scheduled-cell table and the cell masks, and the two-core RTL: seeds 50001 to 50720 on revision `cb38483` (13, 38 and 22 minutes with three jobs beside other builds), 3,033 configurations of which 992 at one core, 7,833 commands naming a scheduled cell. Since then the RTL has changed in logic only by the commit check of code 23, and these seeds were not run again | `make regress SEEDS=120 REGRESS_FIRST=50001`, `make regress SEEDS=360 REGRESS_FIRST=50121`, `make regress SEEDS=240 REGRESS_FIRST=50481` |
+| RTL line and branch coverage (28 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,685 of 1,687), 99.5% of branches (1,007 of 1,012), on revision `db6602b`. The coverage stage of the eight-core CI run of revision `6a907c4` passed the 90% check again | `make coverage` |
+| Cover-point bins | every bin, or a listed known gap | 174 of 174 on revision `db6602b`, no known gap, among them core count against outcome order and merges across one to four cells. The bin of refusal code 23 was added later, and the coverage stage of the eight-core CI run of revision `6a907c4`, which fails on a bin that is not hit, passed | `make coverage` |
 | Every candidate configured for an occasion decoded or skipped exactly once, with a recorded reason | proved with SymbiYosys | no counterexample in 16 cycles from reset (bounded), up to three candidates per occasion, every kind of occasion reached within the bound | `make formal` |
 | The dispatch passes every outcome of the decoder cores exactly once and in issue order | proved with SymbiYosys at small sizes | proved for all time (abc pdr) for the dispatch rules, and by k-induction with k = 3 for the merge, at one core and at two cores with merge depths 2 and 3 (43 properties, about 90 s) | `make formal` |
 | The occasion queue loses and duplicates nothing | proved with SymbiYosys | proved for all time at depths 3, 4 and 8 (the product depth) | `make formal` |
 | The sorter keeps the L best paths, proved at small L | proved with SymbiYosys | proved by k-induction for L up to 4, in sorters of two, four and eight paths, and for L up to 8 at eight paths in three parts, composed by an argument in *Plaster-WUS formal proofs* (section Path-metric sorter) | `make formal` |
 | Each decode finishes within a bound | proved with SymbiYosys | A schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost, are proved for all time for N = 32 to 512 and L = 1 to 8. Composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved. At N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget. For the 589 legal codes the walker is shown in simulation to issue the model's schedule, whose proved costs sum to at most 1,053 cycles at L = 8, and the worst trial measures 1,068 cycles with CRC holds. The stop bound (outcome within 16 cycles of an abort or early stop) is proved only to 24 cycles from reset. | `make formal`, `make test-list_dec-codes` |
 | 43 one-line RTL faults, about half in control logic (13 of them drawn in the units that the second core and cross-carrier scheduling changed) | every one killed or proved equivalent, at most two waived | 36 killed, 6 proved equivalent, 1 waived (M26), none surviving; 20.8 minutes with two jobs in the two-core `.ci/run` of revision `db6602b` | `make mutants` |
-| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants, and within two hours on two cores | 49.6 minutes in all on two cores (24.0 for lint, test and elab, 0.1 coverage, 7.6 formal, 17.9 mutants), with 14,571,844 checks passed and 0 failed, on a clean clone of revision `2c17674` with an empty HOME, limited to two cores beside a layout and a gate-level build on the others. On two cores the ten-minute and half-hour aims are missed by 14.0 and 19.6 minutes; the two-hour limit is met. The later revisions add the one-path builds of `make test-list_dec` and the top level and one more configuration check, and revision `6a907c4` passed 14,573,631 checks with 0 failed on all eight cores in 17.9 minutes (8.9 for lint, test and elab). On all eight cores with nothing else running revision `a63fd3a` passed in 17.9 minutes (7.7 for lint, test and elab) | `.ci/run` |
-| Whole design through the stock flow's synthesis, two decoder cores, slow corner before placement | 2,713 ps | 1,337,701 cells, 164,803 flops, 10 register-file macros, 2 clock gates and 172,492 µm². Worst setup slack 413.8 ps (APB input to output), register to register 571.5 ps (decoder f or g step of core 1). Revision `e71360b` (current RTL), 40 minutes | `make synth-top` |
-| Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, `plw_dec_core` and `plw_dec_dispatch` included; narrowest register-to-register slack 374.1 ps (decoder state to an LLR bank row in `plw_dec_core`), narrowest port path 318.6 ps (descrambler, input to output). Revision `e71360b` (current RTL) | `make synth` |
+| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | 49.6 minutes in all on two cores (24.0 for lint, test and elab, 0.1 coverage, 7.6 formal, 17.9 mutants), with 14,571,844 checks passed and 0 failed, on a clean clone of revision `2c17674` with an empty HOME, limited to two cores beside a layout and a gate-level build on the others. On two cores the ten-minute and half-hour aims are missed by 14.0 and 19.6 minutes. The later revisions add the one-path builds of `make test-list_dec` and the top level and one more configuration check, and revision `6a907c4` passed 14,573,631 checks with 0 failed on all eight cores in 17.9 minutes (8.9 for lint, test and elab). On all eight cores with nothing else running revision `a63fd3a` passed in 17.9 minutes (7.7 for lint, test and elab) | `.ci/run` |
+| Whole design through the stock flow's synthesis, two decoder cores, slow corner before placement | 2,713 ps | 1,337,701 cells, 164,803 flops, 10 register-file macros, 2 clock gates and 172,492 µm². Worst setup slack 413.8 ps (APB input to output), register to register 571.5 ps (decoder f or g step of core 1). Revision `e71360b`, 40 minutes. The one change of logic since then is the commit check of code 23 in `plw_regs` | `make synth-top` |
+| Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, `plw_dec_core` and `plw_dec_dispatch` included; narrowest register-to-register slack 374.1 ps (decoder state to an LLR bank row in `plw_dec_core`), narrowest port path 318.6 ps (descrambler, input to output). Revision `e71360b`, before the commit check of code 23 was added to `plw_regs` | `make synth` |
 | Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder core whole at one list path (*Plaster-WUS synthesis*, section Layout, which names the revision of each row). At the current RTL: `plw_report_wr` (18,454 cells, WC setup 138.2 ps, BC hold 17.3 ps) meets every check; `plw_dec_dispatch` (42,019 cells) misses WC setup by 19.4 ps on input-to-output paths in two attempts; `plw_dci_extract` (19,019 cells, WC setup 80.1 ps, BC hold 14.9 ps) and the decoder core `plw_dec_core` laid out whole at one list path (75,505 cells, WC setup 58.1 ps, register to register 304.0 ps, BC hold 13.5 ps, `make pnr UNIT=plw_dec_core`) meet every check; `plw_skip_ctrl` has no routed layout, because its detailed router was stopped by the out-of-memory killer at 22.9 GB; `plw_cand_gen`, `plw_rate_recover` and `plw_regs` have no layout at the current RTL yet. Release 1.0 layouts, kept as history: `plw_report_wr` (19,563 cells, WC setup 110.4 ps, BC hold 13.5 ps), `plw_descramble` (5,932 cells, 181.0 and 17.5 ps), `plw_cand_gen` (58,258 cells, 112.0 and 13.9 ps), `plw_llr_fetch` (36,439 cells, 771.0 and 14.6 ps) and `plw_rate_recover` (64,257 cells with its register-file macros, 427.7 and 1.8 ps), with hold repaired at each corner's own clock tree, and `plw_crc_check` (25,060 cells, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 726.4 and 12.0 ps), `plw_regs` (42,411 cells, 70.6 and 12.6 ps), `plw_dci_extract` (21,607 cells, 0.1 and 16.3 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets in two attempts; `plw_list_dec_bank` (32,831 cells) misses WC setup by 8.9 ps on an input-to-output path at best in two attempts; the path module at two paths (20,111 cells) misses WC setup by 405.5 ps on input-to-output paths in two attempts; `plw_skip_ctrl` (71,926 cells with its two register-file macros) misses BC hold by 5.7 ps at best in two attempts | `make pnr` |
 | Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-core netlist of 1,337,701 cells and macros (`make synth-top` on revision `05db502`) for the eight control ports, both clock enables and 665 internal ready and valid nets, with 136,380 checks. Build 118 s and 13.8 GB, run 121 s and 5.0 GB. Release 1.0 (one core, revision `ccc408f`) passed with 86,079 checks | `make gl-reset` |
-| Whole design at two list paths (`LIST_MAX` = 2), two decoder cores, slow corner before placement | 2,713 ps | 657,801 cells, 95,131 flops, 10 macros, 2 clock gates and 88,584 µm², with the flow's synthesis in 20 minutes (1,208 s) at 1.7 GB. Worst setup slack 413.8 ps (APB input to output), register to register 871.7 ps (decoder state of core 1 to an LLR bank row). Revision `05db502` (current RTL). Release 1.0, with one core, gave 320,871 cells and 800.0 ps register to register (revision `7986405`) | `make synth-top GL_LIST_MAX=2` |
+| Whole design at two list paths (`LIST_MAX` = 2), two decoder cores, slow corner before placement | 2,713 ps | 657,801 cells, 95,131 flops, 10 macros, 2 clock gates and 88,584 µm², with the flow's synthesis in 20 minutes (1,208 s) at 1.7 GB. Worst setup slack 413.8 ps (APB input to output), register to register 871.7 ps (decoder state of core 1 to an LLR bank row). Revision `05db502`, before the commit check of code 23 was added to `plw_regs` and the CRC check indexed its parent paths with the index bits of the build. Release 1.0, with one core, gave 320,871 cells and 800.0 ps register to register (revision `7986405`) | `make synth-top GL_LIST_MAX=2` |
 | Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-core netlist above for the eight control ports, both clock enables and 377 internal nets, with 78,204 checks. Build 56 s and 7.0 GB, run 78 s and 2.6 GB. Release 1.0 (one core, 273 internal nets) passed with 56,991 checks | `make gl-reset GL_LIST_MAX=2` |
 | Top-level test on the netlist | one top-level case bit for bit | On the two-core two-path netlist no build has finished: one was stopped after 59 minutes of verilation at 6.2 GB to give the memory to the decoder core's layout. On the one-core two-path netlist of release 1.0 (revision `7986405`) with the testbench of revision `3b94ed3`, `e2e_list1` passes with 26 records, 10 releases, 26 AXI bursts and 196 checks, and ends at cycle 70,316 as in the RTL. Build 40 minutes (2,424 s) at 6.2 GB peak beside a two-core CI run, run 18 s. `wake_modes` (362 checks, 12 s) and `registers` (1,491 checks, 1 s) pass on it too. The sequential cells come from cycle models that `make gl-cells` checks against the library's models (299,999 checks) | `make gl-top GL_LIST_MAX=2` |
 
 The decoder figures are bit-exact against the reference model at every list
-size. You will find the statistical figures, with their methods and
-confidence bounds, in *Plaster-WUS decoder statistics* and the synthesis
-figures in *Plaster-WUS synthesis*.
+size. The cycle counts of the tests were measured before the commit check of
+code 23 was added to the register block, which is the one change of logic
+since revision `e71360b`, and they were not measured again. The eight-core CI
+run of revision `6a907c4`, which holds that check, passed every test that
+fails on a missed cycle target. You will find the statistical figures, with
+their methods and confidence bounds, in *Plaster-WUS decoder statistics* and
+the synthesis figures in *Plaster-WUS synthesis*.
 
 ## Known issues
 
@@ -254,7 +241,7 @@ figures in *Plaster-WUS synthesis*.
 | Top-level test on the netlist only at two list paths and one core | `make gl-top` has run only on a netlist of release 1.0, with one decoder core. `make gl-reset` passes on the two-core netlists at two paths and at the full size. The two-core two-path netlist has about the cells of the full-size release 1.0 netlist, and its Verilator build spent over 59 minutes in one step that walks a linked list without finishing. `make gl-top` has passed on the two-path netlist (`GL_LIST_MAX=2`), not on the full-size netlist, which has about twice the cells and was not tried. Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing, and Icarus cannot compile the testbench. The run takes the library's models of the combinational cells and cycle models of the three sequential cells, because Verilator turns the timing-check notifier of every library flop into an event trigger and the run with them had not ended after 100 minutes. `make gl-cells` compares the cycle models with the library's models, and unknown values are checked only by `make gl-reset`. |
 | `plw_skip_ctrl` misses fast-corner hold, and has no layout at the current RTL | In release 1.0, its first layout (`make pnr`, revision `a080201`) meets every check but BC hold, which it misses by 5.7 ps (17.7 ps in total) from `issue_idx[1]` to the read address of a macro of `u_cand_ram`, whose clock pin is reached through 49 ps of wire after hold repair. The second attempt (revision `7986405`) repaired hold to 40 ps instead of 20 ps to cover that wire. Repair could not reach the larger margin, grew the cell area by 34.5 %, and global routing then failed with congestion (GRT-0116, 542 overflows), so the first layout stays the best figure and `make pnr` keeps the 20 ps margin. Its detailed router needs the machine to itself (18.2 GB here, 54 minutes with five threads). A unit layout took 6 minutes to 3 hours here, about two thirds of it in the detailed router. The descrambler at the 40 % utilization of the other units stopped in global routing with congestion too high, so `make pnr` lays it out at 20 %.. At the current RTL (16 trials in flight), one layout with one more hold repair after global routing at the fast corner's span (`PLW_GLOBAL_ROUTE_HOLD_REPAIR`) reached 105,859 cells after hold repair and, on the global-route parasitics, 20.3 ps of BC hold slack (38.2 ps at the macro read addresses) and −0.4 ps of WC setup on `outcome_ready_o`. Its detailed router was then stopped by the out-of-memory killer at 22.9 GB, alone on the machine, so it has no routed figure and the run is not an attempt. At the release 1.0 memory per cell it needs about 27 GB; it needs a larger machine or a layout split into submodules. |
 | `plw_dec_dispatch` misses slow-corner setup as a unit | Two attempts of `make pnr UNIT=plw_dec_dispatch`: the first stopped in pin placement at 40 % utilization (5,304 port bits), the second, at 8 %, misses WC setup by 19.4 ps (115.9 ps in total) and meets every other check. Every failing endpoint is a bit of `core_ctx_info_o`, on the pass-through from `ctx_info_i` through the context multiplexer, which as a unit gets only the 20 % of the cycle that the port budgets leave and carries hold buffers. In `plw_top` the multiplexer lies between flops of the context pool and of the cores, which `make synth` times against the whole cycle (379.2 ps of slack through the port budgets in the unit synthesis). |
-| Units changed by the second core not laid out again | `plw_cand_gen`, `plw_rate_recover` and `plw_regs` changed with cross-carrier scheduling and the context pool, and their layouts are those of release 1.0. `make synth` times each of them at the current RTL with positive slack. Their layouts at the current RTL have not been tried, because the machine's memory went to the decoder core's layout. `plw_dci_extract` meets every check at the current RTL. |
+| Units changed by the second core not laid out again | `plw_cand_gen`, `plw_rate_recover` and `plw_regs` changed with cross-carrier scheduling and the context pool, and their layouts are those of release 1.0. `make synth` times each of them with positive slack on revision `e71360b`, before the commit check of code 23 was added to `plw_regs`. Their layouts at the current RTL have not been tried, because the machine's memory went to the decoder core's layout. `plw_dci_extract` meets every check at the current RTL. |
 | Hold repair of unit layouts pessimistic at one corner | An SDC latency cannot differ by corner, so `syn/pnr_repair.tcl` times hold at clock pins of the unit's tree and lowers the minimum port delays of each direction by the most that this view is more optimistic than the routed timing at either corner (up to 51.8 ps for the outputs of `plw_cand_gen` in `make pnr`). At the other corner repair therefore adds hold delay that the routed timing does not need. The routed timing of each corner decides. |
 | Decoder core laid out whole only at one list path | At two paths the decoder alone synthesizes to 94,582 cells and would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine. `make pnr UNIT=plw_dec_core` therefore lays out the core at `LIST_MAX` = 1, where it meets every check (75,505 cells, WC setup 58.1 ps, register to register 304.0 ps through the f and g unit into an LLR bank row, BC hold 13.5 ps) on revision `05db502`. The core at two, four and eight paths, and L = 8 in particular, is timed only by `make synth` (register to register 571.5 ps). The release 1.0 layouts of the decoder's submodules are kept as history. Three of them miss WC setup on paths from an input port to an output port under the port budgets (the f and g unit by 126.8 ps, the LLR bank by 8.9 ps and the path module at two paths by 405.5 ps, each after two attempts), the kind of path that the whole-core layout times between flops. |
 | Decoder clock trees not measured | The clock gates of the decoder cores sit in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks is not measured. |
@@ -268,3 +255,4 @@ figures in *Plaster-WUS synthesis*.
 | Package functions not measured by coverage | Verilator 5.052 places no line or branch point in a package function. The functions of `plw_rate_recover_pkg` and `plw_ram_pkg` are therefore not in the totals of `make coverage`. |
 | Contexts refilled in strict order | Rate recovery fills its four contexts in turn, so a context that a core releases early is filled again only when the fill pointer comes back to it. This costs throughput, not correctness, and the throughput targets are met with it. No case measures the cost. |
 | One-path build runs at two cores only | The top-level build with `LIST_MAX` = 1 runs `e2e_list1` and `list_max` with two cores in use and not again with `GLOBAL.CORES` = 1. |
+| `LIST_MAX` = 4 not built in CI | The top-level tests build `plw_top` with `LIST_MAX` = 8, 2 and 1, `make lint` checks the same three, and the decoder unit test builds 8 and 1. Apart from the sorter proof at four paths in `make formal`, no target of CI builds the block with `LIST_MAX` = 4, and the documents record no such run, so that legal value rests on the builds on either side of it. |
