@@ -48,8 +48,8 @@ $(VENV)/.done: dv/requirements.txt
 	$(VENV)/bin/pip install --no-cache-dir --quiet -r dv/requirements.txt
 	touch $@
 
-# Lint the full size and the list sizes of the reduced builds
-LINT_LIST_MAX := 2 1
+# Lint the full size and every smaller list size
+LINT_LIST_MAX := 4 2 1
 
 lint:
 	@echo "== verilator lint"

@@ -255,4 +255,4 @@ the synthesis figures in *Plaster-WUS synthesis*.
 | Package functions not measured by coverage | Verilator 5.052 places no line or branch point in a package function. The functions of `plw_rate_recover_pkg` and `plw_ram_pkg` are therefore not in the totals of `make coverage`. |
 | Contexts refilled in strict order | Rate recovery fills its four contexts in turn, so a context that a core releases early is filled again only when the fill pointer comes back to it. This costs throughput, not correctness, and the throughput targets are met with it. No case measures the cost. |
 | One-path build runs at two cores only | The top-level build with `LIST_MAX` = 1 runs `e2e_list1` and `list_max` with two cores in use and not again with `GLOBAL.CORES` = 1. |
-| `LIST_MAX` = 4 not built in CI | The top-level tests build `plw_top` with `LIST_MAX` = 8, 2 and 1, `make lint` checks the same three, and the decoder unit test builds 8 and 1. Apart from the sorter proof at four paths in `make formal`, no target of CI builds the block with `LIST_MAX` = 4, and the documents record no such run, so that legal value rests on the builds on either side of it. |
+| `LIST_MAX` = 4 not simulated in CI | `make lint` checks `plw_top` with Verilator and slang at `LIST_MAX` = 8, 4, 2 and 1, and the sorter proof of `make formal` runs at four paths. The top-level tests build `plw_top` with `LIST_MAX` = 8, 2 and 1 and the decoder unit test builds 8 and 1, so no simulation runs the block with `LIST_MAX` = 4. |
