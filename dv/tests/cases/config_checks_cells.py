@@ -110,6 +110,11 @@ def failing():
         sets(c)[3].cells.__setitem__(1, entry(1 << 0, [0, 1, 0, 0, 0]))), 17, 2
     yield "set 6 made a wake-up set with its entry 1", lambda c: setattr(
         sets(c)[6], "wake_up", True), 23, 6
+    yield "wake-up set 6 whose entry 1 names class 12 with six dormancy bits", lambda c: (
+        setattr(sets(c)[6], "wake_up", True), setattr(classes(c)[12], "dormancy_bits", 6)), 14, 12
+    yield "wake-up set 6 whose entry 1 names class 12 with its wake bit past the payload", \
+        lambda c: (setattr(sets(c)[6], "wake_up", True),
+                   setattr(classes(c)[12], "wake_position", 90)), 14, 12
     yield "wake-up set 4 with entry 3, cell 3 configured with n_CI 7", lambda c: (
         c.cells.__setitem__(3, CellCfg(True, 7)), sets(c).__setitem__(4, ue_set(True, 3))), 23, 4
     yield "wake-up sets 4 and 6, each with an entry", lambda c: (
