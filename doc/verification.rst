@@ -674,8 +674,9 @@ watchdog expiry or assertion.
      - each commit refusal of the cell table, the cross-carrier entries, the
        carrier indicator, the core count and the cross-carrier entries of a
        wake-up set (``CFG_ERROR`` codes 16 to 23) with its index and
-       interrupt, the passing commits at their limits, and decodes on every
-       cell under the configuration kept in force
+       interrupt, code 14 on a class that only the cross-carrier entry of a
+       wake-up set names, ahead of code 23, the passing commits at their
+       limits, and decodes on every cell under the configuration kept in force
      - X2, X6
    * - ``command_checks_cells``
      - the command check of the cell mask (empty, or naming an entry that is
@@ -712,6 +713,48 @@ watchdog expiry or assertion.
      - the carrier indicator read from the payload where the class has one,
        and the mismatch flag when it names no n_CI of the candidate's cells
      - X3
+   * - ``cell_cif_merged``
+     - the AL16 candidates of two to three cells of one payload size merged
+       into the decode of the lowest cell in the mask, whose class alone
+       gives the carrier indicator: no indicator where that class has none
+       and a later class has one, the indicator at the position of the kept
+       class where both have one at different positions, and the mismatch
+       flag against every cell of the merged mask. The payload bits at the
+       position that the kept class does not use differ from those it uses.
+       ``make test-top-cell_cif_merged`` passes 282 checks (283 at one core)
+     - X3
+   * - ``cell_scrambling``
+     - a common and a UE-specific set of two cells with one payload size on
+       the AL8 and AL16 CCE sets of a 16-CCE CORESET. On a CORESET with a
+       scrambling ID of its own, the common and the UE-specific candidates
+       on one CCE set are decoded apart and only the cells of the
+       UE-specific set merge, and a C-RNTI DCI beside an SI DCI is found on
+       each kind. On a CORESET without one, every candidate on a CCE set
+       merges into the common one, which finds the C-RNTI DCI with the RNTI
+       set it absorbed. ``make test-top-cell_scrambling`` passes 271 checks
+       at both core counts
+     - X3
+   * - ``dup_wake_order``
+     - a 2_0 set on one class, a 2_6 set on a second class and a normal set
+       on the second class, with one payload size, on one AL8 CCE set. In a
+       wake-up occasion, the normal candidate merges into the 2_0 decode,
+       the first earlier one that the rule allows, and not into the 2_6
+       decode of its own class, which stays a wake-up candidate: a DCI of
+       the normal set is found on the 2_0 decode, a 2_6 DCI decides its
+       window, and an SFI DCI leaves its window to the default. Outside a
+       wake-up occasion all three merge into one decode. ``make
+       test-top-dup_wake_order`` passes 270 checks (273 at one core)
+     - X3
+   * - ``cell_unconfigured``
+     - cross-carrier entries 2 and 3 of a set with ``CONFIGURED`` clear and
+       counts and classes set, under cell masks that name their cells
+       (which the cell table configures): no candidates of theirs, the
+       candidates of entries 0 and 1 at the places they have with the two
+       entries cleared, and DCIs found at AL4 places that entry 2 would move
+       if it counted toward M_max. Entry 3 would take the command past the
+       raw limit. ``make test-top-cell_unconfigured`` passes 267 checks (268
+       at one core)
+     - X4
    * - ``cell_split``
      - one occasion of four cells over the decode limit, split over two
        commands with disjoint cell masks over one LLR region, which stays
@@ -744,6 +787,28 @@ watchdog expiry or assertion.
      - a wake-up try in one core while normal trials run in the other, with
        and without a budget after a decided window
      - X5
+   * - ``cores_switch``
+     - a commit of two cores that takes effect while the eight decodes of a
+       one-core command are outstanding (``CNT_TRIALS`` read just after it
+       shows none returned), and a commit of one core that takes effect
+       while a two-core command decodes, with a one-core command behind it.
+       Each command has four worst trials with DCIs. Core 1 must be handed
+       no context of the first command and none after the two-core command
+       has returned its last outcome, and both cores must take trials of the
+       two-core commands. The case relies on the commit marker leaving the
+       queue while the command ahead decodes, which the ``CNT_TRIALS`` reads
+       confirm. ``make test-top-cores_switch`` passes 310 checks
+     - X5
+   * - ``cores_limit``
+     - commits of ``GLOBAL.CORES`` 0 to 3, each with a payload size of its
+       own, against ``DEC_CORES`` of the build: 0 and values above
+       ``DEC_CORES`` refused with code 22 and index 0, list size 3 with two
+       cores refused with code 1, and the others taken, each followed by a
+       decode that shows the configuration in force. On the parameter build,
+       where ``DEC_CORES`` is 1, a commit of two cores is refused too.
+       ``make test-top-cores_limit`` passes 447 checks and
+       ``make test-top-params-cores_limit`` 449
+     - X5
    * - ``throughput_cores``
      - 64 worst trials with two cores against the throughput target, the
        longest decode in a core, and the interval of the front
@@ -763,8 +828,8 @@ watchdog expiry or assertion.
 The cases ``e2e_list1``, ``traffic``, ``cover_dispositions``,
 ``reset_access``, ``wake_modes``, ``commit_order``, ``cover_queue``,
 ``flush``, ``wake_stall_overflow``, ``wake_queue_full``,
-``interrupt_events``, ``throughput`` and ``abort`` also run on the parameter
-build, with an LLR read latency of 3 cycles, at most two bursts outstanding,
+``interrupt_events``, ``throughput``, ``abort`` and ``cores_limit`` also run on
+the parameter build, with an LLR read latency of 3 cycles, at most two bursts outstanding,
 AXI ID 5, an occasion queue of four entries and one decoder core. The
 testbench then checks that every burst carries ID 5 and that no more than two
 are outstanding, and it answers with ID 5. ``throughput`` shows the release
@@ -1239,7 +1304,7 @@ The random test does not draw these parts of the interface specification:
   ``ctrl_bits`` make. The random aborts accept any count, as ``abort_any``
   does;
 * parameters other than their defaults, which the parameter build sets for
-  thirteen directed cases, among them ``DEC_CORES`` = 1, and
+  fourteen directed cases, among them ``DEC_CORES`` = 1, and
   ``test_enable_i`` high.
 
 ``make test-top-random`` runs the CI list, seeds 1 to 12, 9030, 20041,
@@ -1388,6 +1453,9 @@ percentages, indices and beat addresses) are decimal.
        core from the hand-over of its context to its outcome, and at least
        one decode ended. With T = 0 the step only restarts the count. The step
        fails on a netlist
+   * - ``corecontexts C L H``
+     - core C was handed L to H contexts since the last such step for that
+       core (since the start for the first). The step fails on a netlist
    * - ``frontcycles T N``, ``frontgap``
      - since the last ``frontcycles`` step, at least N intervals between two
        filled contexts had a context that was not full in every cycle, and
@@ -2448,7 +2516,7 @@ These are not checked at the top level:
   later than 4 cycles after it reaches the disposition table, which the
   specification does not state;
 * ``RING_RD_PTR`` written more than the ring size behind ``RING_WR_PTR``;
-* ``OCC_QUEUE_DEPTH`` other than 8, except in the thirteen cases of the
+* ``OCC_QUEUE_DEPTH`` other than 8, except in the fourteen cases of the
   parameter build, which run at 4. Each depth needs a testbench build of its
   own, and the random test, which keeps up to six entries in the queue, and
   the other directed cases run only at 8. Only the proof of the queue module

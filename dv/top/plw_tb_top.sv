@@ -239,6 +239,7 @@ module plw_tb_top
     longint unsigned longest;
     longint unsigned figures[int];
     int unsigned decodes_at_step[CORES_MAX];
+    int unsigned contexts_at_step[CORES_MAX];
 
     fd = $fopen({dir, "/program.txt"}, "r");
     if (fd == 0) begin
@@ -254,6 +255,7 @@ module plw_tb_top
     cores_stated = 0;
     measured = 0;
     decodes_at_step = '{default: 0};
+    contexts_at_step = '{default: 0};
     while ($fgets(
         line, fd
     )) begin
@@ -510,6 +512,27 @@ module plw_tb_top
             check(arg[1] != 0 && longest <= arg[0], $sformatf(
                   "line %0d: longest decode %0d cycles over %0d decodes, target %0d",
                   line_number, longest, arg[1], arg[0]));
+          end
+`endif
+        end
+        "corecontexts": begin
+          operands($sscanf(line, "corecontexts %d %d %d", arg[0], arg[1], arg[2]), 3,
+                   line_number);
+`ifdef PLW_GATE_LEVEL
+          check(1'b0, "corecontexts step, which needs the decoder core probes of the RTL");
+`else
+          // Contexts handed to a core since its last such step
+          if (arg[0] < DEC_CORES) begin
+            arg[3] = core_contexts[arg[0]] - contexts_at_step[arg[0]];
+            contexts_at_step[arg[0]] = core_contexts[arg[0]];
+            $display("[%0d] core %0d: %0d contexts handed over since the last count (%0d to %0d expected)",
+                     cycle, arg[0], arg[3], arg[1], arg[2]);
+            check(arg[3] >= arg[1] && arg[3] <= arg[2], $sformatf(
+                  "line %0d: core %0d was handed %0d contexts, %0d to %0d expected", line_number,
+                  arg[0], arg[3], arg[1], arg[2]));
+          end else begin
+            check(1'b0, $sformatf("line %0d: no core %0d on a build with DEC_CORES %0d",
+                                  line_number, arg[0], DEC_CORES));
           end
 `endif
         end

@@ -830,6 +830,13 @@ class Scenario:
         Needs the RTL, not a netlist."""
         self.op(f"deccycles {target}")
 
+    def core_contexts(self, core, low, high):
+        """Core was handed low to high contexts since its last such step. Needs the RTL, not a
+        netlist."""
+        if not 0 <= low <= high:
+            raise ValueError(f"no count lies from {low} to {high}")
+        self.op(f"corecontexts {core} {low} {high}")
+
     def front_gap(self):
         """The next context filled starts a new stretch of the front, after an idle gap."""
         self.op("frontgap")

@@ -13,7 +13,7 @@ TOP_CASES := registers commit_order e2e_list1 traffic list_sizes wake_modes abor
 TOP_CASES += config_checks_cells command_checks_cells cell_duplicates cell_left_out \
   size_classes_many cell_wrap cell_mmax cell_cif cell_split cores_order cores_abort cores_backup \
   cores_reset cores_commit cores_wake cell_merge_all
-TOP_CASES += cell_unconfigured cell_cif_merged cores_limit cell_scrambling
+TOP_CASES += cell_unconfigured cell_cif_merged cores_limit cell_scrambling cores_switch dup_wake_order
 # A known failing case runs every time, prints its summary with a prefix and does not fail
 # the target; each is listed with its reason under known issues in the README. A case of the
 # parameter build is listed as params-NAME, one of the build with one list path as list1-NAME,
@@ -23,7 +23,7 @@ TOP_TESTS := $(addprefix test-top-,$(TOP_CASES))
 
 # Every case runs again with GLOBAL.CORES = 1 on the same build, from vectors that differ only
 # in that field, except the cases that set the field themselves
-TOP_OWN_CORES_CASES := throughput_cores throughput_mix cores_commit cores_limit
+TOP_OWN_CORES_CASES := throughput_cores throughput_mix cores_commit cores_limit cores_switch
 TOP_CORE1_CASES = $(filter-out $(TOP_OWN_CORES_CASES),$(TOP_CASES) $(TOP_SMALL_CASES))
 TOP_CORE1_TESTS = $(addprefix test-top-core1-,$(TOP_CORE1_CASES))
 TOP_TB_FILES := dv/top/plw_tb_if.sv dv/top/plw_tb_pkg.sv dv/top/plw_tb_clock_gate.sv dv/top/plw_tb_top.sv

@@ -46,7 +46,7 @@ netlist.
 - APB4 configuration with shadow registers. What you write takes effect at an
   occasion boundary through a commit marker in the occasion queue. You set
   the depth of the queue with the parameter `OCC_QUEUE_DEPTH` of `plw_top`
-  (default 8). The parameter build of the testbench runs thirteen top-level
+  (default 8). The parameter build of the testbench runs fourteen top-level
   cases at depth 4, five of which fill, flush or overflow the queue
   (`make test-top-params-commit_order`, for example).
 - Up to three CORESETs (interleaved or not, any bundle size, durations 1 to
@@ -84,9 +84,10 @@ netlist.
   normal trials in the other (`cores_wake`). Every top-level case runs with
   two cores in use (`make test-top-NAME`) and again with `GLOBAL.CORES` = 1
   on the same build (`make test-top-core1-NAME`), against the same expected
-  outputs. `throughput_cores`, `throughput_mix` and `cores_commit` set the
-  core count themselves and run once. The parameter build has one core
-  (`DEC_CORES` = 1) and runs thirteen cases (`make test-top-params-NAME`).
+  outputs. `throughput_cores`, `throughput_mix`, `cores_commit`,
+  `cores_limit` and `cores_switch` set the core count themselves and run
+  once. The parameter build has one core (`DEC_CORES` = 1) and runs fourteen
+  cases (`make test-top-params-NAME`).
 - CCE-to-REG demapping in transmit order, descrambling with a one-cycle jump
   over the Gold sequence warm-up, polar rate recovery (repetition, puncturing,
   shortening) and code construction in hardware.
@@ -241,7 +242,7 @@ figures in *Plaster-WUS synthesis*.
 | One abort sweep relies on the front's timing at two cores | The sweep of `abort_window_behind` behind one normal outcome writes the abort 10 cycles after the first normal outcome is observed, and takes the second normal decode (a hit) to be still running in the other core then. This holds because, on the current front, the second decode starts about 45 cycles after the first. If a later front fills contexts faster, the round fails on its records and its `CNT_TRIALS` read. It does not pass falsely. |
 | Few trials in flight for commands of one or two decodes | The skip controller holds two commands at a time, so with commands of one decode each at most two trials are in flight, and the pool of four contexts cannot run ahead of the cores. No target covers such traffic, and it was not measured. |
 | `GLOBAL.CORES` must be written | A commit with `GLOBAL.CORES` = 0 is refused with `CFG_ERROR` code 22, as is a value above `DEC_CORES`. Software written for release 1.0, which leaves the field at 0, must therefore set it before its first commit. |
-| Carrier indicator of a merged candidate read by the class it keeps | When candidates of two size classes merge, the record takes the class of the earlier candidate, and the carrier indicator is read only where that class has one. A later class with a carrier indicator, merged into one without, gives a record with `CIF_VALID` clear. No case merges such a pair. |
+| Carrier indicator of a merged candidate read by the class it keeps | When candidates of two size classes merge, the record takes the class of the earlier candidate, and the carrier indicator is read only where that class has one. A later class with a carrier indicator, merged into one without, gives a record with `CIF_VALID` clear. `make test-top-cell_cif_merged` merges such pairs in both orders and checks these records. |
 | Full-CRC false-detection bound at L = 8 not shown | A `make stats` run of 2.4 × 10^8 decodes at A = 12, fixed before it started, measured 4.75e-7, which is the law itself (8 × 2^-24 = 4.77e-7). Its 95% upper bound of 5.55e-7 therefore stays above the law, and more decodes will not bring it below. |
 | N = 32 and 64 never occur through the ports | With K of at least 36 and E = 108 × AL, the mother code is 128 or more. Those paths are checked only in the N-selection sweep of the rate-recovery unit, in the direct N = 64 trial of the decoder and in the decoder proofs of `make formal`. |
 | Decode length proved in parts | The schedule length and the cost of each instruction are proved for all time for all N and L. Rate recovery uses only N = 128 to 512, and the compositions that `make formal` proves at N = 32 and 64 (421 and 842 cycles) therefore apply to no legal code. For each of the 589 legal codes, `make test-list_dec-codes` shows in simulation, instruction by instruction, that the walker issues the schedule of the reference model, whose proved costs then sum to at most 1,053 cycles at L = 8 (A = 140, AL8 or AL16). Two parts are not proved. One is the equality of the walker with the model (simulated once per code and list size), and the other is the cycles in which the CRC check holds the decoder (measured at 15 or fewer at L = 8 and 28 at L = 1, with one payload and one RNTI per code). The 1,068 cycles of the worst trial are therefore a measurement. An arbitrary frozen mask at N = 512 still composes to 6,838 cycles, and the stop bound is proved only to 24 cycles from reset. |
