@@ -713,6 +713,14 @@ watchdog expiry or assertion.
      - the carrier indicator read from the payload where the class has one,
        and the mismatch flag when it names no n_CI of the candidate's cells
      - X3
+   * - ``cell_cif_positions``
+     - carrier indicators at bits 137 to 139 of a 140-bit payload, across
+       the words of the payload in the record (bits 62 to 64, 63 to 65 at
+       the end of a 66-bit payload, and 126 to 128) and at bit 0 of a 12-bit
+       payload, one DCI per cell on AL8 decodes that do not merge, each
+       with the mismatch flag against its own cell. ``make
+       test-top-cell_cif_positions`` passes 267 checks (269 at one core)
+     - X3
    * - ``cell_cif_merged``
      - the AL16 candidates of two to three cells of one payload size merged
        into the decode of the lowest cell in the mask, whose class alone
