@@ -836,9 +836,10 @@ watchdog expiry or assertion.
 The cases ``e2e_list1``, ``traffic``, ``cover_dispositions``,
 ``reset_access``, ``wake_modes``, ``commit_order``, ``cover_queue``,
 ``flush``, ``wake_stall_overflow``, ``wake_queue_full``,
-``interrupt_events``, ``throughput``, ``abort`` and ``cores_limit`` also run on
-the parameter build, with an LLR read latency of 3 cycles, at most two bursts outstanding,
-AXI ID 5, an occasion queue of four entries and one decoder core. The
+``interrupt_events``, ``throughput``, ``abort`` and ``cores_limit`` also run
+on the parameter build, with an LLR read latency of 3 cycles, at most two
+bursts outstanding, AXI ID 5, an occasion queue of four entries and one
+decoder core. The
 testbench then checks that every burst carries ID 5 and that no more than two
 are outstanding, and it answers with ID 5. ``throughput`` shows the release
 1.0 target on a block with one core, and ``abort`` places its aborts by the
@@ -2529,7 +2530,14 @@ These are not checked at the top level:
   own, and the random test, which keeps up to six entries in the queue, and
   the other directed cases run only at 8. Only the proof of the queue module
   runs a depth that is not a power of two (3);
-* the refusal of a ``MAX_CANDIDATES`` other than 64 at elaboration;
+* the refusal of a ``MAX_CANDIDATES`` other than 64 at elaboration, and of a
+  ``DEC_CORES`` other than 1 or 2;
+* that a trial of a one-core epoch goes to core 0 while trials of a two-core
+  epoch ahead of it still decode. ``cores_switch`` counts the contexts of
+  core 1 behind such a switch only from the last outcome of the two-core
+  command on, so a trial of the one-core command that a design hands to
+  core 1 before that outcome is not seen. The switch the other way, with
+  the trials of a one-core command in flight, is checked in full;
 * an ``INT_STATUS`` bit cleared in the cycle in which its event recurs, and
   two interrupt events in one cycle other than by chance, because the ports
   do not show the cycle of an event;
