@@ -24,17 +24,18 @@ def config(cores):
 
 
 def push(sc, cfg, tag, slot):
-    """A command whose four worst trials each carry a DCI, then four short trials with one DCI.
-    Returns its decodes."""
+    """A command whose four worst trials each carry a DCI, then four short trials with a DCI
+    where its CCEs are free. Returns its decodes."""
     cmd = Command(tag=tag, slot=slot, coreset=0, search_space_mask=1 << SET_WORST | 1 << SET_SHORT,
                   llr_base=(tag % 2) * 400)
     wanted = [(C_RNTI, dict(ss=SET_WORST, m=m)) for m in range(4)]
     wanted.append((C_RNTI, dict(ss=SET_SHORT, al=1)))
     sends = sc.pick(cfg, cmd, wanted, strict=False)
-    worst = sum(1 for raw, _, _ in sends if candidates.generate(cfg, cmd).candidates[raw].level == 16)
-    if worst < 3:
+    occasion = candidates.generate(cfg, cmd)
+    worst = sum(1 for raw, _, _ in sends if occasion.candidates[raw].level == 16)
+    if worst < 4:
         raise ValueError(f"command {tag:#x}: only {worst} worst trials carry a DCI")
-    decodes = len(candidates.generate(cfg, cmd).decodes())
+    decodes = len(occasion.decodes())
     sc.say(f"command {tag:#04x}: {decodes} decodes at {cfg.cores} core"
            f"{'s' if cfg.cores > 1 else ''}, DCIs on raw candidates {[s[0] for s in sends]}")
     sc.push(cmd, sc.image(cfg, cmd, sends))
