@@ -61,11 +61,11 @@ with `make test-top-NAME`.
 | Ten search space sets, sixteen DCI size classes of 12 to 140 bits and eight RNTI entries | `limits` (ten sets), `size_classes_many` (eleven classes in one occasion), `cover_payloads` (every payload size), `randomized` (hits on all eight RNTI entries in the CI seeds) |
 | Subcarrier spacing of 15 to 120 kHz, with the slot range of each numerology | `cover_payloads`, `e2e_list1`, `traffic` and `throughput` (numerologies 0 to 3), `limits` (slot range) |
 | Search-space hashing of TS 38.213 section 10.1 with reciprocal tables and a constant power table in place of a divider, and the wrap at the CORESET end | `e2e_list1`, `crnti_zero`, `cell_wrap` |
-| Duplicate merging on first CCE, aggregation level, payload size and scrambling across sets, scheduled cells and size classes, and infeasible candidates | `e2e_list1`, `limits`, `cell_duplicates`, `cell_merge_all` |
+| Duplicate merging on first CCE, aggregation level, payload size and scrambling across sets, scheduled cells and size classes, and infeasible candidates | `e2e_list1`, `limits`, `cell_duplicates`, `cell_merge_all`, `cell_scrambling`, `dup_wake_order` |
 | Up to 96 candidates and 64 decodes per command | `largest_occasion`, `limits` |
-| Cross-carrier scheduling: a table of four scheduled cells, counts and classes of each UE-specific set per cell, a cell mask in each command, and the n_CI term and M_s,max of TS 38.213 section 10.1 | `cell_wrap`, `cell_mmax`, `cell_left_out`, `cores_commit` |
+| Cross-carrier scheduling: a table of four scheduled cells, counts and classes of each UE-specific set per cell, a cell mask in each command, and the n_CI term and M_s,max of TS 38.213 section 10.1 | `cell_wrap`, `cell_mmax`, `cell_left_out`, `cell_unconfigured`, `cores_commit` |
 | One decode for a PDCCH that stands for several cells, with every cell bit in its record | `cell_duplicates`, `cell_merge_all` |
-| Carrier indicator in the record, with a flag when it names no cell of the mask | `cell_cif`, `cell_merge_all` |
+| Carrier indicator in the record, with a flag when it names no cell of the mask | `cell_cif`, `cell_cif_merged`, `cell_cif_positions`, `cell_merge_all` |
 | An occasion split into commands with disjoint cell masks over one LLR region | `cell_split` |
 | CCE-to-REG demapping in transmit order, LLR fetch, and a buffer release for every command | `e2e_list1`, `traffic`, `cell_split`, and every case through its release tags |
 | Descrambling with a one-cycle jump over the Gold sequence warm-up, with the cell ID or the scrambling ID of the CORESET, common and UE-specific | `common_scrambling`, `e2e_list1` |
@@ -73,7 +73,7 @@ with `make test-top-NAME`.
 | Fast-SSCL list decoder with Rate-0, Rate-1, repetition and SPC nodes, list size 1, 2, 4 or 8 at run time, N up to 512 | `e2e_list1`, `list_sizes`, `cover_dispositions` |
 | Distributed CRC with sticky fail flags and early stop, the final CRC with RNTI unmasking, and the lowest list index winning when several paths pass | `cover_dispositions`, `two_paths` |
 | Largest list size set by `LIST_MAX` of `plw_top` (1, 2, 4 or 8, default 8), with larger list sizes refused at commit | `list_max` (`make test-top-list_max`, `make test-top-list1-list_max`), `e2e_list1` (`make test-top-list1-e2e_list1`) |
-| Two decoder cores (`DEC_CORES` of `plw_top`, 1 or 2, default 2) fed from a pool of four trial contexts, with their outcomes merged back into issue order, and `GLOBAL.CORES` setting the cores of an epoch | `cores_order`, `cores_commit`, `throughput_cores`, `throughput_mix`, and every case again at one core |
+| Two decoder cores (`DEC_CORES` of `plw_top`, 1 or 2, default 2) fed from a pool of four trial contexts, with their outcomes merged back into issue order, and `GLOBAL.CORES` setting the cores of an epoch | `cores_order`, `cores_commit`, `cores_limit`, `cores_switch`, `throughput_cores`, `throughput_mix`, and every case again at one core |
 | Abort, backpressure, reset and wake-up tries with both cores busy | `cores_abort`, `cores_backup`, `cores_reset`, `cores_wake` |
 | DCI field extraction, four fields per size class | `e2e_list1`, `size_classes_many` |
 | Format 2_6 wake-up mode: a history of four wake hits that orders the tries, a try budget after a window decided by a hit, the rest of a decided window skipped, and the default decision for a window that ends undecided | `wake_modes`, `wake_order`, `wake_window`, `wake_steady`, `cover_dispositions` |
@@ -84,15 +84,16 @@ with `make test-top-NAME`.
 | Abort by tag of a command in its list, its decodes or its 2_6 tries, also where two commands share the tag | `abort`, `abort_shared`, `abort_twice`, `abort_twice_made`, `abort_flushed`, `abort_meet`, `abort_window`, `abort_window_discard`, `abort_window_late`, `abort_window_behind`, `abort_window_reuse`, `ctrl_bits` |
 | Reset in mid-traffic, and an APB access in the first cycle after it | `traffic`, `reset_access`, `cores_reset` |
 | A gated clock for each decoder core, with `CLK_CTRL.HOLDOFF`, `CLK_CTRL.FORCE_CLOCK` and `test_enable_i` | `clock_gating`, `clock_scan`, and every case through the gate checker |
-| The integrator's parameters `LLR_READ_LATENCY`, `AXI_MAX_OUTSTANDING`, `AXI_ID`, `OCC_QUEUE_DEPTH` and `DEC_CORES` | thirteen cases on the parameter build (`make test-top-params-NAME`) |
+| The integrator's parameters `LLR_READ_LATENCY`, `AXI_MAX_OUTSTANDING`, `AXI_ID`, `OCC_QUEUE_DEPTH` and `DEC_CORES` | fourteen cases on the parameter build (`make test-top-params-NAME`) |
 | All of the above drawn together on fixed seeds | `randomized` (`make test-top-random`) |
 
 Every case runs with two cores in use (`make test-top-NAME`) and again with
 `GLOBAL.CORES` = 1 on the same build (`make test-top-core1-NAME`), against
-the same expected outputs. `throughput_cores`, `throughput_mix` and
-`cores_commit` set the core count themselves and run once. The parameter
+the same expected outputs. `throughput_cores`, `throughput_mix`,
+`cores_commit`, `cores_limit` and `cores_switch` set the core count
+themselves and run once. The parameter
 build sets `LLR_READ_LATENCY` to 3, `AXI_MAX_OUTSTANDING` to 2, `AXI_ID` to
-5, `OCC_QUEUE_DEPTH` to 4 and `DEC_CORES` to 1, and five of its thirteen
+5, `OCC_QUEUE_DEPTH` to 4 and `DEC_CORES` to 1, and five of its fourteen
 cases fill, flush or overflow the queue at that depth. A checker holds the
 clock gate of each core to the rule of the specification in every cycle of
 every case.
@@ -228,7 +229,7 @@ the synthesis figures in *Plaster-WUS synthesis*.
 | One abort sweep relies on the front's timing at two cores | The sweep of `abort_window_behind` behind one normal outcome writes the abort 10 cycles after the first normal outcome is observed, and takes the second normal decode (a hit) to be still running in the other core then. This holds because, on the current front, the second decode starts about 45 cycles after the first. If a later front fills contexts faster, the round fails on its records and its `CNT_TRIALS` read. It does not pass falsely. |
 | Few trials in flight for commands of one or two decodes | The skip controller holds two commands at a time, so with commands of one decode each at most two trials are in flight, and the pool of four contexts cannot run ahead of the cores. No target covers such traffic, and it was not measured. |
 | `GLOBAL.CORES` must be written | A commit with `GLOBAL.CORES` = 0 is refused with `CFG_ERROR` code 22, as is a value above `DEC_CORES`. Software written for release 1.0, which leaves the field at 0, must therefore set it before its first commit. |
-| Carrier indicator of a merged candidate read by the class it keeps | When candidates of two size classes merge, the record takes the class of the earlier candidate, and the carrier indicator is read only where that class has one. A later class with a carrier indicator, merged into one without, gives a record with `CIF_VALID` clear. No case merges such a pair. |
+| Carrier indicator of a merged candidate read by the class it keeps | When candidates of two size classes merge, the record takes the class of the earlier candidate, and the carrier indicator is read only where that class has one. A later class with a carrier indicator, merged into one without, gives a record with `CIF_VALID` clear. `make test-top-cell_cif_merged` merges such pairs in both orders and checks these records. |
 | Full-CRC false-detection bound at L = 8 not shown | A `make stats` run of 2.4 × 10^8 decodes at A = 12, fixed before it started, measured 4.75e-7, which is the law itself (8 × 2^-24 = 4.77e-7). Its 95% upper bound of 5.55e-7 therefore stays above the law, and more decodes will not bring it below. |
 | N = 32 and 64 never occur through the ports | With K of at least 36 and E = 108 × AL, the mother code is 128 or more. Those paths are checked only in the N-selection sweep of the rate-recovery unit, in the direct N = 64 trial of the decoder and in the decoder proofs of `make formal`. |
 | Decode length proved in parts | The schedule length and the cost of each instruction are proved for all time for all N and L. Rate recovery uses only N = 128 to 512, and the compositions that `make formal` proves at N = 32 and 64 (421 and 842 cycles) therefore apply to no legal code. For each of the 589 legal codes, `make test-list_dec-codes` shows in simulation, instruction by instruction, that the walker issues the schedule of the reference model, whose proved costs then sum to at most 1,053 cycles at L = 8 (A = 140, AL8 or AL16). Two parts are not proved. One is the equality of the walker with the model (simulated once per code and list size), and the other is the cycles in which the CRC check holds the decoder (measured at 15 or fewer at L = 8 and 28 at L = 1, with one payload and one RNTI per code). The 1,068 cycles of the worst trial are therefore a measurement. An arbitrary frozen mask at N = 512 still composes to 6,838 cycles, and the stop bound is proved only to 24 cycles from reset. |
