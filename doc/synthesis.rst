@@ -1302,8 +1302,9 @@ The detailed router was stopped by the kernel's out-of-memory killer after 27
 minutes, during its first iteration, at 22.9 GB with five threads and no
 other layout on the machine. The release 1.0 layout of 71,926 cells peaked at
 18.2 GB, and at the same memory per cell this one needs about 27 GB, more
-than the build machine has. The route was therefore not run again, with fewer
-threads or otherwise, and the unit has no routed layout at the current RTL. An earlier start of the same
+than the build machine has. This run ended on its own and is the first
+attempt at the current RTL. The route was not run again, with fewer threads
+or otherwise, and the unit has no routed layout at the current RTL. An earlier start of the same
 layout, whose extra hold repair set the fast span only on the minimum
 analysis, was stopped in global routing and is not counted. OpenSTA captures
 a hold check at the maximum analysis's late latency, so that view captured
