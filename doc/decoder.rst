@@ -508,9 +508,10 @@ Elaboration stops when ``DEC_CORES`` is not 1 or 2, or when ``MERGE_DEPTH``
 is below 2. The assertions at the end of ``plw_dec_dispatch`` number the
 trials in dispatch order and check that the outcomes leave in that order.
 They also check that the order FIFO counts exactly the trials that the cores
-and their buffers hold, that no context is bound to two cores, that a core
-keeps its context until it releases it, and that a one-core trial never goes
-to core 1.
+and their buffers hold, that no context is bound to two cores, and that a
+core keeps its context until it releases it. That a one-core trial never goes
+to core 1 is proved by ``make formal`` and checked by ``make
+test-dec_dispatch``.
 
 LLR memory
 ~~~~~~~~~~

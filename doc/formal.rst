@@ -707,10 +707,9 @@ handed over before the first, and both cores held by full buffers.
 of it ``merge2_deep``.
 
 The unit carries concurrent assertions for the same rules
-(``plw_dispatch_outcome_order``, ``plw_dispatch_one_core``,
-``plw_dispatch_context_exclusive``, ``plw_dispatch_core_release`` and
-``plw_dispatch_no_stall`` among them), which run in every top-level case and
-in ``make test-dec_dispatch``.
+(``plw_dispatch_outcome_order``, ``plw_dispatch_context_exclusive``,
+``plw_dispatch_core_release`` and ``plw_dispatch_no_stall`` among them),
+which run in every top-level case and in ``make test-dec_dispatch``.
 
 What the proofs leave out
 -------------------------

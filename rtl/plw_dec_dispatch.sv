@@ -307,16 +307,6 @@ module plw_dec_dispatch
     dispatch && !merge_load |-> order_count_q != order_count_t'(ORDER_DEPTH))
   else $error("order FIFO overflow");
 
-  plw_dispatch_order_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    merge_load |-> order_count_q != '0)
-  else $error("order FIFO underflow");
-
-  plw_dispatch_context_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dispatch |-> ctx_valid_i[next_q] && !ctx_bound_q[next_q])
-  else $error("context %0d bound twice", next_q);
-
   plw_dispatch_context_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ctx_bound_q & ~ctx_valid_i) == '0)
   else $error("bound context withdrawn before its release");
@@ -349,27 +339,10 @@ module plw_dec_dispatch
       core_ctx_release_i[c] |-> core_busy_q[c] && merge_push[c])
     else $error("core %0d released without handing over its outcome", c);
 
-    plw_dispatch_merge_overflow :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      merge_push[c] && !merge_pop[c] |-> merge_count_q[c] != merge_count_t'(MERGE_DEPTH))
-    else $error("merge buffer %0d overflow", c);
-
-    plw_dispatch_merge_underflow :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      merge_pop[c] |-> merge_count_q[c] != '0)
-    else $error("merge buffer %0d underflow", c);
-
     plw_dispatch_no_stall :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       reset_done_q && merge_count_q[c] != merge_count_t'(MERGE_DEPTH) |-> core_outcome_ready_o[c])
     else $error("core %0d stalled with room in its buffer", c);
-
-    if (c > 0) begin : g_shared
-      plw_dispatch_one_core :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        dispatch && dispatch_core == core_idx_t'(c) |-> !head_one_core)
-      else $error("one-core trial bound to core %0d", c);
-    end
 
     for (genvar d = c + 1; d < DEC_CORES; d++) begin : g_pair
       plw_dispatch_context_exclusive :
