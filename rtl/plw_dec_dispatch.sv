@@ -232,7 +232,7 @@ module plw_dec_dispatch
   assign outcome_valid_o = out_valid_q;
   assign outcome_o       = out_q;
 
-  // Parameters
+  // Assertions
   initial begin
     assert (DEC_CORES inside {1, 2} && DEC_CORES <= DEC_CORES_MAX)
     else $fatal(1, "DEC_CORES must be 1 or 2");
@@ -242,36 +242,36 @@ module plw_dec_dispatch
 
   // Number the trials in dispatch order and carry the number along with each outcome, for the
   // order assertion only
-  typedef logic [7:0] seq_t;
+  typedef logic [7:0] number_t;
 
-  seq_t                                 issue_seq_q;
-  seq_t                                 done_seq_q;
-  seq_t                                 out_seq_q;
-  seq_t [DEC_CORES-1:0]                 core_seq_q;
-  seq_t [DEC_CORES-1:0][MERGE_DEPTH-1:0] merge_seq_q;
+  number_t                                issue_number_q;
+  number_t                                done_number_q;
+  number_t                                out_number_q;
+  number_t [DEC_CORES-1:0]                core_number_q;
+  number_t [DEC_CORES-1:0][MERGE_DEPTH-1:0] merge_number_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_seq_q <= '0;
-      done_seq_q  <= '0;
-      out_seq_q   <= '0;
-      core_seq_q  <= '0;
-      merge_seq_q <= '0;
+      issue_number_q <= '0;
+      done_number_q  <= '0;
+      out_number_q   <= '0;
+      core_number_q  <= '0;
+      merge_number_q <= '0;
     end else begin
       if (dispatch) begin
-        issue_seq_q <= issue_seq_q + 1'b1;
-        core_seq_q[dispatch_core] <= issue_seq_q;
+        issue_number_q <= issue_number_q + 1'b1;
+        core_number_q[dispatch_core] <= issue_number_q;
       end
       for (int c = 0; c < DEC_CORES; c++) begin
         if (merge_push[c]) begin
-          merge_seq_q[c][merge_wr_q[c]] <= core_seq_q[c];
+          merge_number_q[c][merge_wr_q[c]] <= core_number_q[c];
         end
       end
       if (merge_load) begin
-        out_seq_q <= merge_seq_q[head_core][merge_rd_q[head_core]];
+        out_number_q <= merge_number_q[head_core][merge_rd_q[head_core]];
       end
       if (outcome_valid_o && outcome_ready_i) begin
-        done_seq_q <= done_seq_q + 1'b1;
+        done_number_q <= done_number_q + 1'b1;
       end
     end
   end
@@ -286,7 +286,6 @@ module plw_dec_dispatch
     end
   end
 
-  // Assertions
   plw_dispatch_outcome_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     outcome_valid_o && !outcome_ready_i |=> outcome_valid_o && $stable(outcome_o))
@@ -294,8 +293,8 @@ module plw_dec_dispatch
 
   plw_dispatch_outcome_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    outcome_valid_o && outcome_ready_i |-> out_seq_q == done_seq_q)
-  else $error("outcome %0d left the merge in place of %0d", out_seq_q, done_seq_q);
+    outcome_valid_o && outcome_ready_i |-> out_number_q == done_number_q)
+  else $error("outcome %0d left the merge in place of %0d", out_number_q, done_number_q);
 
   plw_dispatch_order_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
