@@ -420,8 +420,8 @@ controller from taking outcomes. The output register then holds its outcome,
 the merge buffers fill, each core keeps its outcome and its context, and rate
 recovery stops when no context is free. No outcome is dropped. The skip
 controller lets up to 16 trials be in flight between issue and outcome, which
-covers the fetch, the descrambler, both accumulator banks, the four contexts
-and the merge buffers of both cores.
+covers the fetch, the descrambler, both accumulator banks, the four contexts,
+the merge buffers of both cores and the output register.
 
 .. list-table:: Units of the decoder cores and their sizes
    :header-rows: 1

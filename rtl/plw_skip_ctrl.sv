@@ -32,8 +32,8 @@ module plw_skip_ctrl
   localparam int unsigned NUM_BANKS = NUM_OCC_BANKS;
   localparam int unsigned KEY_WIDTH = $bits(ss_idx_t) + $bits(al_log2_t) + 3;
   // Size for every trial between issue and outcome with two cores: three in the fetch, one in
-  // the descrambler, two accumulator banks, four contexts (a core decodes in place) and two
-  // merge entries per core make 14, and the rest is margin. Keep it a power of two.
+  // the descrambler, two accumulator banks, four contexts (a core decodes in place), two merge
+  // entries per core and the merge's output register make 15. Keep it a power of two.
   localparam int unsigned INFLIGHT_DEPTH = 16;
   localparam int unsigned INFLIGHT_COUNT_WIDTH = $clog2(INFLIGHT_DEPTH + 1);
   localparam int unsigned RAM_DEPTH = NUM_BANKS * MAX_RAW_CANDIDATES;
