@@ -3,7 +3,7 @@
 module plw_dec_dispatch
   import plw_pkg::*;
 #(
-  parameter  int unsigned DEC_CORES         = 2,
+  parameter  int unsigned DEC_CORES         = DEC_CORES_MAX,
   parameter  int unsigned MERGE_DEPTH       = 2,
   localparam int unsigned CORE_WIDTH        = (DEC_CORES > 1) ? $clog2(DEC_CORES) : 1,
   localparam int unsigned ORDER_DEPTH       = DEC_CORES * (MERGE_DEPTH + 1),

@@ -3,7 +3,7 @@
 module plw_rate_recover
   import plw_pkg::*;
 #(
-  parameter int unsigned DEC_CORES = 2
+  parameter int unsigned DEC_CORES = DEC_CORES_MAX
 ) (
   input  logic                                                clk_i,
   input  logic                                                rst_ni,

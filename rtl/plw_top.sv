@@ -37,9 +37,7 @@ module plw_top
 );
 
   // Internal reset
-  logic                 rst_n;
-  logic [DEC_CORES-1:0] dec_clk;
-  logic [DEC_CORES-1:0] dec_clk_en;
+  logic rst_n;
 
   plw_sync u_sync (
     .clk_i (clk_i),
@@ -113,6 +111,8 @@ module plw_top
   plw_outcome_t     [    DEC_CORES-1:0]                    core_outcome;
   logic             [    DEC_CORES-1:0]                    core_outcome_ready;
   logic             [    DEC_CORES-1:0]                    core_busy;
+  logic             [    DEC_CORES-1:0]                    dec_clk;
+  logic             [    DEC_CORES-1:0]                    dec_clk_en;
 
   // Merged outcomes to skip controller
   logic                                                    outcome_valid;
