@@ -420,8 +420,8 @@ controller from taking outcomes. The output register then holds its outcome,
 the merge buffers fill, each core keeps its outcome and its context, and rate
 recovery stops when no context is free. No outcome is dropped. The skip
 controller lets up to 16 trials be in flight between issue and outcome, which
-covers the fetch, the descrambler, both accumulator banks, the four contexts
-and the merge buffers of both cores.
+covers the fetch, the descrambler, both accumulator banks, the four contexts,
+the merge buffers of both cores and the output register.
 
 .. list-table:: Units of the decoder cores and their sizes
    :header-rows: 1
@@ -508,9 +508,10 @@ Elaboration stops when ``DEC_CORES`` is not 1 or 2, or when ``MERGE_DEPTH``
 is below 2. The assertions at the end of ``plw_dec_dispatch`` number the
 trials in dispatch order and check that the outcomes leave in that order.
 They also check that the order FIFO counts exactly the trials that the cores
-and their buffers hold, that no context is bound to two cores, that a core
-keeps its context until it releases it, and that a one-core trial never goes
-to core 1.
+and their buffers hold, that no context is bound to two cores, and that a
+core keeps its context until it releases it. That a one-core trial never goes
+to core 1 is proved by ``make formal`` and checked by ``make
+test-dec_dispatch``.
 
 LLR memory
 ~~~~~~~~~~
