@@ -48,21 +48,21 @@ $(VENV)/.done: dv/requirements.txt
 	$(VENV)/bin/pip install --no-cache-dir --quiet -r dv/requirements.txt
 	touch $@
 
-# Lint the full size and every smaller list size
-LINT_LIST_MAX := 4 2 1
+# Lint the full size, every smaller list size and one decoder core
+LINT_PARAMS := LIST_MAX=4 LIST_MAX=2 LIST_MAX=1 DEC_CORES=1
 
 lint:
 	@echo "== verilator lint"
 	$(VERILATOR) $(VLINT_FLAGS) $(RTL_FILES) $(MACRO_MODEL_FILES)
-	@set -e; for list_max in $(LINT_LIST_MAX); do \
-	  echo "== verilator lint, LIST_MAX $$list_max"; \
-	  $(VERILATOR) $(VLINT_FLAGS) -GLIST_MAX=$$list_max $(RTL_FILES) $(MACRO_MODEL_FILES); \
+	@set -e; for param in $(LINT_PARAMS); do \
+	  echo "== verilator lint, $$param"; \
+	  $(VERILATOR) $(VLINT_FLAGS) -G$$param $(RTL_FILES) $(MACRO_MODEL_FILES); \
 	done
 	@echo "== slang"
 	slang --top plw_top $(RTL_FILES) $(MACRO_MODEL_FILES)
-	@set -e; for list_max in $(LINT_LIST_MAX); do \
-	  echo "== slang, LIST_MAX $$list_max"; \
-	  slang --top plw_top -G LIST_MAX=$$list_max $(RTL_FILES) $(MACRO_MODEL_FILES); \
+	@set -e; for param in $(LINT_PARAMS); do \
+	  echo "== slang, $$param"; \
+	  slang --top plw_top -G $$param $(RTL_FILES) $(MACRO_MODEL_FILES); \
 	done
 
 ELAB_READ = read_slang --ignore-assertions --no-proc --unroll-limit=65536 $(RTL_FILES) $(MACRO_MODEL_FILES) --top plw_top

@@ -228,7 +228,7 @@ the synthesis figures in *Plaster-WUS synthesis*.
 | Abort of a command whose `WINDOW` waits for a discarded 2_6 try placed only in part | `abort_window_late` and `abort_window_behind` sweep the abort of a command that reuses the window tag, with 2_6 candidates only, cycle by cycle across the place where it gets `WINDOW`. The discarded try is the first or second one in the front or the decoder, a try whose outcome a full ring holds, or a try behind one or two normal decodes of the aborted command. That place shows at no port, so each of these rounds accepts any of the summaries that the specification allows, and each sweep is only required to show both sides. A `WINDOW` given early but at least three cycles after the first abort, or shown as a missed abort, would therefore still pass them. `abort_window_reuse` sweeps a reusing command that has two normal decodes and accepts a summary only where `CNT_TRIALS`, read just before or after the abort, shows its count of normal outcomes. It fails an abort shown as missed while one of the two outcomes has returned, and `ABORTED` 2_6 candidates after both. While none has returned, which is where its crossing lies on the current RTL, it accepts every summary, so an early `WINDOW` still passes there. It also relies on `CNT_TRIALS` counting an outcome within 2 cycles before and 4 cycles after it reaches the disposition table, which the specification does not state. No case sweeps a reusing command with normal decodes behind a ring-held try or behind normal decodes of the aborted command. |
 | One abort sweep relies on the front's timing at two cores | The sweep of `abort_window_behind` behind one normal outcome writes the abort 10 cycles after the first normal outcome is observed, and takes the second normal decode (a hit) to be still running in the other core then. This holds because, on the current front, the second decode starts about 45 cycles after the first. If a later front fills contexts faster, the round fails on its records and its `CNT_TRIALS` read. It does not pass falsely. |
 | Few trials in flight for commands of one or two decodes | The skip controller holds two commands at a time, so with commands of one decode each at most two trials are in flight, and the pool of four contexts cannot run ahead of the cores. No target covers such traffic, and it was not measured. |
-| `GLOBAL.CORES` must be written | A commit with `GLOBAL.CORES` = 0 is refused with `CFG_ERROR` code 22, as is a value above `DEC_CORES`. Software written for release 1.0, which leaves the field at 0, must therefore set it before its first commit. |
+| `GLOBAL.CORES` must be written | A commit with `GLOBAL.CORES` = 0 is refused with `CFG_ERROR` code 22, as is a value above `DEC_CORES`. Software written for release 1.0, which leaves the field at 0, must therefore set it before its first commit. It must also set `CMD1.CELL_MASK` in each command, because a command whose mask is 0 is refused with `CMD_ERROR` code 8, and write the class mask of each search space set to `SS_CLASSES` and the size classes to `CLASS_CFG`, as the register map of the *Plaster-WUS interface specification* gives them. |
 | Carrier indicator of a merged candidate read by the class it keeps | When candidates of two size classes merge, the record takes the class of the earlier candidate, and the carrier indicator is read only where that class has one. A later class with a carrier indicator, merged into one without, gives a record with `CIF_VALID` clear. `make test-top-cell_cif_merged` merges such pairs in both orders and checks these records. |
 | Full-CRC false-detection bound at L = 8 not shown | A `make stats` run of 2.4 × 10^8 decodes at A = 12, fixed before it started, measured 4.75e-7, which is the law itself (8 × 2^-24 = 4.77e-7). Its 95% upper bound of 5.55e-7 therefore stays above the law, and more decodes will not bring it below. |
 | N = 32 and 64 never occur through the ports | With K of at least 36 and E = 108 × AL, the mother code is 128 or more. Those paths are checked only in the N-selection sweep of the rate-recovery unit, in the direct N = 64 trial of the decoder and in the decoder proofs of `make formal`. |
