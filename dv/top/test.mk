@@ -14,7 +14,7 @@ TOP_CASES += config_checks_cells command_checks_cells cell_duplicates cell_left_
   size_classes_many cell_wrap cell_mmax cell_cif cell_split cores_order cores_abort cores_backup \
   cores_reset cores_commit cores_wake cell_merge_all
 TOP_CASES += cell_unconfigured cell_cif_merged cores_limit cell_scrambling cores_switch dup_wake_order \
-  cell_cif_positions
+  cell_cif_positions dup_commands
 # A known failing case runs every time, prints its summary with a prefix and does not fail
 # the target; each is listed with its reason under known issues in the README. A case of the
 # parameter build is listed as params-NAME, one of the build with one list path as list1-NAME,
