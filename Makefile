@@ -83,6 +83,7 @@ elab:
 -include dv/unit/*/test.mk
 -include dv/top/test.mk
 -include dv/top/random.mk
+-include dv/top/params.mk
 -include dv/formal/test.mk
 -include syn/synth.mk
 -include syn/pnr.mk
