@@ -768,6 +768,17 @@ watchdog expiry or assertion.
        commands with disjoint cell masks over one LLR region, which stays
        claimed until the second command is released
      - X1
+   * - ``dup_commands``
+     - candidates that would merge in one command, decoded in each of two
+       commands over one LLR region: the AL4 candidates of two cells, which
+       share their CCE sets, pushed as one command per cell, two common sets
+       with the same candidates pushed as one command per set, and one
+       command of both cells pushed twice. Each command of a pair finds the
+       DCI that both can decode, and the second also finds one that only its
+       own RNTI set decodes. The same cells and sets in one command give one
+       decode per CCE set, which finds both DCIs. ``make
+       test-top-dup_commands`` passes 305 checks (309 at one core)
+     - X1
    * - ``size_classes_many``
      - eleven size classes in use in one occasion, each with a DCI found
      - X2
@@ -916,6 +927,29 @@ passes 1,183 checks.
        first abort
      - fails in the first round, where the model expects the DCI record of
        the hit, which the block aborts
+
+To show that ``dup_commands`` fails a block that merges duplicates across
+commands, the model in a copy of the tree was changed to take a candidate as
+a ``DUPLICATE`` when the previous command had the same CORESET, slot and
+``LLR_BASE`` and a decode with the same first CCE, aggregation level, payload
+size and scrambling. This is a deliberate test fault, and it is not in the
+repository. The vectors of that model were run on the unchanged RTL, which
+compares them word for word as it would compare the outputs of such a block
+with the true vectors.
+
+.. list-table:: Deliberate test fault in a copy of the model for ``dup_commands``
+   :header-rows: 1
+
+   * - Fault
+     - Change
+     - Outcome
+   * - duplicates merged across commands
+     - the second command of each pair and of the repeated command gets
+       ``DUPLICATE`` for every candidate, no decode and no DCI record, so
+       the model expects 16 records in place of 22
+     - fails at the summary of the second command of the first pair and on
+       every record after it, at two cores (stopped at 20 failed checks) and
+       at one core (17 failed checks)
 
 A case on the known-failing list (``TOP_KNOWN_FAILING`` in
 ``dv/top/test.mk``, with ``params-`` before the name of a case of the
@@ -2278,6 +2312,66 @@ The reset synchronizer is checked like a unit. The one use allowed is in
 asserted, and the check prints this use. Because assertions are not read, their
 use of the reset is not checked.
 
+Parameter values refused at elaboration
+---------------------------------------
+
+The *Plaster-WUS interface specification* gives a legal range for four
+parameters of ``plw_top`` (``OCC_QUEUE_DEPTH`` 2 to 15, ``MAX_CANDIDATES``
+64, ``LIST_MAX`` 1, 2, 4 or 8, and ``DEC_CORES`` 1 or 2), and any other value
+must stop the elaboration. ``make test-params-refused`` elaborates
+``plw_top`` with slang once for each value in ``dv/top/params.mk``. These are
+16 illegal values (the value just outside each end of each range, the
+illegal values between 1 and 8 for ``LIST_MAX`` and a few more) and 9 legal
+values, among them each end of each range.
+``DEC_CORES`` = 0, 3 and 1 also go through Verilator lint with ``-Wall``.
+
+An illegal value passes only when the tool exits with an error and prints an
+``$error`` or ``$fatal`` of a file in ``rtl/`` whose message names the
+parameter. An error of another kind, such as a reversed range, does not
+count. A legal value passes only when the tool exits without an error and
+without such a message, and slang must also print its closing line of a
+successful build. A missing tool, a crash and a run of more than 600 s fail
+the value. The script ``dv/top/params_refused.py`` prints one line for each
+value and a ``N passed, N failed`` line for each tool. The target took 46 s
+on one core.
+
+A value on the known-failing list (``PARAMS_KNOWN_FAILING`` in
+``dv/top/params.mk``) runs each time, prints ``known failing`` before its
+result and does not fail the target. Each such value is listed with its
+reason under known issues in the README. On the current RTL the target passes
+19 checks with slang and 3 with Verilator. Six values are known failing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Result
+   * - ``OCC_QUEUE_DEPTH`` = 1 and 16
+     - accepted by slang
+   * - ``OCC_QUEUE_DEPTH`` = 0
+     - refused by slang with a reversed range in ``plw_regs``, not by a
+       message of the design
+   * - ``MAX_CANDIDATES`` = 63, 65 and 96
+     - accepted by slang
+
+Verilator lint accepts ``OCC_QUEUE_DEPTH`` = 16 and ``MAX_CANDIDATES`` = 63
+too. It refuses ``OCC_QUEUE_DEPTH`` = 1 only through a ``CMPCONST`` lint
+warning. These three runs were made by hand and are not in the target.
+
+The specification gives no range for the other parameters, and the target
+does not elaborate them. ``LLR_ADDR_WIDTH``, ``AXI_ADDR_WIDTH`` and
+``AXI_ID_WIDTH`` must match the port structs, but no refusal is stated for a
+mismatch. By hand, slang accepted ``LLR_ADDR_WIDTH`` = 11,
+``AXI_ADDR_WIDTH`` = 40 and ``AXI_ID_WIDTH`` = 2 with the default structs,
+and ``LLR_READ_LATENCY`` = 0. It refused ``AXI_MAX_OUTSTANDING`` = 0 only on a
+reversed range in ``plw_report_wr``.
+
+To show that the target fails, it was run with the known-failing list
+emptied (6 of 25 slang checks failed), with ``DEC_CORES`` = 3 given as a
+legal value for Verilator (1 failed), and with ``slang`` missing from the
+path (``slang not found``, 1 failed). Each run ended with make reporting an
+error.
+
 Continuous integration
 ----------------------
 
@@ -2541,8 +2635,9 @@ These are not checked at the top level:
   own, and the random test, which keeps up to six entries in the queue, and
   the other directed cases run only at 8. Only the proof of the queue module
   runs a depth that is not a power of two (3);
-* the refusal of a ``MAX_CANDIDATES`` other than 64 at elaboration, and of a
-  ``DEC_CORES`` other than 1 or 2;
+* the refusal of parameter values at elaboration other than those of
+  ``make test-params-refused`` (see Parameter values refused at
+  elaboration), and a refusal that appears only when a simulation starts;
 * that a trial of a one-core epoch goes to core 0 while trials of a two-core
   epoch ahead of it still decode. ``cores_switch`` counts the contexts of
   core 1 behind such a switch only from the last outcome of the two-core

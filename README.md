@@ -61,12 +61,12 @@ with `make test-top-NAME`.
 | Ten search space sets, sixteen DCI size classes of 12 to 140 bits and eight RNTI entries | `limits` (ten sets), `size_classes_many` (eleven classes in one occasion), `cover_payloads` (every payload size), `randomized` (hits on all eight RNTI entries in the CI seeds) |
 | Subcarrier spacing of 15 to 120 kHz, with the slot range of each numerology | `cover_payloads`, `e2e_list1`, `traffic` and `throughput` (numerologies 0 to 3), `limits` (slot range) |
 | Search-space hashing of TS 38.213 section 10.1 with reciprocal tables and a constant power table in place of a divider, and the wrap at the CORESET end | `e2e_list1`, `crnti_zero`, `cell_wrap` |
-| Duplicate merging on first CCE, aggregation level, payload size and scrambling across sets, scheduled cells and size classes, and infeasible candidates | `e2e_list1`, `limits`, `cell_duplicates`, `cell_merge_all`, `cell_scrambling`, `dup_wake_order` |
+| Duplicate merging on first CCE, aggregation level, payload size and scrambling across sets, scheduled cells and size classes within one command, and infeasible candidates | `e2e_list1`, `limits`, `cell_duplicates`, `cell_merge_all`, `cell_scrambling`, `dup_wake_order`, `dup_commands` (no merging across commands) |
 | Up to 96 candidates and 64 decodes per command | `largest_occasion`, `limits` |
 | Cross-carrier scheduling: a table of four scheduled cells, counts and classes of each UE-specific set per cell, a cell mask in each command, and the n_CI term and M_s,max of TS 38.213 section 10.1 | `cell_wrap`, `cell_mmax`, `cell_left_out`, `cell_unconfigured`, `cores_commit` |
 | One decode for a PDCCH that stands for several cells, with every cell bit in its record | `cell_duplicates`, `cell_merge_all` |
 | Carrier indicator in the record, with a flag when it names no cell of the mask | `cell_cif`, `cell_cif_merged`, `cell_cif_positions`, `cell_merge_all` |
-| An occasion split into commands with disjoint cell masks over one LLR region | `cell_split` |
+| An occasion split into commands with disjoint cell masks over one LLR region | `cell_split`, `dup_commands` |
 | CCE-to-REG demapping in transmit order, LLR fetch, and a buffer release for every command | `e2e_list1`, `traffic`, `cell_split`, and every case through its release tags |
 | Descrambling with a one-cycle jump over the Gold sequence warm-up, with the cell ID or the scrambling ID of the CORESET, common and UE-specific | `common_scrambling`, `e2e_list1` |
 | Polar rate recovery (repetition, puncturing, shortening) and code construction in hardware | `cover_payloads` (puncturing and shortening), `shortened_noisy`, `throughput` (repetition) |
@@ -85,6 +85,7 @@ with `make test-top-NAME`.
 | Reset in mid-traffic, and an APB access in the first cycle after it | `traffic`, `reset_access`, `cores_reset` |
 | A gated clock for each decoder core, with `CLK_CTRL.HOLDOFF`, `CLK_CTRL.FORCE_CLOCK` and `test_enable_i` | `clock_gating`, `clock_scan`, and every case through the gate checker |
 | The integrator's parameters `LLR_READ_LATENCY`, `AXI_MAX_OUTSTANDING`, `AXI_ID`, `OCC_QUEUE_DEPTH` and `DEC_CORES` | fourteen cases on the parameter build (`make test-top-params-NAME`) |
+| Elaboration stopped at an illegal `DEC_CORES`, `LIST_MAX`, `OCC_QUEUE_DEPTH` or `MAX_CANDIDATES` | `make test-params-refused` (slang at 25 values, Verilator lint at 3 values of `DEC_CORES`), with the values of `OCC_QUEUE_DEPTH` and `MAX_CANDIDATES` known failing |
 | All of the above drawn together on fixed seeds | `randomized` (`make test-top-random`) |
 
 Every case runs with two cores in use (`make test-top-NAME`) and again with
@@ -157,7 +158,7 @@ coreutils, ccache and python3-venv with apt where they are missing.
 
 | Command | What it does |
 |---|---|
-| `make lint test elab` | Verilator `-Wall` and slang lint, unit and top-level tests (directed, random on fixed seeds), Yosys elaboration checks (latches, loops, drivers, and the reset reaching only asynchronous reset pins) |
+| `make lint test elab` | Verilator `-Wall` and slang lint, unit and top-level tests (directed, random on fixed seeds), the refusal of illegal parameter values at elaboration, Yosys elaboration checks (latches, loops, drivers, and the reset reaching only asynchronous reset pins) |
 | `make coverage` | merges the line, branch and cover-point coverage that `make test` records and checks it |
 | `make formal` | SymbiYosys proofs of the occasion queue, sorter, dispositions, decoder stop bound, decoder schedule length, decoder instruction costs, and the dispatch and merge of the decoder cores |
 | `make mutants` | 43 one-line RTL faults, each on a copy of the tree against its test or an equivalence proof |
@@ -256,4 +257,5 @@ the synthesis figures in *Plaster-WUS synthesis*.
 | Package functions not measured by coverage | Verilator 5.052 places no line or branch point in a package function. The functions of `plw_rate_recover_pkg` and `plw_ram_pkg` are therefore not in the totals of `make coverage`. |
 | Contexts refilled in strict order | Rate recovery fills its four contexts in turn, so a context that a core releases early is filled again only when the fill pointer comes back to it. This costs throughput, not correctness, and the throughput targets are met with it. No case measures the cost. |
 | One-path build runs at two cores only | The top-level build with `LIST_MAX` = 1 runs `e2e_list1` and `list_max` with two cores in use and not again with `GLOBAL.CORES` = 1. |
+| `OCC_QUEUE_DEPTH` and `MAX_CANDIDATES` not refused at elaboration | The specification stops the elaboration at an `OCC_QUEUE_DEPTH` outside 2 to 15 and at a `MAX_CANDIDATES` other than 64. slang accepts `OCC_QUEUE_DEPTH` = 1 and 16 and `MAX_CANDIDATES` = 63, 65 and 96, and refuses `OCC_QUEUE_DEPTH` = 0 only on a reversed range, not with a message of the design. These six values are known failing in `make test-params-refused`, which reports them without failing. At 16 a full queue's level does not fit `QUEUE_STATUS.LEVEL`, which is the reason that the specification gives for the range. |
 | `LIST_MAX` = 4 not simulated in CI | `make lint` checks `plw_top` with Verilator and slang at `LIST_MAX` = 8, 4, 2 and 1, and the sorter proof of `make formal` runs at four paths. The top-level tests build `plw_top` with `LIST_MAX` = 8, 2 and 1 and the decoder unit test builds 8 and 1, so no simulation runs the block with `LIST_MAX` = 4. |
