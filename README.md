@@ -41,8 +41,9 @@ make target that measured it. The targets that are missed stay in the known
 issues with their best figures. These are the full-CRC false-detection bound
 at L = 8, the unit layouts of the skip controller and the dispatch unit, and
 the CI run time on two cores. The decoder core is laid out whole at one list
-path and meets every check there. No known issue is a data corruption, a
-hang or a missing feature of the RTL.
+path and meets every check there. No known issue is a data corruption or a
+hang. One is a missing behaviour of the RTL, because elaboration goes on at
+some illegal values of `OCC_QUEUE_DEPTH` and `MAX_CANDIDATES`.
 
 ## Features
 
