@@ -775,8 +775,9 @@ watchdog expiry or assertion.
        with the same candidates pushed as one command per set, and one
        command of both cells pushed twice. Each command of a pair finds the
        DCI that both can decode, and the second also finds one that only its
-       own RNTI set decodes. The same cells and sets in one command give one
-       decode per CCE set, which finds both DCIs. ``make
+       own RNTI set decodes. The repeated command finds both DCIs each time.
+       The same cells and sets in one command give one decode per CCE set,
+       and the two decodes find both DCIs. ``make
        test-top-dup_commands`` passes 305 checks (309 at one core)
      - X1
    * - ``size_classes_many``
