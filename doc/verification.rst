@@ -2319,12 +2319,14 @@ Parameter values refused at elaboration
 The *Plaster-WUS interface specification* gives a legal range for four
 parameters of ``plw_top`` (``OCC_QUEUE_DEPTH`` 2 to 15, ``MAX_CANDIDATES``
 64, ``LIST_MAX`` 1, 2, 4 or 8, and ``DEC_CORES`` 1 or 2), and any other value
-must stop the elaboration. ``make test-params-refused`` elaborates
-``plw_top`` with slang once for each value in ``dv/top/params.mk``. These are
-16 illegal values (the value just outside each end of each range, the
-illegal values between 1 and 8 for ``LIST_MAX`` and a few more) and 9 legal
-values, among them each end of each range.
-``DEC_CORES`` = 0, 3 and 1 also go through Verilator lint with ``-Wall``.
+must stop the elaboration. The three port widths must match the package.
+``make test-params-refused`` elaborates ``plw_top`` with slang once for each
+value in ``dv/top/params.mk``. These are 19 illegal values (the value just
+outside each end of each range, the illegal values between 1 and 8 for
+``LIST_MAX``, a few more, and one wrong value of each port width) and 9 legal
+values, among them each end of each range. ``DEC_CORES`` = 0, 3 and 1 and
+``OCC_QUEUE_DEPTH`` = 1, 16 and 15 also go through Verilator lint with
+``-Wall``.
 
 An illegal value passes only when the tool exits with an error and prints an
 ``$error`` or ``$fatal`` of a file in ``rtl/`` whose message names the
@@ -2333,31 +2335,22 @@ count. A legal value passes only when the tool exits without an error and
 without such a message, and slang must also print its closing line of a
 successful build. A missing tool, a crash and a run of more than 600 s fail
 the value. The script ``dv/top/params_refused.py`` prints one line for each
-value and a ``N passed, N failed`` line for each tool. The target took 46 s
+value and a ``N passed, N failed`` line for each tool. The target took 76 s
 on one core.
 
 A value on the known-failing list (``PARAMS_KNOWN_FAILING`` in
 ``dv/top/params.mk``) runs each time, prints ``known failing`` before its
 result and does not fail the target. Each such value is listed with its
-reason under known issues in the README. On the current RTL the target passes
-19 checks with slang and 3 with Verilator. Six values are known failing:
+reason under known issues in the README. The list is empty, and on the
+current RTL the target passes 28 checks with slang and 6 with Verilator.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Value
-     - Result
-   * - ``OCC_QUEUE_DEPTH`` = 1 and 16
-     - accepted by slang
-   * - ``OCC_QUEUE_DEPTH`` = 0
-     - refused by slang with a reversed range in ``plw_regs``, not by a
-       message of the design
-   * - ``MAX_CANDIDATES`` = 63, 65 and 96
-     - accepted by slang
-
-Verilator lint accepts ``OCC_QUEUE_DEPTH`` = 16 and ``MAX_CANDIDATES`` = 63
-too. It refuses ``OCC_QUEUE_DEPTH`` = 1 only through a ``CMPCONST`` lint
-warning. These three runs were made by hand and are not in the target.
+When the target was added, slang accepted ``OCC_QUEUE_DEPTH`` = 1 and 16 and
+``MAX_CANDIDATES`` = 63, 65 and 96, and refused ``OCC_QUEUE_DEPTH`` = 0 only
+through a reversed range. The checks of ``plw_top`` were then simulation
+assertions in an ``initial`` block, which no elaboration evaluates. They are
+now elaboration-time ``$fatal`` calls. The level bound assertion of the
+occasion queue is generated only where the level counter can pass it, because
+at a depth of 15 Verilator lint found the comparison constant.
 
 The specification gives no range for the other parameters, and the target
 does not elaborate them. ``LLR_ADDR_WIDTH``, ``AXI_ADDR_WIDTH`` and

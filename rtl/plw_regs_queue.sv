@@ -76,8 +76,11 @@ module plw_regs_queue
   plw_regs_queue_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> !full_o);
 
-  plw_regs_queue_level_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) level_q <= level_t'(DEPTH));
+  // Check the level bound only where the level counter can pass it
+  if (DEPTH < (1 << LEVEL_WIDTH) - 1) begin : g_level_bound
+    plw_regs_queue_level_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) level_q <= level_t'(DEPTH));
+  end
 
   plw_regs_queue_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> level_q != '0);

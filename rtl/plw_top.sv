@@ -389,20 +389,27 @@ module plw_top
     .dec_clk_en_o     (dec_clk_en)
   );
 
-  // Parameters the port structs must agree with
-  initial begin
-    assert (LLR_ADDR_WIDTH == plw_pkg::LLR_ADDR_BITS)
-    else $fatal(1, "LLR_ADDR_WIDTH must match plw_pkg");
-    assert (AXI_ADDR_WIDTH == plw_pkg::AXI_ADDR_BITS)
-    else $fatal(1, "AXI_ADDR_WIDTH must match plw_pkg");
-    assert (AXI_ID_WIDTH == plw_pkg::AXI_ID_BITS)
-    else $fatal(1, "AXI_ID_WIDTH must match plw_pkg");
-    assert (MAX_CANDIDATES == plw_pkg::MAX_DECODES)
-    else $fatal(1, "MAX_CANDIDATES must match plw_pkg");
-    assert (LIST_MAX inside {1, 2, 4, 8} && LIST_MAX <= plw_pkg::LIST_SIZE_MAX)
-    else $fatal(1, "LIST_MAX must be 1, 2, 4 or 8");
-    assert (DEC_CORES inside {1, 2} && DEC_CORES <= plw_pkg::DEC_CORES_MAX)
-    else $fatal(1, "DEC_CORES must be 1 or 2");
+  // Assertions
+  if (LLR_ADDR_WIDTH != plw_pkg::LLR_ADDR_BITS) begin : g_llr_addr_width_check
+    $fatal(1, "LLR_ADDR_WIDTH must match plw_pkg");
+  end
+  if (AXI_ADDR_WIDTH != plw_pkg::AXI_ADDR_BITS) begin : g_axi_addr_width_check
+    $fatal(1, "AXI_ADDR_WIDTH must match plw_pkg");
+  end
+  if (AXI_ID_WIDTH != plw_pkg::AXI_ID_BITS) begin : g_axi_id_width_check
+    $fatal(1, "AXI_ID_WIDTH must match plw_pkg");
+  end
+  if (OCC_QUEUE_DEPTH < 2 || OCC_QUEUE_DEPTH > 15) begin : g_occ_queue_depth_check
+    $fatal(1, "OCC_QUEUE_DEPTH must be 2 to 15");
+  end
+  if (MAX_CANDIDATES != plw_pkg::MAX_DECODES) begin : g_max_candidates_check
+    $fatal(1, "MAX_CANDIDATES must match plw_pkg");
+  end
+  if (!(LIST_MAX inside {1, 2, 4, 8}) || LIST_MAX > plw_pkg::LIST_SIZE_MAX) begin : g_list_max_check
+    $fatal(1, "LIST_MAX must be 1, 2, 4 or 8");
+  end
+  if (!(DEC_CORES inside {1, 2}) || DEC_CORES > plw_pkg::DEC_CORES_MAX) begin : g_dec_cores_check
+    $fatal(1, "DEC_CORES must be 1 or 2");
   end
 
 endmodule

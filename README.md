@@ -41,9 +41,8 @@ make target that measured it. The targets that are missed stay in the known
 issues with their best figures. These are the full-CRC false-detection bound
 at L = 8, the unit layouts of the skip controller and the dispatch unit, and
 the CI run time on two cores. The decoder core is laid out whole at one list
-path and meets every check there. No known issue is a data corruption or a
-hang. One is a missing behaviour of the RTL, because elaboration goes on at
-some illegal values of `OCC_QUEUE_DEPTH` and `MAX_CANDIDATES`.
+path and meets every check there. No known issue is a data corruption, a
+hang or a missing feature of the RTL.
 
 ## Features
 
@@ -86,7 +85,7 @@ with `make test-top-NAME`.
 | Reset in mid-traffic, and an APB access in the first cycle after it | `traffic`, `reset_access`, `cores_reset` |
 | A gated clock for each decoder core, with `CLK_CTRL.HOLDOFF`, `CLK_CTRL.FORCE_CLOCK` and `test_enable_i` | `clock_gating`, `clock_scan`, and every case through the gate checker |
 | The integrator's parameters `LLR_READ_LATENCY`, `AXI_MAX_OUTSTANDING`, `AXI_ID`, `OCC_QUEUE_DEPTH` and `DEC_CORES` | fourteen cases on the parameter build (`make test-top-params-NAME`) |
-| Elaboration stopped at an illegal `DEC_CORES`, `LIST_MAX`, `OCC_QUEUE_DEPTH` or `MAX_CANDIDATES` | `make test-params-refused` (slang at 25 values, Verilator lint at 3 values of `DEC_CORES`), with the values of `OCC_QUEUE_DEPTH` and `MAX_CANDIDATES` known failing |
+| Elaboration stopped at an illegal `DEC_CORES`, `LIST_MAX`, `OCC_QUEUE_DEPTH` or `MAX_CANDIDATES`, or at a port width that differs from the package | `make test-params-refused` (slang at 28 values, Verilator lint at 6) |
 | All of the above drawn together on fixed seeds | `randomized` (`make test-top-random`) |
 
 Every case runs with two cores in use (`make test-top-NAME`) and again with
@@ -258,5 +257,4 @@ the synthesis figures in *Plaster-WUS synthesis*.
 | Package functions not measured by coverage | Verilator 5.052 places no line or branch point in a package function. The functions of `plw_rate_recover_pkg` and `plw_ram_pkg` are therefore not in the totals of `make coverage`. |
 | Contexts refilled in strict order | Rate recovery fills its four contexts in turn, so a context that a core releases early is filled again only when the fill pointer comes back to it. This costs throughput, not correctness, and the throughput targets are met with it. No case measures the cost. |
 | One-path build runs at two cores only | The top-level build with `LIST_MAX` = 1 runs `e2e_list1` and `list_max` with two cores in use and not again with `GLOBAL.CORES` = 1. |
-| `OCC_QUEUE_DEPTH` and `MAX_CANDIDATES` not refused at elaboration | The specification stops the elaboration at an `OCC_QUEUE_DEPTH` outside 2 to 15 and at a `MAX_CANDIDATES` other than 64. slang accepts `OCC_QUEUE_DEPTH` = 1 and 16 and `MAX_CANDIDATES` = 63, 65 and 96, and refuses `OCC_QUEUE_DEPTH` = 0 only on a reversed range, not with a message of the design. These six values are known failing in `make test-params-refused`, which reports them without failing. At 16 a full queue's level does not fit `QUEUE_STATUS.LEVEL`, which is the reason that the specification gives for the range. |
 | `LIST_MAX` = 4 not simulated in CI | `make lint` checks `plw_top` with Verilator and slang at `LIST_MAX` = 8, 4, 2 and 1, and the sorter proof of `make formal` runs at four paths. The top-level tests build `plw_top` with `LIST_MAX` = 8, 2 and 1 and the decoder unit test builds 8 and 1, so no simulation runs the block with `LIST_MAX` = 4. |
