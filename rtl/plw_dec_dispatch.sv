@@ -40,10 +40,11 @@ module plw_dec_dispatch
 
   // Context and core ownership
   ctx_idx_t                           next_q;
-  logic      [NUM_CONTEXTS-1:0]       ctx_bound_q;
-  logic      [   DEC_CORES-1:0]       core_busy_q;
-  ctx_idx_t  [   DEC_CORES-1:0]       core_idx_q;
-  logic      [   DEC_CORES-1:0]       core_release;
+  logic          [NUM_CONTEXTS-1:0]   ctx_bound_q;
+  logic          [   DEC_CORES-1:0]   core_busy_q;
+  ctx_idx_t      [   DEC_CORES-1:0]   core_idx_q;
+  logic          [   DEC_CORES-1:0]   core_release;
+  plw_ctx_info_t [   DEC_CORES-1:0]   core_info_q;
 
   // Order FIFO of core indices
   core_idx_t [ ORDER_DEPTH-1:0]       order_q;
@@ -113,11 +114,20 @@ module plw_dec_dispatch
     end
   end
 
+  // Copy each context as it is bound. The core reads its context live, and the copy keeps the
+  // context multiplexer out of those paths. Rate recovery holds a bound context until its
+  // release, so the copy needs no reload and no reset.
+  always_ff @(posedge clk_i) begin
+    if (dispatch) begin
+      core_info_q[dispatch_core] <= ctx_info_i[next_q];
+    end
+  end
+
   // Present each core its context
   for (genvar c = 0; c < DEC_CORES; c++) begin : g_core
     assign core_ctx_valid_o[c] = core_busy_q[c];
     assign core_ctx_idx_o[c]   = core_idx_q[c];
-    assign core_ctx_info_o[c]  = ctx_info_i[core_idx_q[c]];
+    assign core_ctx_info_o[c]  = core_info_q[c];
   end
 
   // Rise one edge after reset release, so no ready shows while in reset
@@ -321,6 +331,11 @@ module plw_dec_dispatch
       core_ctx_valid_o[c] && !core_ctx_release_i[c]
       |=> core_ctx_valid_o[c] && $stable(core_ctx_idx_o[c]) && $stable(core_ctx_info_o[c]))
     else $error("core %0d lost its context before the release", c);
+
+    plw_dispatch_core_copy :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_busy_q[c] |-> core_info_q[c] == ctx_info_i[core_idx_q[c]])
+    else $error("core %0d holds a copy that differs from context %0d", c, core_idx_q[c]);
 
     plw_dispatch_core_outcome_hold :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
