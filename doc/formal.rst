@@ -663,7 +663,10 @@ a free one-core flag, and with abstract cores. A core starts on the context
 that it is handed, finishes at any later time and presents its outcome until
 the dispatch takes it. The merged output is taken whenever a free input
 allows. Two chosen trials, the first filled before the second, carry a mark
-each, so the proof covers any pair of trials. The tasks run at two cores
+each, so the proof covers any pair of trials. A descriptor of the pool
+changes only when its context is filled, so it holds from valid to release as
+rate recovery holds it. The copy that the dispatch keeps of a bound context
+is correct only under that rule. The tasks run at two cores
 (``dispatch2``, ``merge2`` with a merge depth of 2 and ``merge2_deep`` with a
 depth of 3) and at one core (``dispatch1``, ``merge1``).
 
@@ -685,6 +688,9 @@ depth of 3) and at one core (``dispatch1``, ``merge1``).
    * - ``plw_formal_dispatch_progress``
      - the oldest full context waits at most one cycle while an allowed
        core is free
+   * - ``plw_formal_dispatch_context_copy``
+     - the descriptor that a core is shown equals that of its context in
+       the pool while the core holds it
    * - ``plw_formal_merge_once``
      - the first chosen trial leaves the merge once, after a core took it
    * - ``plw_formal_merge_order``
@@ -709,7 +715,8 @@ of it ``merge2_deep``.
 
 The unit carries concurrent assertions for the same rules
 (``plw_dispatch_outcome_order``, ``plw_dispatch_context_exclusive``,
-``plw_dispatch_core_release`` and ``plw_dispatch_no_stall`` among them),
+``plw_dispatch_core_release``, ``plw_dispatch_no_stall`` and
+``plw_dispatch_core_copy`` among them),
 which run in every top-level case and in ``make test-dec_dispatch``.
 
 What the proofs leave out

@@ -58,6 +58,8 @@ module plw_dec_dispatch_formal
     end
   end
 
+  // Change a descriptor only at its fill, so that it holds from valid to release as rate
+  // recovery guarantees. The copy that the dispatch keeps of a bound context relies on this.
   always_comb begin
     for (int i = 0; i < NUM_CONTEXTS; i++) begin
       ctx_info[i] = '0;
@@ -214,6 +216,7 @@ module plw_dec_dispatch_formal
   logic                            older_held;
   logic     [NUM_CONTEXTS-1:0]     expected_release;
   logic                            pair_exclusive;
+  logic                            copy_matches;
 
   // Choose the first trial once, and the second once at a later fill
   assign pick_first  = pick_first_i && fill && !first_picked_q;
@@ -232,7 +235,11 @@ module plw_dec_dispatch_formal
     older_held       = 1'b0;
     expected_release = '0;
     pair_exclusive   = 1'b1;
+    copy_matches     = 1'b1;
     for (int c = 0; c < DEC_CORES; c++) begin
+      if (core_ctx_valid[c] && core_ctx_info[c] != ctx_info[core_ctx_idx[c]]) begin
+        copy_matches = 1'b0;
+      end
       if (start[c]) begin
         start_any      = 1'b1;
         start_first    = (c == 0);
@@ -563,6 +570,9 @@ module plw_dec_dispatch_formal
 
     plw_formal_dispatch_progress :
     assert property (@(posedge clk_i) !rst_ni || dispatch_wait_q <= 2'd1);
+
+    plw_formal_dispatch_context_copy :
+    assert property (@(posedge clk_i) !rst_ni || copy_matches);
   end
 
   if (GROUP == 0 || GROUP == 2) begin : g_once
