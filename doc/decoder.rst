@@ -398,7 +398,14 @@ with the lowest index, so core 0 takes it when both cores are free. A trial
 of an epoch with ``GLOBAL.CORES`` = 1 (``one_core`` in the trial descriptor)
 waits for core 0, and the trials behind it wait as well, because contexts are
 handed over only in issue order. The binding is registered, and the core sees
-its context as valid from the next cycle. In the same cycle, the dispatch
+its context as valid from the next cycle. On the same edge the dispatch copies
+the descriptor of the context into a register of that core and drives
+``core_ctx_info_o`` from the copy, so the logic of the core that reads the
+descriptor starts at a flop instead of behind the context multiplexer. The
+copy is loaded only at binding, because rate recovery holds a context
+unchanged from valid to release. Like the descriptors in rate recovery, the
+copy has no reset, because the core acts on it only while
+``core_ctx_valid_o`` is high. In the same cycle, the dispatch
 pushes the index of the core into the order FIFO. A core becomes free in the
 cycle in which its outcome enters its merge buffer. Its release pulse is then
 passed to the context that it held, and rate recovery may fill that context
@@ -508,8 +515,10 @@ Elaboration stops when ``DEC_CORES`` is not 1 or 2, or when ``MERGE_DEPTH``
 is below 2. The assertions at the end of ``plw_dec_dispatch`` number the
 trials in dispatch order and check that the outcomes leave in that order.
 They also check that the order FIFO counts exactly the trials that the cores
-and their buffers hold, that no context is bound to two cores, and that a
-core keeps its context until it releases it. That a one-core trial never goes
+and their buffers hold, that no context is bound to two cores, that a
+core keeps its context until it releases it, and that the copy of a busy
+core equals the descriptor of its context in the pool
+(``plw_dispatch_core_copy``). That a one-core trial never goes
 to core 1 is proved by ``make formal`` and checked by ``make
 test-dec_dispatch``.
 

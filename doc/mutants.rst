@@ -295,6 +295,13 @@ M41 again on the assertion ``plw_list_read_written``. With
 ``+verilator+noassert``, the M41 binary fails 461, 459 and 460 list checks on
 seeds 1, 2 and 3.
 
+The dispatch now copies the descriptor of each bound context into a register
+per core. The lines of M34, M35 and M36 moved, and the three rows keep their
+text with the new line number. ``dv/mutants/run.py --only M34,M35,M36`` with
+two jobs kills all three with ``test-dec_dispatch``, M34 on the assertion
+``plw_dispatch_order_held``, M35 on ``plw_dispatch_no_stall`` and M36 in its
+one-core build.
+
 Surviving lines
 ---------------
 

@@ -303,9 +303,9 @@ The figures below come from ``make synth-top``, the first step of ``make
 synth``, which runs the flow's synthesis of ``plw_top`` with
 ``syn/config.mk`` and then the timing step of ``syn/sta_top.tcl`` on its
 netlist. The design has two decoder cores (``DEC_CORES`` = 2) at eight list
-paths. The run used revision ``e71360b``. The one change of logic since then
-is the commit check of code 23 in ``plw_regs``, which these figures do not
-include. It
+paths. The run used revision ``e71360b``. The changes of logic since then
+are the commit check of code 23 in ``plw_regs`` and the copy of each bound
+context in ``plw_dec_dispatch``, which these figures do not include. It
 took 40 minutes (2,425 s) on the shared build machine beside a layout and the
 tests, and 3.3 GB at its peak in Yosys. The unit rows under Units come from
 the same ``make synth`` run. A second ``make synth-top``, on revision
@@ -417,7 +417,8 @@ Units
 All rows come from the whole ``make synth`` run named above, which synthesizes
 each unit separately with ``make build/synth/<unit>/done`` after the top, on
 revision ``e71360b``, before the commit check of code 23 was added to
-``plw_regs``. The clock is 2,713 ps and
+``plw_regs`` and before ``plw_dec_dispatch`` copied its bound contexts. The
+clock is 2,713 ps and
 slack is in picoseconds. "Worst path" includes the port budgets of the SDC,
 and "internal path" runs from a register or RAM macro to a register or RAM
 macro. ``plw_dec_core`` is one decoder core (list decoder, path-metric sorter
@@ -542,7 +543,11 @@ port-to-port path of ``plw_descramble`` from ``trial_ready_i`` to
 In release 1.0 (revision ``ccc408f``) the decoder unit was ``plw_list_dec``
 alone, with 414,369 cells, 161.7 ps worst (an input-to-output path) and
 422.9 ps internal. The dispatch unit's worst path is the context information
-of the pool passed through to a core (379.2 ps). The APB
+of the pool passed through to a core (379.2 ps). With the copy of each bound
+context (revision ``48b4cee``), ``make build/synth/plw_dec_dispatch/done``
+gives 14,945 cells and 2,581 flops. Its worst slack is then 388.2 ps, from
+``core_ctx_release_i[0]`` to ``ctx_release_o[2]``, its internal slack is
+2,090.5 ps, and the paths into the copy have 1,146.5 ps. The APB
 response of ``plw_regs`` still goes from ``apb_req_i`` to ``apb_rsp_o`` in the
 same cycle for a zero-wait-state access, but the transfer is decoded in its
 setup phase. Only ``PSEL`` and ``PENABLE`` therefore reach ``PREADY`` and
@@ -943,6 +948,12 @@ in the table covers only that run, and the flow's steps add up to 5,085 s
 (1:25). The router converged to no violation in eight iterations and peaked
 at 14.5 GB, more than units of twice its cells, because of the pins and the
 size of the die.
+
+The RTL of ``plw_dec_dispatch`` has changed since these layouts. It now
+copies the descriptor of each bound context into a register per core and
+drives ``core_ctx_info_o`` from that copy, so the failing path above ends at
+a flop inside the unit. The figures of both its layouts, here and in the
+table, are of the earlier RTL, and the changed unit has not been laid out.
 
 The second table holds the layouts of release 1.0.
 

@@ -206,7 +206,7 @@ and in *Plaster-WUS verification*, section Continuous integration.
 | CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | 49.6 minutes in all on two cores (24.0 for lint, test and elab, 0.1 coverage, 7.6 formal, 17.9 mutants), with 14,571,844 checks passed and 0 failed, on a clean clone of revision `2c17674` with an empty HOME, limited to two cores beside a layout and a gate-level build on the others. On two cores the ten-minute and half-hour aims are missed by 14.0 and 19.6 minutes. The later revisions add the one-path builds of `make test-list_dec` and the top level and one more configuration check, and revision `6a907c4` passed 14,573,631 checks with 0 failed on all eight cores in 17.9 minutes (8.9 for lint, test and elab). On all eight cores with nothing else running revision `a63fd3a` passed in 17.9 minutes (7.7 for lint, test and elab) | `.ci/run` |
 | Whole design through the stock flow's synthesis, two decoder cores, slow corner before placement | 2,713 ps | 1,337,701 cells, 164,803 flops, 10 register-file macros, 2 clock gates and 172,492 µm². Worst setup slack 413.8 ps (APB input to output), register to register 571.5 ps (decoder f or g step of core 1). Revision `e71360b`, 40 minutes. The one change of logic since then is the commit check of code 23 in `plw_regs` | `make synth-top` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, `plw_dec_core` and `plw_dec_dispatch` included; narrowest register-to-register slack 374.1 ps (decoder state to an LLR bank row in `plw_dec_core`), narrowest port path 318.6 ps (descrambler, input to output). Revision `e71360b`, before the commit check of code 23 was added to `plw_regs` | `make synth` |
-| Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder core whole at one list path (*Plaster-WUS synthesis*, section Layout, which names the revision of each row). At the current RTL: `plw_report_wr` (18,454 cells, WC setup 138.2 ps, BC hold 17.3 ps) meets every check; `plw_dec_dispatch` (42,019 cells) misses WC setup by 19.4 ps on input-to-output paths in two attempts; `plw_dci_extract` (19,019 cells, WC setup 80.1 ps, BC hold 14.9 ps) and the decoder core `plw_dec_core` laid out whole at one list path (75,505 cells, WC setup 58.1 ps, register to register 304.0 ps, BC hold 13.5 ps, `make pnr UNIT=plw_dec_core`) meet every check; `plw_skip_ctrl` has no routed layout, because its detailed router was stopped by the out-of-memory killer at 22.9 GB; `plw_cand_gen`, `plw_rate_recover` and `plw_regs` have no layout at the current RTL yet. Release 1.0 layouts, kept as history: `plw_report_wr` (19,563 cells, WC setup 110.4 ps, BC hold 13.5 ps), `plw_descramble` (5,932 cells, 181.0 and 17.5 ps), `plw_cand_gen` (58,258 cells, 112.0 and 13.9 ps), `plw_llr_fetch` (36,439 cells, 771.0 and 14.6 ps) and `plw_rate_recover` (64,257 cells with its register-file macros, 427.7 and 1.8 ps), with hold repaired at each corner's own clock tree, and `plw_crc_check` (25,060 cells, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 726.4 and 12.0 ps), `plw_regs` (42,411 cells, 70.6 and 12.6 ps), `plw_dci_extract` (21,607 cells, 0.1 and 16.3 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets in two attempts; `plw_list_dec_bank` (32,831 cells) misses WC setup by 8.9 ps on an input-to-output path at best in two attempts; the path module at two paths (20,111 cells) misses WC setup by 405.5 ps on input-to-output paths in two attempts; `plw_skip_ctrl` (71,926 cells with its two register-file macros) misses BC hold by 5.7 ps at best in two attempts | `make pnr` |
+| Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder core whole at one list path (*Plaster-WUS synthesis*, section Layout, which names the revision of each row). At the current RTL: `plw_report_wr` (18,454 cells, WC setup 138.2 ps, BC hold 17.3 ps) meets every check; `plw_dec_dispatch` has no layout at the current RTL, which registers the context pass-through that made its two layouts of the earlier RTL (42,019 cells) miss WC setup by 19.4 ps; `plw_dci_extract` (19,019 cells, WC setup 80.1 ps, BC hold 14.9 ps) and the decoder core `plw_dec_core` laid out whole at one list path (75,505 cells, WC setup 58.1 ps, register to register 304.0 ps, BC hold 13.5 ps, `make pnr UNIT=plw_dec_core`) meet every check; `plw_skip_ctrl` has no routed layout, because its detailed router was stopped by the out-of-memory killer at 22.9 GB; `plw_cand_gen`, `plw_rate_recover` and `plw_regs` have no layout at the current RTL yet. Release 1.0 layouts, kept as history: `plw_report_wr` (19,563 cells, WC setup 110.4 ps, BC hold 13.5 ps), `plw_descramble` (5,932 cells, 181.0 and 17.5 ps), `plw_cand_gen` (58,258 cells, 112.0 and 13.9 ps), `plw_llr_fetch` (36,439 cells, 771.0 and 14.6 ps) and `plw_rate_recover` (64,257 cells with its register-file macros, 427.7 and 1.8 ps), with hold repaired at each corner's own clock tree, and `plw_crc_check` (25,060 cells, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 726.4 and 12.0 ps), `plw_regs` (42,411 cells, 70.6 and 12.6 ps), `plw_dci_extract` (21,607 cells, 0.1 and 16.3 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets in two attempts; `plw_list_dec_bank` (32,831 cells) misses WC setup by 8.9 ps on an input-to-output path at best in two attempts; the path module at two paths (20,111 cells) misses WC setup by 405.5 ps on input-to-output paths in two attempts; `plw_skip_ctrl` (71,926 cells with its two register-file macros) misses BC hold by 5.7 ps at best in two attempts | `make pnr` |
 | Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-core netlist of 1,337,701 cells and macros (`make synth-top` on revision `05db502`) for the eight control ports, both clock enables and 665 internal ready and valid nets, with 136,380 checks. Build 118 s and 13.8 GB, run 121 s and 5.0 GB. Release 1.0 (one core, revision `ccc408f`) passed with 86,079 checks | `make gl-reset` |
 | Whole design at two list paths (`LIST_MAX` = 2), two decoder cores, slow corner before placement | 2,713 ps | 657,801 cells, 95,131 flops, 10 macros, 2 clock gates and 88,584 µm², with the flow's synthesis in 20 minutes (1,208 s) at 1.7 GB. Worst setup slack 413.8 ps (APB input to output), register to register 871.7 ps (decoder state of core 1 to an LLR bank row). Revision `05db502`, before the commit check of code 23 was added to `plw_regs` and the CRC check indexed its parent paths with the index bits of the build. Release 1.0, with one core, gave 320,871 cells and 800.0 ps register to register (revision `7986405`) | `make synth-top GL_LIST_MAX=2` |
 | Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-core netlist above for the eight control ports, both clock enables and 377 internal nets, with 78,204 checks. Build 56 s and 7.0 GB, run 78 s and 2.6 GB. Release 1.0 (one core, 273 internal nets) passed with 56,991 checks | `make gl-reset GL_LIST_MAX=2` |
@@ -241,7 +241,7 @@ the synthesis figures in *Plaster-WUS synthesis*.
 | Reset paths not timed in the whole design | Before placement the synchronized reset is one unbuffered net, and the timing step of `make synth` therefore sets the paths of the synchronizer false. The unit layouts time recovery and removal from the reset port of the unit and meet both at both corners. However, the synchronizer, its buffer tree and the clock gates of the decoder cores sit in `plw_top`, which is not laid out whole. The paths from the synchronizer to the enables of the clock gates are therefore not timed. |
 | Top-level test on the netlist only at two list paths and one core | `make gl-top` has run only on a netlist of release 1.0, with one decoder core. `make gl-reset` passes on the two-core netlists at two paths and at the full size. The two-core two-path netlist has about the cells of the full-size release 1.0 netlist, and its Verilator build spent over 59 minutes in one step that walks a linked list without finishing. `make gl-top` has passed on the two-path netlist (`GL_LIST_MAX=2`), not on the full-size netlist, which has about twice the cells and was not tried. Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing, and Icarus cannot compile the testbench. The run takes the library's models of the combinational cells and cycle models of the three sequential cells, because Verilator turns the timing-check notifier of every library flop into an event trigger and the run with them had not ended after 100 minutes. `make gl-cells` compares the cycle models with the library's models, and unknown values are checked only by `make gl-reset`. |
 | `plw_skip_ctrl` misses fast-corner hold, and has no layout at the current RTL | In release 1.0, its first layout (`make pnr`, revision `a080201`) meets every check but BC hold, which it misses by 5.7 ps (17.7 ps in total) from `issue_idx[1]` to the read address of a macro of `u_cand_ram`, whose clock pin is reached through 49 ps of wire after hold repair. The second attempt (revision `7986405`) repaired hold to 40 ps instead of 20 ps to cover that wire. Repair could not reach the larger margin, grew the cell area by 34.5 %, and global routing then failed with congestion (GRT-0116, 542 overflows), so the first layout stays the best figure and `make pnr` keeps the 20 ps margin. Its detailed router needs the machine to itself (18.2 GB here, 54 minutes with five threads). A unit layout took 6 minutes to 3 hours here, about two thirds of it in the detailed router. The descrambler at the 40 % utilization of the other units stopped in global routing with congestion too high, so `make pnr` lays it out at 20 %. At the current RTL (16 trials in flight), one layout with one more hold repair after global routing at the fast corner's span (`PLW_GLOBAL_ROUTE_HOLD_REPAIR`) reached 105,859 cells after hold repair and, on the global-route parasitics, 20.3 ps of BC hold slack (38.2 ps at the macro read addresses) and −0.4 ps of WC setup on `outcome_ready_o`. Its detailed router was then stopped by the out-of-memory killer at 22.9 GB, alone on the machine, so it has no routed figure. That run ended on its own and counts as the first attempt at the current RTL. At the release 1.0 memory per cell it needs about 27 GB; it needs a larger machine or a layout split into submodules. |
-| `plw_dec_dispatch` misses slow-corner setup as a unit | Two attempts of `make pnr UNIT=plw_dec_dispatch`: the first stopped in pin placement at 40 % utilization (5,304 port bits), the second, at 8 %, misses WC setup by 19.4 ps (115.9 ps in total) and meets every other check. Every failing endpoint is a bit of `core_ctx_info_o`, on the pass-through from `ctx_info_i` through the context multiplexer, which as a unit gets only the 20 % of the cycle that the port budgets leave and carries hold buffers. In `plw_top` the multiplexer lies between flops of the context pool and of the cores, which `make synth` times against the whole cycle (379.2 ps of slack through the port budgets in the unit synthesis). |
+| `plw_dec_dispatch` misses slow-corner setup as a unit | Two attempts of `make pnr UNIT=plw_dec_dispatch`: the first stopped in pin placement at 40 % utilization (5,304 port bits), the second, at 8 %, misses WC setup by 19.4 ps (115.9 ps in total) and meets every other check. Every failing endpoint is a bit of `core_ctx_info_o`, on the pass-through from `ctx_info_i` through the context multiplexer, which as a unit gets only the 20 % of the cycle that the port budgets leave and carries hold buffers. In `plw_top` the multiplexer lies between flops of the context pool and of the cores, which `make synth` times against the whole cycle (379.2 ps of slack through the port budgets in the unit synthesis). The dispatch now drives `core_ctx_info_o` from a register per core, so the pass-through is gone, but the changed unit has not been laid out, and the issue stays until a layout meets every check. |
 | Units changed by the second core not laid out again | `plw_cand_gen`, `plw_rate_recover` and `plw_regs` changed with cross-carrier scheduling and the context pool, and their layouts are those of release 1.0. `make synth` times each of them with positive slack on revision `e71360b`, before the commit check of code 23 was added to `plw_regs`. Their layouts at the current RTL have not been tried, because the machine's memory went to the decoder core's layout. `plw_dci_extract` meets every check at the current RTL. |
 | Hold repair of unit layouts pessimistic at one corner | An SDC latency cannot differ by corner, so `syn/pnr_repair.tcl` times hold at clock pins of the unit's tree and lowers the minimum port delays of each direction by the most that this view is more optimistic than the routed timing at either corner (up to 51.8 ps for the outputs of `plw_cand_gen` in `make pnr`). At the other corner repair therefore adds hold delay that the routed timing does not need. The routed timing of each corner decides. |
 | Decoder core laid out whole only at one list path | At two paths the decoder alone synthesizes to 94,582 cells and would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine. `make pnr UNIT=plw_dec_core` therefore lays out the core at `LIST_MAX` = 1, where it meets every check (75,505 cells, WC setup 58.1 ps, register to register 304.0 ps through the f and g unit into an LLR bank row, BC hold 13.5 ps) on revision `05db502`. The core at two, four and eight paths, and L = 8 in particular, is timed only by `make synth` (register to register 571.5 ps). The release 1.0 layouts of the decoder's submodules are kept as history. Three of them miss WC setup on paths from an input port to an output port under the port budgets (the f and g unit by 126.8 ps, the LLR bank by 8.9 ps and the path module at two paths by 405.5 ps, each after two attempts), the kind of path that the whole-core layout times between flops. |
