@@ -114,9 +114,9 @@ module plw_dec_dispatch
     end
   end
 
-  // Copy each context as it is bound. The core reads its context live, and the copy keeps the
-  // context multiplexer out of those paths. Rate recovery holds a bound context until its
-  // release, so the copy needs no reload and no reset.
+  // Copy each context as it is bound, to keep the context multiplexer out of the core's paths.
+  // Rate recovery holds a bound context until its release, so the copy is loaded only here. It
+  // is data that the core reads only while busy, so it has no reset.
   always_ff @(posedge clk_i) begin
     if (dispatch) begin
       core_info_q[dispatch_core] <= ctx_info_i[next_q];
