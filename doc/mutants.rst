@@ -496,3 +496,180 @@ pass the CRC was found only by ``two_paths``, the sorter's tie rule only by
 ``cover_dispositions``, a wake-up flag merged with OR only by the wake-up
 cases and two random seeds, and the early CRC check on parity bits where every
 RNTI of a candidate has a 0 only by random seeds 1 and 3.
+
+A fourth probe planted 22 faults in the logic that the second decoder core and
+cross-carrier scheduling added or changed. These are deliberate test bugs as
+well. Each was applied to its own copy of the tree, built there with
+``COVER=0`` and never committed, and the product RTL was not changed for any
+of them. Each copy ran the cases named in the table below with
+``make test-top-<case>`` (``core1-`` marks a run at one core). The copies of
+the faults that these cases did not find then ran every case of
+``TOP_CASES`` at two cores and, except the three cases that set
+``GLOBAL.CORES`` themselves, at one core, which is 131 runs per fault.
+
+.. list-table:: Faults of the fourth probe (deliberate test bugs in copies)
+   :header-rows: 1
+
+   * - Probe
+     - File
+     - Fault
+     - Cases run
+     - Outcome
+   * - C01
+     - ``plw_dec_dispatch.sv``
+     - a one-core trial may go to the last core instead of core 0
+     - ``core1-cores_order``, ``cores_commit``
+     - found by both, on the assertion ``plw_dispatch_one_core``
+   * - C02
+     - ``plw_dec_dispatch.sv``
+     - the head context is dispatched without checking that it is still
+       bound to a core
+     - ``cores_order``, ``throughput_mix``, ``cores_wake``, then every case
+     - not found, see below
+   * - C03
+     - ``plw_rate_recover_pi.sv``
+     - the interleaver pattern is written to the contexts whose index
+       matches the filled context in bit 0 only
+     - ``throughput_mix``, ``cores_order``, ``cores_wake``, ``cell_cif``
+     - found by ``cell_cif`` only (7 record checks and the cycle watchdog)
+   * - C04
+     - ``plw_rate_recover_frozen.sv``
+     - the frozen mask is written to the contexts whose index matches in
+       bit 0 only
+     - ``throughput_mix``, ``cores_order``
+     - found by ``cores_order`` on the assertion
+       ``plw_rate_recover_info_count``
+   * - C05
+     - ``plw_rate_recover.sv``
+     - a context is filled again while it is valid and not yet released
+     - ``cores_order``, ``throughput_mix``
+     - found by both, on the assertion ``plw_dispatch_context_held``
+   * - C06
+     - ``plw_rate_recover.sv``
+     - every context RAM takes its read select from core 0
+     - ``cores_order``, ``throughput_mix``
+     - found by both (11 record checks and the cycle watchdog, and 20
+       record checks)
+   * - C07
+     - ``plw_top.sv``
+     - the abort mark reaches core 0 only
+     - ``cores_abort``, ``abort``, ``core1-cores_abort``, then every case
+     - not found, see below
+   * - C08
+     - ``plw_top.sv``
+     - the interleaver read select of every core is that of core 0
+     - ``throughput_mix``, ``cores_order``
+     - found by both, on the assertions ``plw_rate_recover_pi_read_valid``
+       and ``plw_rate_recover_pi_read_shared``
+   * - C09
+     - ``plw_cand_gen.sv``
+     - M_max is taken over the entries that the cell mask names only
+     - ``cell_left_out``, ``cell_mmax``
+     - found by both (9 and 6 record checks, each with the cycle
+       watchdog)
+   * - C10
+     - ``plw_cand_gen.sv``
+     - the cell mask check starts at entry 2, so an unconfigured entry 1 is
+       not refused
+     - ``command_checks_cells``, then every case
+     - not found, see below
+   * - C11
+     - ``plw_cand_gen_hash.sv``
+     - n_CI is taken with the tag of the previous offset
+     - ``cell_wrap``, ``cell_mmax``, ``cell_cif``, ``cell_merge_all``
+     - found by ``cell_wrap`` only (15 record checks and the cycle
+       watchdog)
+   * - C12
+     - ``plw_cand_gen_enum.sv``
+     - the next entry starts with the first class of the current entry
+     - ``cell_split``, ``cell_cif``, ``size_classes_many``
+     - found by all three, on the assertion ``plw_enum_count_nonzero``
+   * - C13
+     - ``plw_cand_gen_list.sv``
+     - a duplicate does not add its entry to the cell mask of the earlier
+       candidate
+     - ``cell_duplicates``, ``cell_merge_all``, ``cell_cif``
+     - found by all three (4, 4 and 2 record checks)
+   * - C14
+     - ``plw_skip_ctrl.sv``
+     - the one-core flag of a trial is taken from the command whose
+       outcomes are due instead of the command of the trial
+     - ``cores_commit``, ``core1-cores_order``, ``cores_order``, then every
+       case
+     - not found, see below
+   * - C15
+     - ``plw_skip_ctrl_report.sv``
+     - the n_CI values of a DCI item are taken from the command whose
+       summary is due instead of the command of the outcome
+     - ``cores_commit``, ``cell_cif``, ``cell_split``, then every case
+     - not found, see below
+   * - C16
+     - ``plw_skip_ctrl.sv``
+     - the in-flight queue holds 8 trials instead of 16
+     - ``throughput_cores``, ``throughput_mix``, ``cores_order``,
+       ``cores_backup``, ``cores_wake``, then every case
+     - not found, see below
+   * - C17
+     - ``plw_regs_check.sv``
+     - a repeated n_CI is not compared with the entry just below it
+     - ``config_checks_cells``
+     - found, on the assertion ``plw_regs_check_pass_nci_distinct``
+   * - C18
+     - ``plw_regs_check.sv``
+     - a carrier indicator that ends on the last payload bit is refused
+     - ``config_checks_cells``, ``cell_cif``
+     - found by both (20 register read checks, and 4 record checks with
+       the cycle watchdog)
+   * - C19
+     - ``plw_dci_extract.sv``
+     - a carrier indicator of 0 matches even when the cell mask lacks
+       entry 0
+     - ``cell_cif``, ``cell_merge_all``, ``cell_duplicates``
+     - found by ``cell_cif`` and ``cell_merge_all`` (one record check each)
+   * - C20
+     - ``plw_dci_extract.sv``
+     - the three carrier indicator bits are stored in reverse order
+     - ``cell_cif``, ``cell_merge_all``
+     - found by both (2 and 1 record checks)
+   * - C21
+     - ``plw_dci_extract.sv``
+     - the mismatch bit is set for a class without ``CIF_VALID``
+     - ``cell_cif``, ``cell_merge_all``, ``cell_split``
+     - found by ``cell_cif`` and ``cell_split`` (1 and 12 record checks)
+   * - C22
+     - ``plw_report_wr.sv``
+     - the hold-off of every core restarts when core 0 has work
+     - ``clock_gating``, ``cores_order``, ``throughput_mix``
+     - found by ``clock_gating`` only (20 clock gate checks of core 1)
+
+The cases found 16 of the 22. Six of these stopped on an RTL assertion
+before a record differed, and no copy was run again with the assertions off.
+
+C02 and C15 change nothing at the ports, by reading of the RTL and without a
+proof. For C02, a context at the dispatch pointer that is still bound must
+be held by one core while the other took the three contexts after it. That
+core then holds the last of them with its outcome waiting behind two in its
+merge buffer, so no core is free to take the context again. This holds for
+four contexts and a merge buffer of two. For C15, a DCI item of a command is
+made only after the summary of the command ahead of it, and the command whose
+summary is due is then the command of the outcome.
+
+C16 costs no figure of the requirement. ``throughput_cores`` and
+``throughput_mix`` measured with it the values that *Plaster-WUS
+verification* lists for the product (34,664 cycles and 51.0 %), so eight
+trials in flight appear to be enough to keep both cores fed.
+No case can fail on it without a figure of its own.
+
+C07, C10 and C14 are weaknesses of the top-level cases. C07 leaves an aborted
+decode running to its end in core 1. Its outcome is discarded as the
+skip controller discards every outcome of a marked bank, and only the time
+after the abort changes. That time is not checked at the top level (see
+*Plaster-WUS verification*, Limitations). Going by the description of
+``cores_abort``, its aborted trials in core 1 are short ones, which end soon
+in any case. C10 accepts a command whose cell mask names
+an unconfigured entry 1, and ``command_checks_cells`` leaves only entry 3
+unconfigured. C14 lets trials of a command committed with ``GLOBAL.CORES`` =
+1 run on core 1 while outcomes of an earlier two-core command are still due.
+A copy with C14 and a probe in the testbench showed 10 such trials in
+``cores_commit``, whose 473 checks all passed. The testbench checks the core
+of each trial only in runs at ``GLOBAL.CORES`` = 1 throughout.
