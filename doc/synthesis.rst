@@ -661,6 +661,14 @@ is then launched at the earliest or latest edge that any flop of the unit
 sees, and an output is captured at the earliest or latest such edge,
 whichever is pessimistic for the check.
 
+Only the rising edge is read, because every register and macro of a unit is
+clocked on it. The falling edge reaches the sinks later (after clock tree
+synthesis in ``make pnr UNIT=plw_skip_ctrl``, the latest fall arrives 46 ps
+after the latest rise at the slow corner and 18 ps after it at the fast
+corner), and a span that took it would capture outputs and launch inputs later
+than any neighbouring flop does. A unit with a register on the falling edge
+keeps both edges.
+
 An SDC latency cannot differ by corner, and one range for both corners would
 time a hold check between the fast corner's shortest and the slow corner's
 longest insertion delay, which no die sees. ``syn/pnr_repair.tcl`` therefore

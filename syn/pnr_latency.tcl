@@ -9,7 +9,21 @@ proc plw_clock_latency_report {corner} {
   if {$failed} {
     error "port latency: no clock latency report at corner $corner: $message"
   }
-  return $text
+
+  # Keep the rising edge alone when every register of the unit uses it. The fall arrival at a
+  # sink is up to tens of picoseconds later, and no neighbouring flop is clocked by it.
+  if {[llength [all_registers -fall_clock core_clock]] > 0} {
+    return $text
+  }
+  set rise [string first "rise -> rise" $text]
+  set fall [string first "fall -> fall" $text]
+  if {$rise < 0} {
+    return $text
+  }
+  if {$fall > $rise} {
+    return [string range $text $rise [expr {$fall - 1}]]
+  }
+  return [string range $text $rise end]
 }
 
 # Return the shortest and longest insertion delay of core_clock at one corner, each with
