@@ -717,6 +717,15 @@ shortest paths. The clock uncertainty of 50 ps applies to hold as well as to
 setup. Even a flop that feeds itself through one gate therefore needs that
 margin at the fast corner.
 
+Hold repair may use the library's hold buffers ``HB1xp67`` to ``HB4xp67``.
+The platform keeps every fractional-drive cell out of the flow to ease
+congestion, and ``syn/pnr_repair.tcl`` allows these four only while hold is
+repaired. Without them each hold delay is a chain of ``BUFx2`` cells of about
+15 ps each at the fast corner, while one ``HB4xp67`` gives about 35 ps for
+40 % more area. The repair picks the buffer with the most hold delay per area,
+which is then ``HB4xp67``. The layouts under Layout results were all made
+before this change, with chains of ``BUFx2``, and the span of both edges.
+
 A unit can ask for one more hold repair after global routing by setting
 ``PLW_GLOBAL_ROUTE_HOLD_REPAIR=1`` in its ``PNR_PARAMS_<unit>`` in
 ``syn/pnr.mk``. Only ``plw_skip_ctrl`` sets it. After the two steps above,

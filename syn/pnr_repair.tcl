@@ -18,6 +18,22 @@ proc plw_repair {args} {
   }
 }
 
+# Repair hold with the library's hold buffers allowed, and keep them out of every other step.
+# The platform excludes every fractional-drive cell, which leaves a chain of BUFx2 at about
+# 15 ps each at the fast corner, while an HB4xp67 gives about 35 ps for 40 % more area.
+proc plw_repair_hold {args} {
+  set hold_cells [get_lib_cells -quiet {*/HB*xp67_ASAP7_75t_*}]
+  if {[llength $hold_cells] == 0} {
+    error "timing repair: no hold buffer cell in the libraries"
+  }
+  unset_dont_use $hold_cells
+  set failed [catch {plw_repair -hold {*}$args} message]
+  set_dont_use $hold_cells
+  if {$failed} {
+    error $message
+  }
+}
+
 # Return whether the unit asks for a second hold repair after global routing
 proc plw_global_route_hold_repair {} {
   if {![info exists ::env(PLW_GLOBAL_ROUTE_HOLD_REPAIR)]} {
@@ -67,7 +83,7 @@ if {[info procs orfs_repair_timing_helper] eq ""} {
     puts [format "Hold repair: shortest delay at %s (BC %.1f ps, WC at %s), longest at %s (BC %.1f ps, WC at %s)" \
       $shortest_pin $early $slow_shortest_pin $longest_pin $late $slow_longest_pin]
     plw_reference_port_delays $lines $input_pin $output_pin
-    set failed [catch {plw_repair -hold {*}$setup_args} message]
+    set failed [catch {plw_repair_hold {*}$setup_args} message]
     plw_restore_port_delays $lines $input_pin $output_pin
     if {$failed} {
       error $message
@@ -81,7 +97,7 @@ if {[info procs orfs_repair_timing_helper] eq ""} {
     if {[plw_global_route_hold_repair] && [grt::have_routes]} {
       puts "Hold repair on the global-route wires, ports at the fast corner's span"
       plw_set_corner_port_latency BC
-      set failed [catch {plw_repair -hold {*}$setup_args} message]
+      set failed [catch {plw_repair_hold {*}$setup_args} message]
       plw_set_corner_port_latency WC
       if {$failed} {
         error $message
