@@ -724,7 +724,7 @@ repaired. Without them each hold delay is a chain of ``BUFx2`` cells of about
 15 ps each at the fast corner, while one ``HB4xp67`` gives about 35 ps for
 40 % more area. The repair picks the buffer with the most hold delay per area,
 which is then ``HB4xp67``. The layouts under Layout results were all made
-before this change, with chains of ``BUFx2``, and the span of both edges.
+before this change, with chains of ``BUFx2`` and a span of both clock edges.
 
 A unit can ask for one more hold repair after global routing by setting
 ``PLW_GLOBAL_ROUTE_HOLD_REPAIR=1`` in its ``PNR_PARAMS_<unit>`` in
@@ -1326,6 +1326,106 @@ analysis, was stopped in global routing and is not counted. OpenSTA captures
 a hold check at the maximum analysis's late latency, so that view captured
 outputs at the slow corner's span and found 1,087 endpoints down to
 −119.9 ps.
+
+The clock tree synthesis step of ``make pnr UNIT=plw_skip_ctrl`` was run
+again without its repair (``SKIP_CTS_REPAIR_TIMING=1``) on a copy of the
+placed database of that run, and the tree was timed as the hold repair sees
+it. The table gives the endpoints below the 20 ps margin at the fast corner
+and the slack they lack in total.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Endpoints
+     - Slack lacking (ps)
+     - Worst slack (ps)
+   * - input port to flop
+     - 3,769
+     - 266,981
+     - −75.3
+   * - input port to a ``u_cand_ram`` macro pin
+     - 118
+     - 9,522
+     - −93.2
+   * - flop to output port
+     - 1,052
+     - 73,538
+     - −61.1
+   * - flop to flop
+     - 4,775
+     - 74,119
+     - −14.2
+   * - input port to output port
+     - 2
+     - 136
+     - −72.2
+
+An input is launched at the clock pin with the fast corner's shortest
+insertion delay (257.2 ps) plus its minimum delay of 20 ps, which the repair
+lowers by 22.6 ps. Its flops are clocked up to 41 ps later, and the check adds
+the 50 ps uncertainty and the 20 ps margin. An input path through its input
+buffer and the enable multiplexer of a flop therefore lacks about 70 ps, and
+the inputs lack most of the missing slack. The budgets are pessimistic,
+because each half of a path between two units carries its own uncertainty and
+tree span, but ``make pnr`` keeps them.
+
+The worst endpoints are the macros' write pins, because the macro's Liberty
+model has a hold time of 50 ps at both corners (the same file serves both),
+where a flop at the fast corner needs about 12 ps. The write data, address and
+enable come from ``cand_i`` and ``cand_valid_i`` through one input buffer
+(24.9 ps), and the macro clock pins sit on a branch of their own at 272.7 ps.
+Such a pin lacks 113 ps. A write register in the unit would not remove this,
+because a flop on the same tree launches about 47 ps after its clock edge at
+the fast corner and would still need 45 to 87 ps of hold delay at the macro.
+The macro pins account for 2 % of the missing slack.
+
+The outputs were captured at the latest arrival of the falling clock edge,
+which no neighbouring flop uses. The span now takes the rising edge alone
+(see Flow settings). The minimum output delays are then lowered by 25.5 ps
+instead of 71.6 ps, and the outputs lack 25,364 ps instead of 73,538 ps.
+Every hold delay was also a chain of ``BUFx2`` cells, and the repair now uses
+``HB4xp67``. The same step was run again with both changes and its repair, on
+another copy of that placed database.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure at clock tree synthesis
+     - Before
+     - With both changes
+   * - Endpoints below the margin
+     - 9,716
+     - 9,684
+   * - Cells added by hold repair
+     - 34,885 ``BUFx2``
+     - 12,710 ``HB4xp67`` and 57 ``BUFx2``
+   * - Cells after the step
+     - 103,087
+     - 80,969
+   * - Area added by hold repair
+     - 26.6 %
+     - 13.6 %
+   * - Hold slack left in the repair's view (ps)
+     - −13.4
+     - 20.0
+   * - Setup slack at WC, each corner at its own span (ps)
+     - 12.9
+     - 19.4
+   * - Hold slack at BC, each corner at its own span (ps)
+     - 19.6
+     - 19.9
+
+The last two rows time both databases as the routed timing does, with the span
+of the rising edge and the parasitics estimated from placement. The worst
+setup endpoints are the outputs ``occ_ready_o`` before and ``outcome_ready_o``
+after. Of the new hold cells, 1,918 follow an input port directly, 6,788
+follow a flop or a macro output and 3,960 follow other logic.
+
+The margin, the uncertainty and the port budgets are unchanged. The unit has
+not been routed with these changes, so its router memory is not measured. At
+the 0.25 MB per cell of the release 1.0 layout it would need about 21 GB,
+more than a layout can have beside another one.
 
 ``plw_list_dec_bank`` misses setup at the slow corner in two attempts. Its
 first attempt, in the table, misses by 8.9 ps (108.4 ps total) on its read
