@@ -354,52 +354,62 @@ Whole design at two list paths
 
 The netlist of the gate-level test comes from ``make synth-top
 GL_LIST_MAX=2``. The figures below are of the two-core design (``DEC_CORES``
-= 2) at two list paths, run on revision ``05db502`` on the shared build
-machine beside two layouts and a second synthesis. Since then the RTL has
-gained the commit check of code 23 in ``plw_regs``, and the CRC check indexes
-its parent paths with the index bits of the build, which differs from the old
-RTL only where that read past the end of a vector. The figures include
-neither. The release 1.0 column is the one-core netlist of revision
-``ccc408f``, kept for comparison.
+= 2) at two list paths, run on revision ``dcf0049`` on the shared build
+machine beside a layout and a gate-level build. Since then the dispatch holds
+a registered copy of each core's context, which the figures do not include.
+The column of revision ``05db502``, before the commit check of code 23, is an
+earlier run of the same design. The release 1.0 column is the one-core
+netlist of revision ``ccc408f``, kept for comparison.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
+     - Two cores (``dcf0049``)
      - Two cores (``05db502``)
      - Release 1.0, one core (``ccc408f``)
    * - cells
+     - 661,302
      - 657,801
      - 320,871
    * - flops
+     - 95,124
      - 95,131
      - 45,715
    * - macros
      - 2 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``
+     - the same
      - 2 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``, 2
        ``fakeregfile_64x64``
    * - clock gates
      - 2 ``ICGx1_ASAP7_75t_R``
+     - 2 ``ICGx1_ASAP7_75t_R``
      - 1 ``ICGx1_ASAP7_75t_R``
    * - area
+     - 88,855 µm², macros included
      - 88,584 µm², macros included
      - 44,612 µm², macros included
    * - flow synthesis
+     - 16 minutes (952 s), 1.7 GB peak in Yosys
      - 20 minutes (1,208 s), 1.7 GB peak in Yosys
      - 13 minutes (795 s), 1.0 GB peak in Yosys
    * - whole ``make synth-top`` with timing
+     - 17 minutes (1,014 s)
      - 22 minutes (1,313 s), 2.7 GB peak
      - not recorded
    * - worst setup slack
      - 413.8 ps, ``apb_req_i[53]`` to ``apb_rsp_o[33]``, input to output
+     - the same
      - 408.2 ps, the same path
    * - worst register-to-register slack
-     - 871.7 ps, ``u_list_dec/state_q[1]`` of core 1 to an LLR bank row of
+     - 825.7 ps, ``u_list_dec/state_q[1]`` of core 1 to an LLR bank row of
        path 1
+     - 871.7 ps, the same start point
      - 800.0 ps, ``u_list_dec/state_q[2]`` to an LLR bank row of path 1
    * - worst hold slack
      - −27.3 ps, ``apb_req_i[53]`` to ``u_regs/decoded_q``, as in the full
        design
+     - the same
      - −27.3 ps, the same path
 
 Two paths instead of eight remove about half of the design, and the worst
