@@ -2,6 +2,7 @@
 
 from plw_vectors import (CNT_OCCASIONS, CNT_TRIALS, Command, Config, CoresetCfg, RntiCfg,
                          Scenario, SearchSpaceCfg, candidates, summary_words)
+from plw_model.block import check_config
 from plw_model.config import CellCfg, SsCellCfg
 from cross_carrier import describe, pick
 
@@ -26,11 +27,14 @@ BAD_BASE = 500        # 500 + 2 x 304 beats is past the buffer
 BAD_SLOT = 20
 
 
-def config(cell3=False):
+def config(cell3=False, cells=None):
+    """Cells 1 and 2 configured, and cell 3 with cell3; cells names the configured entries
+    above 0 instead."""
+    if cells is None:
+        cells = (1, 2, 3) if cell3 else (1, 2)
     cfg = Config(numerology=1, list_size=1, cell_id=402, c_rnti=C_RNTI)
-    cfg.cells[1] = CellCfg(configured=True, n_ci=1)
-    cfg.cells[2] = CellCfg(configured=True, n_ci=2)
-    cfg.cells[3] = CellCfg(configured=cell3, n_ci=6)
+    for cell, n_ci in ((1, 1), (2, 2), (3, 6)):
+        cfg.cells[cell] = CellCfg(configured=cell in cells, n_ci=n_ci)
     cfg.coresets[0] = CoresetCfg(enable=True, num_groups=45, duration=2, bundle_size=6)
     cfg.coresets[1] = CoresetCfg(enable=True, num_groups=4, duration=1, bundle_size=6)
     sets = cfg.search_spaces
@@ -39,9 +43,10 @@ def config(cell3=False):
     sets[1] = SearchSpaceCfg(enable=True, coreset=0, common=False, class_mask=1 << 1,
                              rnti_mask=0b01, num_candidates=[8, 8, 8, 8, 0])
     for cell, size_class in ((1, 6), (2, 11)):
-        sets[1].cells[cell] = SsCellCfg(configured=True, class_mask=1 << size_class,
-                                        num_candidates=[8, 8, 8, 8, 0])
-    if cell3:
+        if cell in cells:
+            sets[1].cells[cell] = SsCellCfg(configured=True, class_mask=1 << size_class,
+                                            num_candidates=[8, 8, 8, 8, 0])
+    if 3 in cells:
         sets[1].cells[3] = SsCellCfg(configured=True, class_mask=1 << 6,
                                      num_candidates=[0, 0, 2, 2, 0])
     sets[2] = SearchSpaceCfg(enable=True, coreset=1, common=False, class_mask=1 << 1,
@@ -146,4 +151,23 @@ def build():
                                                 [(C_RNTI, dict(cell=3, al=8)),
                                                  (C_RNTI, dict(ss=1, cell=0, al=4))])))
     sc.sync()
+
+    sc.say("a cell mask that names entry 1, 2 or 3 while that entry alone is unconfigured")
+    previous = with_cell3
+    for number, missing in enumerate((1, 2, 3)):
+        without = config(cells=tuple(c for c in (1, 2, 3) if c != missing))
+        if check_config(without) != (0, 0):
+            raise AssertionError(f"cells without {missing}: commit refused with "
+                                 f"{check_config(without)}")
+        sc.configure(without, previous=previous)
+        for offset, cells in enumerate((1 << missing, 1 | 1 << missing)):
+            cmd = Command(tag=0x70 + 2 * number + offset, slot=3, coreset=0,
+                          search_space_mask=SET_CELLS, cell_mask=cells, llr_base=0)
+            expect_error(f"cell mask {cells:#06b} without entry {missing}", without, cmd, CELL_MASK)
+            sc.say(f"tag {cmd.tag:#04x}: cell mask {cells:#06b} with entry {missing} "
+                   f"unconfigured, code {CELL_MASK}")
+            sc.push(cmd)
+        previous = without
+    sc.sync()
+    sc.read(CNT_OCCASIONS)
     return sc
