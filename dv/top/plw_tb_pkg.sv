@@ -76,6 +76,75 @@ package plw_tb_pkg;
   longint unsigned core_handed_over[CORES_MAX];
   int unsigned core_overtakes[CORES_MAX];
 
+  // Trials that each command can hand to the cores, in command order, with the GLOBAL.CORES
+  // of its epoch, and the hand-overs of the current segment
+  typedef struct {
+    int unsigned segment;
+    int unsigned tag;
+    int unsigned cores;
+    int unsigned most;
+    int unsigned first_low;
+    int unsigned last_high;
+  } trial_span_t;
+
+  trial_span_t trial_spans[$];
+  int unsigned trial_segment;
+  int unsigned trial_handovers;
+  bit trial_handed[CORES_MAX];
+  int unsigned trial_core_checked;
+  int unsigned trial_core_failed;
+
+  // Read trials.txt: per command its earliest first hand-over and its latest last one
+  function automatic bit load_trial_spans(string dir);
+    int fd;
+    string line;
+    string op;
+    int segment;
+    int unsigned tag;
+    int unsigned cores;
+    int unsigned low;
+    int unsigned high;
+    int unsigned low_sum;
+    int unsigned high_sum;
+
+    segment = -1;
+    fd = $fopen({dir, "/trials.txt"}, "r");
+    if (fd == 0) return 0;
+    while ($fgets(line, fd)) begin
+      if ($sscanf(line, "%s", op) != 1) continue;
+      if (op == "seg") begin
+        segment++;
+        low_sum = 0;
+        high_sum = 0;
+      end else if (op == "cmd" && segment >= 0 &&
+                   $sscanf(line, "cmd %h %d %d %d", tag, cores, low, high) == 4 && low <= high) begin
+        trial_spans.push_back('{segment, tag, cores, high, low_sum, high_sum + high});
+        low_sum += low;
+        high_sum += high;
+      end else begin
+        $fclose(fd);
+        return 0;
+      end
+    end
+    $fclose(fd);
+    return segment >= 0;
+  endfunction
+
+  // A context handed to core 1 or above as hand-over number first to last of the segment
+  // must belong to a command of a two-core epoch. Returns the tags of the commands it may
+  // belong to, or an empty string when one of them had two cores.
+  function automatic string trial_one_core(int unsigned first, int unsigned last);
+    string tags = "";
+    foreach (trial_spans[i]) begin
+      if (trial_spans[i].segment == trial_segment && trial_spans[i].most != 0 &&
+          trial_spans[i].first_low <= last && first < trial_spans[i].last_high) begin
+        if (trial_spans[i].cores > 1) return "";
+        tags = {tags, $sformatf(" %02x", trial_spans[i].tag)};
+      end
+    end
+    return tags == "" ? " none" : tags;
+  endfunction
+
   function automatic gate_activity_t gate_sum(gate_activity_t activity[CORES_MAX]);
     gate_activity_t sum = '{default: 0};
     for (int unsigned core = 0; core < gate_cores; core++) begin

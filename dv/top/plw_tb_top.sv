@@ -94,6 +94,9 @@ module plw_tb_top
             "clock gate: test_enable_i was driven high but not checked in both idle and busy cycles");
     end
 
+    $display("%0d contexts handed to core 1 checked against the epoch of their command, %0d of a one-core epoch",
+             trial_core_checked, trial_core_failed);
+
     // A case run at one core must leave the other core without a context
     if (cores_in_use == 1) begin
       for (int unsigned core = 1; core < DEC_CORES; core++) begin
@@ -384,6 +387,8 @@ module plw_tb_top
           apply_reset(arg[0]);
           axi.close_segment(board.segment_records(), board.segment_is_prefix());
           board.next_segment();
+          trial_segment++;
+          trial_handovers = 0;
         end
         "resetsetup": begin
           operands($sscanf(line, "resetsetup %d %d", arg[0], arg[1]), 2, line_number);
@@ -396,6 +401,8 @@ module plw_tb_top
           @(reset_asserted);
           axi.close_segment(board.segment_records(), board.segment_is_prefix());
           board.next_segment();
+          trial_segment++;
+          trial_handovers = 0;
         end
         "firstaccess": begin
           check(first_cycle_access, $sformatf(
@@ -712,6 +719,12 @@ module plw_tb_top
       check(0, "expected files missing or unparsed");
       finish_test();
     end
+`ifndef PLW_GATE_LEVEL
+    if (!load_trial_spans(dir)) begin
+      check(0, "trials.txt missing or unparsed");
+      finish_test();
+    end
+`endif
 
     fork
       apb.run();
@@ -813,6 +826,7 @@ module plw_tb_top
       end else begin
         if ($sampled(u_dut.core_ctx_valid[core]) && !$past(u_dut.core_ctx_valid[core])) begin
           core_contexts[core]++;
+          trial_handed[core] = 1'b1;
           core_timing[core] = 1'b1;
           handed_over = cycle;
           core_handed_over[core] = cycle;
@@ -837,6 +851,31 @@ module plw_tb_top
         end
       end
     end
+  end
+
+  // Check the epoch of every context handed to a core above core 0. Hand-overs follow issue
+  // order, so the count of the segment tells which commands a context can belong to. Take
+  // the hand-overs of a cycle together, in case both cores start one in it.
+  always @(negedge clk) begin
+    int unsigned handed;
+    string tags;
+
+    handed = 0;
+    for (int unsigned core = 0; core < DEC_CORES; core++) handed += trial_handed[core];
+    for (int unsigned core = 1; core < DEC_CORES; core++) begin
+      if (trial_handed[core]) begin
+        tags = trial_one_core(trial_handovers, trial_handovers + handed - 1);
+        trial_core_checked++;
+        if (tags != "") begin
+          trial_core_failed++;
+          check(1'b0, $sformatf(
+                "core %0d was handed trial %0d of segment %0d, which can only belong to commands of a one-core epoch (tag%s)",
+                core, trial_handovers, trial_segment, tags));
+        end
+      end
+    end
+    trial_handovers += handed;
+    for (int unsigned core = 0; core < DEC_CORES; core++) trial_handed[core] = 1'b0;
   end
 
   // Contexts filled by the front. An interval between two fills counts only when some context

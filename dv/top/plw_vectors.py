@@ -156,6 +156,7 @@ class Segment:
         self.records = []
         self.decisions = []
         self.releases = []
+        self.cores = {}
 
 
 class Scenario:
@@ -875,11 +876,15 @@ class Scenario:
 
     def collect(self):
         """Move the model's new outputs into the current segment."""
+        first = self.model.taken[0]
         records, tags, decisions, releases = self.model.take()
         segment = self.segments[-1]
+        epoch_cores = [r.cores for r in self.model.block.records[first:first + len(records)]]
         seen = {}
         fill_of = {tag: (group, limit) for group, tag, limit in self.fills}
-        for words, tag in zip(records, tags):
+        for words, tag, cores in zip(records, tags, epoch_cores):
+            if words[0] & 0xFF == 2:
+                segment.cores[len(segment.records)] = cores
             if tag in fill_of and words[0] & 0xFF == 2:
                 group, _ = fill_of[tag]
                 index = seen.get(("rec", tag), 0)
@@ -965,9 +970,38 @@ class Scenario:
                         f.write(f"rel {tag:02x}\n")
                     else:
                         f.write(f"orel {group} {index} {tag:02x}\n")
+        with open(os.path.join(out, "trials.txt"), "w") as f:
+            for segment in self.segments:
+                f.write("seg\n")
+                for tag, cores, low, high in self.trial_bounds(segment):
+                    f.write(f"cmd {tag:02x} {cores} {low} {high}\n")
         counts = [(len(s.records), len(s.decisions), len(s.releases)) for s in self.segments]
         print(f"{self.name}: {len(self.lines)} operations, {len(self.images)} images, "
               f"expected (records, decisions, releases) per segment {counts}")
+
+
+    def trial_bounds(self, segment):
+        """Per summary of the segment, in command order: its tag, GLOBAL.CORES of its epoch and
+        the fewest and most trials it can hand to the cores. A decode that ended as HIT,
+        CRC_FAIL or EARLY_STOP was handed over, and one removed by an abort or a wake-up
+        candidate left untried may have been."""
+        bounds = []
+        for position, (words, _, _, alternatives, _) in enumerate(segment.records):
+            if words[0] & 0xFF != 2:
+                continue
+            cores = segment.cores.get(position, self.cores)
+            if cores is None:
+                raise ValueError(f"summary {words[0]:#x} has no core count")
+            low, high = None, 0
+            for summary in [words] + [other for other, *_ in alternatives]:
+                raw = summary[0] >> 40 & 0x7F
+                codes = [summary[2 + i // 16] >> (4 * (i % 16)) & 0xF for i in range(raw)]
+                done = sum(1 for code in codes if code in (1, 2, 3))
+                maybe = sum(1 for code in codes if code in (6, 7, 8, 9))
+                low = done if low is None else min(low, done)
+                high = max(high, done + maybe)
+            bounds.append((words[0] >> 8 & 0xFF, cores, low, high))
+        return bounds
 
 
 class CommandErrors:

@@ -16,8 +16,8 @@ The model keeps accepted queue entries (commands and commit markers) in its
 own queue until drain() runs them in order, as the block does when it has
 all the time it needs. Results are appended to:
 
-* records: Record(kind 'DCI' or 'SUMMARY', tag, words), eight 64-bit words in
-  ring order; record i since the last ring reset goes to slot
+* records: Record(kind 'DCI' or 'SUMMARY', tag, words, cores), eight 64-bit
+  words in ring order, with GLOBAL.CORES of the epoch that made them; record i since the last ring reset goes to slot
   i mod 2^RING_SIZE (ring_address(i));
 * decisions: Decision(wake, dormancy, dormancy_valid, window_tag, from_hit)
   in sideband order;
@@ -232,6 +232,7 @@ class Record:
     kind: str
     tag: int
     words: list
+    cores: int = 0
 
     def to_bytes(self):
         return b"".join(int(w).to_bytes(8, "little") for w in self.words)
@@ -755,6 +756,7 @@ class Block:
         self.int_status |= 1 << INT_LLR_RELEASE
 
     def _emit(self, record):
+        record.cores = self.active.cores
         self.records.append(record)
         self.ring_records += 1
         if record.kind == "SUMMARY":
