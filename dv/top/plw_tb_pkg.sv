@@ -66,6 +66,12 @@ package plw_tb_pkg;
   bit abort_work[CORES_MAX];
   longint unsigned abort_cycle;
 
+  // Decode of each core running when the last abort took effect, and the cycles it ran on
+  // after that (-1 while it runs)
+  bit abort_running[CORES_MAX];
+  longint abort_ran_on[CORES_MAX];
+  longint unsigned abort_effect_cycle;
+
   // Contexts handed to each core, the longest decode from hand-over to outcome, and the
   // outcomes that a core gave while the other core still decoded an older trial
   int unsigned core_contexts[CORES_MAX];

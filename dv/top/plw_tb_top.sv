@@ -522,6 +522,28 @@ module plw_tb_top
           end
 `endif
         end
+        "abortend": begin
+          operands($sscanf(line, "abortend %d %d", arg[0], arg[1]), 2, line_number);
+`ifdef PLW_GATE_LEVEL
+          check(1'b0, "abortend step, which needs the decoder core probes of the RTL");
+`else
+          // The decode running in a core when the last abort took effect
+          if (arg[0] < DEC_CORES) begin
+            $display("[%0d] core %0d: decode running %0b when the abort took effect at cycle %0d, ended %0d cycles later (at most %0d)",
+                     cycle, arg[0], abort_running[arg[0]], abort_effect_cycle,
+                     abort_ran_on[arg[0]], arg[1]);
+            check(abort_running[arg[0]] && abort_ran_on[arg[0]] >= 0 &&
+                  abort_ran_on[arg[0]] <= arg[1], $sformatf(
+                  "line %0d: core %0d %s", line_number, arg[0],
+                  !abort_running[arg[0]] ? "had no decode running when the abort took effect" :
+                  abort_ran_on[arg[0]] < 0 ? "still decodes the trial of the abort" :
+                  $sformatf("decoded on for %0d cycles after the abort", abort_ran_on[arg[0]])));
+          end else begin
+            check(1'b0, $sformatf("line %0d: no core %0d on a build with DEC_CORES %0d",
+                                  line_number, arg[0], DEC_CORES));
+          end
+`endif
+        end
         "corecontexts": begin
           operands($sscanf(line, "corecontexts %d %d %d", arg[0], arg[1], arg[2]), 3,
                    line_number);
@@ -830,6 +852,16 @@ module plw_tb_top
           core_timing[core] = 1'b1;
           handed_over = cycle;
           core_handed_over[core] = cycle;
+        end
+
+        // Time the decode that runs in the core when an abort takes effect
+        if ($sampled(u_dut.dec_abort_valid)) begin
+          abort_running[core] = $sampled(u_dut.core_busy[core] && !u_dut.core_outcome_valid[core]);
+          abort_ran_on[core] = -1;
+          abort_effect_cycle = cycle;
+        end else if (abort_running[core] && abort_ran_on[core] < 0 &&
+                     $sampled(!u_dut.core_busy[core] || u_dut.core_outcome_valid[core])) begin
+          abort_ran_on[core] = cycle - abort_effect_cycle;
         end
         if (core_timing[core] && $sampled(u_dut.core_outcome_valid[core])) begin
           core_timing[core] = 1'b0;

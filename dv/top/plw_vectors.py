@@ -838,6 +838,11 @@ class Scenario:
             raise ValueError(f"no count lies from {low} to {high}")
         self.op(f"corecontexts {core} {low} {high}")
 
+    def abort_end(self, core, cycles):
+        """Core had a decode running when the last abort took effect, and it ended (the busy
+        flag fell or the outcome came) at most cycles later. Needs the RTL, not a netlist."""
+        self.op(f"abortend {core} {cycles}")
+
     def front_gap(self):
         """The next context filled starts a new stretch of the front, after an idle gap."""
         self.op("frontgap")

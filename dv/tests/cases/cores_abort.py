@@ -17,6 +17,12 @@ ABORT_DELAYS = (40, 150, 300, 450, 600)
 # the merge and the contexts. CNT_TRIALS read right after the abort must not have moved.
 BESIDE_DELAYS = (350, 550, 750, 950, 1100)
 
+# Cycles from the first LLR read of the command ahead to the abort, while its worst trial
+# decodes in core 0 and the worst trial of the aborted command in core 1. The decode in core 1
+# must end within the abort bound of 16 cycles, far short of the thousand it would run on.
+WORST_DELAYS = (600, 900)
+ABORT_END = 16
+
 # Sets of the same trials on a small CORESET, whose occasions sit apart in the LLR buffer
 SET_LONG_SMALL = 2
 SET_SHORT_SMALL = 3
@@ -85,5 +91,24 @@ def build():
         sc.abort(aborted, completed=0)
         sc.count(3 * key + 1, CNT_TRIALS, 0, 0, base=3 * key)
         sc.sync()
+
+    for number, delay in enumerate(WORST_DELAYS):
+        key = len(BESIDE_DELAYS) + number
+        ahead, aborted, behind = (0xC0 + 4 * number + k for k in range(3))
+        sc.say(f"abort of {aborted:#04x} while its worst trial decodes beside that of {ahead:#04x}, "
+               f"{delay} cycles after the first read")
+        worst = [(C_RNTI, dict(ss=SET_LONG_SMALL))]
+        shorts = [(C_RNTI, dict(ss=SET_SHORT_SMALL, al=1))]
+        sc.trials_base(key)
+        occasion(sc, cfg, ahead, 2 + number, 1 << SET_LONG_SMALL, worst, 0, coreset=1)
+        occasion(sc, cfg, aborted, 7 + number, 1 << SET_LONG_SMALL, worst, 300, coreset=1)
+        occasion(sc, cfg, behind, 11 + number, 1 << SET_SHORT_SMALL, shorts, 600, coreset=1)
+        sc.wait_llr(1)
+        sc.wait(delay)
+        sc.abort(aborted, completed=0)
+        sc.count(3 * key + 1, CNT_TRIALS, 0, 0, base=3 * key)
+        sc.sync()
+        if sc.cores != 1:
+            sc.abort_end(1, ABORT_END)
     sc.read(CNT_HITS)
     return sc
