@@ -110,6 +110,9 @@ against 3 s.
    * - Watchdog
      - fails the test when no program step completes and no output arrives
        for a set number of cycles (200,000 unless the case sets another)
+   * - Core epoch check
+     - every context handed to core 1 must belong to a command of an epoch
+       with ``GLOBAL.CORES`` = 2 (see Core of each trial below)
 
 The concurrent assertions, all with the prefix ``plw_``, check that no port is
 active while the block is in reset (from the first rising edge in reset until
@@ -172,6 +175,22 @@ when either the idle or the busy count is zero. All cases except
 Because releases are polled, only their count and the newest tag are visible
 when several come between two polls. The scoreboard therefore advances over
 the expected releases by the count and checks the newest tag.
+
+Core of each trial
+~~~~~~~~~~~~~~~~~~
+
+Decodes start in issue order (see Trial order and dispositions in the
+*Plaster-WUS interface specification*), so the n-th context handed to any
+core since the last reset is trial n of the segment. From ``trials.txt`` the
+testbench knows which commands trial n can belong to, and a context that
+core 1 is handed must have at least one of them in an epoch with
+``GLOBAL.CORES`` = 2. Each failing hand-over counts as one failed check, and
+each case prints how many hand-overs to core 1 it checked. Passing
+hand-overs are not counted, so the check counts given here are unchanged by
+it. The check runs in every case on the RTL, and not on a netlist. Where a
+command has no aborted or untried wake-up candidate, its trials are known
+exactly. ``make test-top-cores_switch`` checks 8 hand-overs to core 1 and
+``make test-top-cores_commit`` 51, all of commands with exact counts.
 
 Test cases
 ----------
@@ -682,7 +701,11 @@ watchdog expiry or assertion.
      - the command check of the cell mask (empty, or naming an entry that is
        not configured) in its place in the check order, the raw and decode
        limits counted over cells, and a command with cell 3 before and after
-       the commit that configures it
+       the commit that configures it. Three more commits then leave entry 1,
+       2 and 3 unconfigured in turn, and a cell mask of that entry alone and
+       one with entry 0 as well must each be refused with code 8.
+       ``make test-top-command_checks_cells`` passes 427 checks (428 at
+       one core)
      - X1
    * - ``cell_duplicates``
      - candidates of two cells on one CCE set with equal payload sizes in
@@ -789,7 +812,14 @@ watchdog expiry or assertion.
      - X5
    * - ``cores_abort``
      - an abort of a command whose trials wait in a context, run in both
-       cores and wait in the merge, beside a trial of another command
+       cores and wait in the merge, beside a trial of another command. In two
+       more rounds the aborted command has one worst trial (140 bits, AL16,
+       list size 8), which decodes in core 1 while the worst trial of the
+       command ahead decodes in core 0. At two cores the ``abortend`` step
+       requires the decode in core 1 to end within the abort bound of 16
+       cycles, where it would otherwise run for about 1,068.
+       ``make test-top-cores_abort`` passes 572 checks (571 at one core,
+       which has no ``abortend`` step)
      - X5
    * - ``cores_backup``
      - a full ring, a held power decision and both at once backing up the
@@ -1504,6 +1534,11 @@ percentages, indices and beat addresses) are decimal.
        core from the hand-over of its context to its outcome, and at least
        one decode ended. With T = 0 the step only restarts the count. The step
        fails on a netlist
+   * - ``abortend C N``
+     - core C had a decode running (busy, with no outcome waiting) in the
+       cycle in which the last abort took effect, and that decode ended (busy
+       fell or the outcome came) at most N cycles later. The step fails on a
+       netlist
    * - ``corecontexts C L H``
      - core C was handed L to H contexts since the last such step for that
        core (since the start for the first). The step fails on a netlist
@@ -1591,6 +1626,15 @@ part of it may be seen. The entries are:
      - a power decision: wake, dormancy, dormancy valid, window tag, from hit
    * - ``rel T``, ``orel G K T``
      - an LLR release tag, plain or of a fill group
+
+``trials.txt`` is split into segments in the same way. It holds a line
+``cmd T C L H`` for each summary of the segment in command order: the tag,
+``GLOBAL.CORES`` of the epoch in which the model ran the command, and the
+fewest and the most trials that the command can hand to the cores. A
+candidate that ended as ``HIT``, ``CRC_FAIL`` or ``EARLY_STOP`` counts
+towards both, and one that ended as ``ABORTED``, ``FOUND``, ``BUDGET`` or
+``WINDOW`` only towards the most. Where a summary has alternatives, the
+fewest and the most are taken over all of them.
 
 A line of any of these files, or of ``program.txt``, that does not parse in
 full fails the case, and so does an image with a beat missing.
@@ -2568,10 +2612,11 @@ These are not checked at the top level:
   Gate-level simulation) covers power-up from X at the ports and at the
   named ready and valid nets of the netlist;
 
-* that a running decode ends within 16 cycles of an abort, and that a decision
-  reaches the decision queue before the summary of its command, except in
-  ``wake_stall``, where the summary of a command must not be written while
-  its default waits for room in a full queue;
+* that a running decode ends within 16 cycles of an abort, except for the
+  worst trial in core 1 in the last two rounds of ``cores_abort``, and that a
+  decision reaches the decision queue before the summary of its command,
+  except in ``wake_stall``, where the summary of a command must not be
+  written while its default waits for room in a full queue;
 * the order in which the bits of one ``CTRL`` write act, other than through
   their combined outcome, because no pair of them has an outcome at the
   ports that depends on their order. ``ctrl_bits`` checks that each bit
@@ -2632,12 +2677,10 @@ These are not checked at the top level:
 * the refusal of parameter values at elaboration other than those of
   ``make test-params-refused`` (see Parameter values refused at
   elaboration), and a refusal that appears only when a simulation starts;
-* that a trial of a one-core epoch goes to core 0 while trials of a two-core
-  epoch ahead of it still decode. ``cores_switch`` counts the contexts of
-  core 1 behind such a switch only from the last outcome of the two-core
-  command on, so a trial of the one-core command that a design hands to
-  core 1 before that outcome is not seen. The switch the other way, with
-  the trials of a one-core command in flight, is checked in full;
+* the core of a trial whose command can be told apart from the command
+  ahead or behind only by the number of its aborted or untried wake-up
+  candidates. The core epoch check then accepts a hand-over to core 1 when
+  any command that the trial can belong to had two cores;
 * an ``INT_STATUS`` bit cleared in the cycle in which its event recurs, and
   two interrupt events in one cycle other than by chance, because the ports
   do not show the cycle of an event;
