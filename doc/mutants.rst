@@ -690,3 +690,21 @@ unconfigured. C14 lets trials of a command committed with ``GLOBAL.CORES`` =
 A copy with C14 and a probe in the testbench showed 10 such trials in
 ``cores_commit``, whose 473 checks all passed. The testbench checks the core
 of each trial only in runs at ``GLOBAL.CORES`` = 1 throughout.
+
+The three are now caught by the top-level cases. No RTL copy was run again
+for this. Each check was instead shown to fail on a scratch copy of the model
+or of the vectors that acts as the faulty design would, and none of these
+copies is committed. C10 is caught by ``command_checks_cells``, which now
+leaves each of entries 1, 2 and 3 unconfigured in turn. Vectors written by a
+copy of the model whose cell mask check skips entry 1 fail 6 record checks
+and the cycle watchdog there. C14 is caught by the core epoch check of the
+testbench (see *Plaster-WUS verification*, Core of each trial) in
+``cores_commit`` and ``cores_switch``. A copy of their vectors that marks the
+last two-core command ahead of each switch to one core as a one-core command
+makes every hand-over of that command to core 1 fail, 10 in ``cores_commit``
+and 4 in ``cores_switch``. Every command of the two cases has an exact trial
+count, so a trial of a one-core command that C14 hands to core 1 fails in
+the same way. C07 is caught by the ``abortend`` step of
+``cores_abort``. A copy of its program that aborts the command ahead, so that
+the worst trial in core 1 runs on after the abort, fails the step in both
+rounds (729 and 429 cycles after the abort, against the bound of 16).
