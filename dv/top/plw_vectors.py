@@ -984,7 +984,6 @@ class Scenario:
         print(f"{self.name}: {len(self.lines)} operations, {len(self.images)} images, "
               f"expected (records, decisions, releases) per segment {counts}")
 
-
     def trial_bounds(self, segment):
         """Per summary of the segment, in command order: its tag, GLOBAL.CORES of its epoch and
         the fewest and most trials it can hand to the cores. A decode that ended as HIT,
