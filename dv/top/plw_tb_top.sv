@@ -94,6 +94,9 @@ module plw_tb_top
             "clock gate: test_enable_i was driven high but not checked in both idle and busy cycles");
     end
 
+    $display("%0d contexts handed to core 1 checked against the epoch of their command, %0d of a one-core epoch",
+             trial_core_checked, trial_core_failed);
+
     // A case run at one core must leave the other core without a context
     if (cores_in_use == 1) begin
       for (int unsigned core = 1; core < DEC_CORES; core++) begin
@@ -384,6 +387,8 @@ module plw_tb_top
           apply_reset(arg[0]);
           axi.close_segment(board.segment_records(), board.segment_is_prefix());
           board.next_segment();
+          trial_segment++;
+          trial_handovers = 0;
         end
         "resetsetup": begin
           operands($sscanf(line, "resetsetup %d %d", arg[0], arg[1]), 2, line_number);
@@ -396,6 +401,8 @@ module plw_tb_top
           @(reset_asserted);
           axi.close_segment(board.segment_records(), board.segment_is_prefix());
           board.next_segment();
+          trial_segment++;
+          trial_handovers = 0;
         end
         "firstaccess": begin
           check(first_cycle_access, $sformatf(
@@ -512,6 +519,28 @@ module plw_tb_top
             check(arg[1] != 0 && longest <= arg[0], $sformatf(
                   "line %0d: longest decode %0d cycles over %0d decodes, target %0d",
                   line_number, longest, arg[1], arg[0]));
+          end
+`endif
+        end
+        "abortend": begin
+          operands($sscanf(line, "abortend %d %d", arg[0], arg[1]), 2, line_number);
+`ifdef PLW_GATE_LEVEL
+          check(1'b0, "abortend step, which needs the decoder core probes of the RTL");
+`else
+          // The decode running in a core when the last abort took effect
+          if (arg[0] < DEC_CORES) begin
+            $display("[%0d] core %0d: decode running %0b when the abort took effect at cycle %0d, ended %0d cycles later (at most %0d)",
+                     cycle, arg[0], abort_running[arg[0]], abort_effect_cycle,
+                     abort_ran_on[arg[0]], arg[1]);
+            check(abort_running[arg[0]] && abort_ran_on[arg[0]] >= 0 &&
+                  abort_ran_on[arg[0]] <= arg[1], $sformatf(
+                  "line %0d: core %0d %s", line_number, arg[0],
+                  !abort_running[arg[0]] ? "had no decode running when the abort took effect" :
+                  abort_ran_on[arg[0]] < 0 ? "still decodes the trial of the abort" :
+                  $sformatf("decoded on for %0d cycles after the abort", abort_ran_on[arg[0]])));
+          end else begin
+            check(1'b0, $sformatf("line %0d: no core %0d on a build with DEC_CORES %0d",
+                                  line_number, arg[0], DEC_CORES));
           end
 `endif
         end
@@ -712,6 +741,12 @@ module plw_tb_top
       check(0, "expected files missing or unparsed");
       finish_test();
     end
+`ifndef PLW_GATE_LEVEL
+    if (!load_trial_spans(dir)) begin
+      check(0, "trials.txt missing or unparsed");
+      finish_test();
+    end
+`endif
 
     fork
       apb.run();
@@ -813,9 +848,20 @@ module plw_tb_top
       end else begin
         if ($sampled(u_dut.core_ctx_valid[core]) && !$past(u_dut.core_ctx_valid[core])) begin
           core_contexts[core]++;
+          trial_handed[core] = 1'b1;
           core_timing[core] = 1'b1;
           handed_over = cycle;
           core_handed_over[core] = cycle;
+        end
+
+        // Time the decode that runs in the core when an abort takes effect
+        if ($sampled(u_dut.dec_abort_valid)) begin
+          abort_running[core] = $sampled(u_dut.core_busy[core] && !u_dut.core_outcome_valid[core]);
+          abort_ran_on[core] = -1;
+          abort_effect_cycle = cycle;
+        end else if (abort_running[core] && abort_ran_on[core] < 0 &&
+                     $sampled(!u_dut.core_busy[core] || u_dut.core_outcome_valid[core])) begin
+          abort_ran_on[core] = cycle - abort_effect_cycle;
         end
         if (core_timing[core] && $sampled(u_dut.core_outcome_valid[core])) begin
           core_timing[core] = 1'b0;
@@ -837,6 +883,31 @@ module plw_tb_top
         end
       end
     end
+  end
+
+  // Check the epoch of every context handed to a core above core 0. Hand-overs follow issue
+  // order, so the count of the segment tells which commands a context can belong to. Take
+  // the hand-overs of a cycle together, in case both cores start one in it.
+  always @(negedge clk) begin
+    int unsigned handed;
+    string tags;
+
+    handed = 0;
+    for (int unsigned core = 0; core < DEC_CORES; core++) handed += trial_handed[core];
+    for (int unsigned core = 1; core < DEC_CORES; core++) begin
+      if (trial_handed[core]) begin
+        tags = trial_one_core(trial_handovers, trial_handovers + handed - 1);
+        trial_core_checked++;
+        if (tags != "") begin
+          trial_core_failed++;
+          check(1'b0, $sformatf(
+                "core %0d was handed trial %0d of segment %0d, which can only belong to commands of a one-core epoch (tag%s)",
+                core, trial_handovers, trial_segment, tags));
+        end
+      end
+    end
+    trial_handovers += handed;
+    for (int unsigned core = 0; core < DEC_CORES; core++) trial_handed[core] = 1'b0;
   end
 
   // Contexts filled by the front. An interval between two fills counts only when some context
