@@ -982,6 +982,27 @@ drives ``core_ctx_info_o`` from that copy, so the failing path above ends at
 a flop inside the unit. The figures of both its layouts, here and in the
 table, are of the earlier RTL, and the changed unit has not been laid out.
 
+``plw_regs`` has no routed layout at the current RTL. With the cell table
+of cross-carrier scheduling it synthesizes to 59,849 cells and places at
+72,505 instances, against 42,411 cells for the whole release 1.0 layout.
+``make pnr UNIT=plw_regs`` on revision ``dcf0049``, with the repair settings
+before the hold buffers were allowed, made 13,774 hold insertions at clock tree
+synthesis (13,164 endpoints below the margin, RSZ-0064) and 4,268 after global
+routing, and the router read 103,423 instances. Its detailed router was stopped
+by the kernel's out-of-memory killer three times. The first two runs, at
+12.9 GB and 15.8 GB, shared the machine with a gate-level build and a second
+layout and are not counted. The third ran alone with three threads and was
+killed 32 minutes into its first iteration, at 90 % of it with 14,873
+violations left, at 24.3 GB. That is the first attempt at the current RTL, and
+it failed for memory. A second attempt has to start from placement with the
+hold buffers, which cut the hold cells of the skip controller to about a third.
+
+``plw_cand_gen`` has no routed layout at the current RTL either. Its layout on
+revision ``e06591f`` placed 76,370 instances and made 1,945 hold insertions at
+clock tree synthesis and 263 after global routing. Its detailed route was held
+back while the register block routed and was killed by the out-of-memory
+killer in that wait, so it is not counted as an attempt.
+
 The second table holds the layouts of release 1.0.
 
 The rows of ``plw_report_wr``, ``plw_descramble``, ``plw_cand_gen`` and

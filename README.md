@@ -243,7 +243,7 @@ the synthesis figures in *Plaster-WUS synthesis*.
 | Top-level test on the netlist only at two list paths and one core | `make gl-top` has run only on a netlist of release 1.0, with one decoder core. `make gl-reset` passes on the two-core netlists at two paths and at the full size. The two-core two-path netlist has about the cells of the full-size release 1.0 netlist, and its Verilator build spent over 59 minutes in one step that walks a linked list without finishing. `make gl-top` has passed on the two-path netlist (`GL_LIST_MAX=2`), not on the full-size netlist, which has about twice the cells and was not tried. Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing, and Icarus cannot compile the testbench. The run takes the library's models of the combinational cells and cycle models of the three sequential cells, because Verilator turns the timing-check notifier of every library flop into an event trigger and the run with them had not ended after 100 minutes. `make gl-cells` compares the cycle models with the library's models, and unknown values are checked only by `make gl-reset`. |
 | `plw_skip_ctrl` misses fast-corner hold, and has no layout at the current RTL | In release 1.0, its first layout (`make pnr`, revision `a080201`) meets every check but BC hold, which it misses by 5.7 ps (17.7 ps in total) from `issue_idx[1]` to the read address of a macro of `u_cand_ram`, whose clock pin is reached through 49 ps of wire after hold repair. The second attempt (revision `7986405`) repaired hold to 40 ps instead of 20 ps to cover that wire. Repair could not reach the larger margin, grew the cell area by 34.5 %, and global routing then failed with congestion (GRT-0116, 542 overflows), so the first layout stays the best figure and `make pnr` keeps the 20 ps margin. Its detailed router needs the machine to itself (18.2 GB here, 54 minutes with five threads). A unit layout took 6 minutes to 3 hours here, about two thirds of it in the detailed router. The descrambler at the 40 % utilization of the other units stopped in global routing with congestion too high, so `make pnr` lays it out at 20 %. At the current RTL (16 trials in flight), one layout with one more hold repair after global routing at the fast corner's span (`PLW_GLOBAL_ROUTE_HOLD_REPAIR`) reached 105,859 cells after hold repair and, on the global-route parasitics, 20.3 ps of BC hold slack (38.2 ps at the macro read addresses) and −0.4 ps of WC setup on `outcome_ready_o`. Its detailed router was then stopped by the out-of-memory killer at 22.9 GB, alone on the machine, so it has no routed figure. That run ended on its own and counts as the first attempt at the current RTL. At the release 1.0 memory per cell it needs about 27 GB; it needs a larger machine or a layout split into submodules. Since then hold repair uses the library's hold buffers and the port clock span takes the rising edge alone. Clock tree synthesis of the same placement then ends at 80,969 cells instead of 103,087, about 21 GB in the router at the release 1.0 memory per cell, and the unit has not been laid out again. |
 | `plw_dec_dispatch` misses slow-corner setup as a unit | Two attempts of `make pnr UNIT=plw_dec_dispatch`: the first stopped in pin placement at 40 % utilization (5,304 port bits), the second, at 8 %, misses WC setup by 19.4 ps (115.9 ps in total) and meets every other check. Every failing endpoint is a bit of `core_ctx_info_o`, on the pass-through from `ctx_info_i` through the context multiplexer, which as a unit gets only the 20 % of the cycle that the port budgets leave and carries hold buffers. In `plw_top` the multiplexer lies between flops of the context pool and of the cores, which `make synth` times against the whole cycle (379.2 ps of slack through the port budgets in the unit synthesis). The dispatch now drives `core_ctx_info_o` from a register per core, so the pass-through is gone, but the changed unit has not been laid out, and the issue stays until a layout meets every check. |
-| Units changed by the second core not laid out again | `plw_cand_gen`, `plw_rate_recover` and `plw_regs` changed with cross-carrier scheduling and the context pool, and their layouts are those of release 1.0. `make synth` times each of them with positive slack on revision `e71360b`, before the commit check of code 23 was added to `plw_regs`. Their layouts at the current RTL have not been tried, because the machine's memory went to the decoder core's layout. `plw_dci_extract` meets every check at the current RTL. |
+| Units changed by the second core not laid out again | `plw_cand_gen`, `plw_rate_recover` and `plw_regs` changed with cross-carrier scheduling and the context pool, and their routed layouts are those of release 1.0. `make synth` times each of them with positive slack on revision `e71360b`, before the commit check of code 23 was added to `plw_regs`. `make pnr UNIT=plw_regs` on revision `dcf0049` (synthesized 59,849 cells, 103,423 instances in the router after 18,042 hold insertions) failed its first attempt: its detailed router, alone on the machine, was killed by the out-of-memory killer at 24.3 GB in its first iteration. Two earlier routes of that layout, beside other jobs, were killed at 12.9 and 15.8 GB and are not counted. The layout of `plw_cand_gen` was killed while its route waited for the register block's, and `plw_rate_recover` has not been tried; neither has an attempt. These layouts ran with the repair settings before the hold buffers were allowed. `plw_dci_extract` meets every check at the current RTL. |
 | Hold repair of unit layouts pessimistic at one corner | An SDC latency cannot differ by corner, so `syn/pnr_repair.tcl` times hold at clock pins of the unit's tree and lowers the minimum port delays of each direction by the most that this view is more optimistic than the routed timing at either corner (up to 51.8 ps for the outputs of `plw_cand_gen` in `make pnr`). At the other corner repair therefore adds hold delay that the routed timing does not need. The routed timing of each corner decides. |
 | Decoder core laid out whole only at one list path | At two paths the decoder alone synthesizes to 94,582 cells and would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine. `make pnr UNIT=plw_dec_core` therefore lays out the core at `LIST_MAX` = 1, where it meets every check (75,505 cells, WC setup 58.1 ps, register to register 304.0 ps through the f and g unit into an LLR bank row, BC hold 13.5 ps) on revision `05db502`. The core at two, four and eight paths, and L = 8 in particular, is timed only by `make synth` (register to register 571.5 ps). The release 1.0 layouts of the decoder's submodules are kept as history. Three of them miss WC setup on paths from an input port to an output port under the port budgets (the f and g unit by 126.8 ps, the LLR bank by 8.9 ps and the path module at two paths by 405.5 ps, each after two attempts), the kind of path that the whole-core layout times between flops. |
 | Decoder clock trees not measured | The clock gates of the decoder cores sit in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks is not measured. |
