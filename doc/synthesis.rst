@@ -354,26 +354,25 @@ Whole design at two list paths
 
 The netlist of the gate-level test comes from ``make synth-top
 GL_LIST_MAX=2``. The figures below are of the two-core design (``DEC_CORES``
-= 2) at two list paths, run on revision ``dcf0049`` on the shared build
-machine beside a layout and a gate-level build. Since then the dispatch holds
-a registered copy of each core's context, which the figures do not include.
-The column of revision ``05db502``, before the commit check of code 23, is an
-earlier run of the same design. The release 1.0 column is the one-core
+= 2) at two list paths, run on revision ``77e77b4``, whose RTL is the current
+RTL, on the shared build machine beside a gate-level build and a CI run. The
+column of revision ``05db502``, before the commit check of code 23 and the
+dispatch's copy of each core's context, is an earlier run of the same design. The release 1.0 column is the one-core
 netlist of revision ``ccc408f``, kept for comparison.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Two cores (``dcf0049``)
+     - Two cores (``77e77b4``)
      - Two cores (``05db502``)
      - Release 1.0, one core (``ccc408f``)
    * - cells
-     - 661,302
+     - 655,622
      - 657,801
      - 320,871
    * - flops
-     - 95,124
+     - 96,688
      - 95,131
      - 45,715
    * - macros
@@ -386,15 +385,15 @@ netlist of revision ``ccc408f``, kept for comparison.
      - 2 ``ICGx1_ASAP7_75t_R``
      - 1 ``ICGx1_ASAP7_75t_R``
    * - area
-     - 88,855 µm², macros included
+     - 88,878 µm², macros included
      - 88,584 µm², macros included
      - 44,612 µm², macros included
    * - flow synthesis
-     - 16 minutes (952 s), 1.7 GB peak in Yosys
+     - 17 minutes (1,042 s), 1.7 GB peak in Yosys
      - 20 minutes (1,208 s), 1.7 GB peak in Yosys
      - 13 minutes (795 s), 1.0 GB peak in Yosys
    * - whole ``make synth-top`` with timing
-     - 17 minutes (1,014 s)
+     - 18 minutes (1,102 s)
      - 22 minutes (1,313 s), 2.7 GB peak
      - not recorded
    * - worst setup slack
@@ -402,9 +401,9 @@ netlist of revision ``ccc408f``, kept for comparison.
      - the same
      - 408.2 ps, the same path
    * - worst register-to-register slack
-     - 825.7 ps, ``u_list_dec/state_q[1]`` of core 1 to an LLR bank row of
+     - 810.1 ps, ``u_list_dec/state_q[1]`` of core 0 to an LLR bank row of
        path 1
-     - 871.7 ps, the same start point
+     - 871.7 ps, the same start point in core 1
      - 800.0 ps, ``u_list_dec/state_q[2]`` to an LLR bank row of path 1
    * - worst hold slack
      - −27.3 ps, ``apb_req_i[53]`` to ``u_regs/decoded_q``, as in the full

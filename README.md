@@ -209,7 +209,7 @@ and in *Plaster-WUS verification*, section Continuous integration.
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, `plw_dec_core` and `plw_dec_dispatch` included; narrowest register-to-register slack 374.1 ps (decoder state to an LLR bank row in `plw_dec_core`), narrowest port path 318.6 ps (descrambler, input to output). Revision `e71360b`, before the commit check of code 23 was added to `plw_regs` | `make synth` |
 | Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder core whole at one list path (*Plaster-WUS synthesis*, section Layout, which names the revision of each row). At the current RTL: `plw_report_wr` (18,454 cells, WC setup 138.2 ps, BC hold 17.3 ps) meets every check; `plw_dec_dispatch` has no layout at the current RTL, which registers the context pass-through that made its two layouts of the earlier RTL (42,019 cells) miss WC setup by 19.4 ps; `plw_dci_extract` (19,019 cells, WC setup 80.1 ps, BC hold 14.9 ps) and the decoder core `plw_dec_core` laid out whole at one list path (75,505 cells, WC setup 58.1 ps, register to register 304.0 ps, BC hold 13.5 ps, `make pnr UNIT=plw_dec_core`) meet every check; `plw_skip_ctrl` has no routed layout, because its detailed router was stopped by the out-of-memory killer at 22.9 GB in its first attempt; `plw_regs` has no routed layout, because its detailed router was killed by the out-of-memory killer at 24.3 GB in its first attempt, and `plw_cand_gen` and `plw_rate_recover` have no attempt at the current RTL yet. Release 1.0 layouts, kept as history: `plw_report_wr` (19,563 cells, WC setup 110.4 ps, BC hold 13.5 ps), `plw_descramble` (5,932 cells, 181.0 and 17.5 ps), `plw_cand_gen` (58,258 cells, 112.0 and 13.9 ps), `plw_llr_fetch` (36,439 cells, 771.0 and 14.6 ps) and `plw_rate_recover` (64,257 cells with its register-file macros, 427.7 and 1.8 ps), with hold repaired at each corner's own clock tree, and `plw_crc_check` (25,060 cells, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 726.4 and 12.0 ps), `plw_regs` (42,411 cells, 70.6 and 12.6 ps), `plw_dci_extract` (21,607 cells, 0.1 and 16.3 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets in two attempts; `plw_list_dec_bank` (32,831 cells) misses WC setup by 8.9 ps on an input-to-output path at best in two attempts; the path module at two paths (20,111 cells) misses WC setup by 405.5 ps on input-to-output paths in two attempts; `plw_skip_ctrl` (71,926 cells with its two register-file macros) misses BC hold by 5.7 ps at best in two attempts | `make pnr` |
 | Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-core netlist of 1,337,701 cells and macros (`make synth-top` on revision `05db502`) for the eight control ports, both clock enables and 665 internal ready and valid nets, with 136,380 checks. Build 118 s and 13.8 GB, run 121 s and 5.0 GB. Release 1.0 (one core, revision `ccc408f`) passed with 86,079 checks | `make gl-reset` |
-| Whole design at two list paths (`LIST_MAX` = 2), two decoder cores, slow corner before placement | 2,713 ps | 661,302 cells, 95,124 flops, 10 macros, 2 clock gates and 88,855 µm², with the flow's synthesis in 16 minutes (952 s) at 1.7 GB. Worst setup slack 413.8 ps (APB input to output), register to register 825.7 ps (decoder state of core 1 to an LLR bank row). Revision `dcf0049`, before the dispatch's registered copy of each core's context. Release 1.0, with one core, gave 320,871 cells and 800.0 ps register to register (revision `7986405`) | `make synth-top GL_LIST_MAX=2` |
+| Whole design at two list paths (`LIST_MAX` = 2), two decoder cores, slow corner before placement | 2,713 ps | 655,622 cells, 96,688 flops, 10 macros, 2 clock gates and 88,878 µm², with the flow's synthesis in 17 minutes (1,042 s) at 1.7 GB. Worst setup slack 413.8 ps (APB input to output), register to register 810.1 ps (decoder state of core 0 to an LLR bank row). Revision `77e77b4` (current RTL). Release 1.0, with one core, gave 320,871 cells and 800.0 ps register to register (revision `7986405`) | `make synth-top GL_LIST_MAX=2` |
 | Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-core two-path netlist of revision `05db502` for the eight control ports, both clock enables and 377 internal nets, with 78,204 checks. Build 56 s and 7.0 GB, run 78 s and 2.6 GB. Release 1.0 (one core, 273 internal nets) passed with 56,991 checks | `make gl-reset GL_LIST_MAX=2` |
 | Top-level test on the netlist | one top-level case bit for bit | On the two-core two-path netlist no build has finished: one was stopped after 59 minutes of verilation at 6.2 GB to give the memory to the decoder core's layout. On the one-core two-path netlist of release 1.0 (revision `7986405`) with the testbench of revision `3b94ed3`, `e2e_list1` passes with 26 records, 10 releases, 26 AXI bursts and 196 checks, and ends at cycle 70,316 as in the RTL. Build 40 minutes (2,424 s) at 6.2 GB peak beside a two-core CI run, run 18 s. `wake_modes` (362 checks, 12 s) and `registers` (1,491 checks, 1 s) pass on it too. The sequential cells come from cycle models that `make gl-cells` checks against the library's models (299,999 checks) | `make gl-top GL_LIST_MAX=2` |
 
