@@ -2165,6 +2165,22 @@ half the cells, took 29 to 45 minutes in the same step. As a separate check,
 Verilator 5.052 took 147 s to verilate a chain of 20,000 instances of a
 one-line module, with and without ``--inline-mult 0``.
 
+Two more builds ran on the netlist of revision ``dcf0049``. The first was
+stopped after 79 minutes, still verilating, to give its memory to a layout.
+The second ran with ``-fno-inline`` added to the Verilator flags and was
+killed by the out-of-memory killer beside a layout's detailed router. Sampled
+with ``perf``, the step that does not end spends its time in one loop that
+counts a linked list and compares the count times six with 2,000, the default
+of ``--inline-mult``, once for each cell instance. On the netlist of the whole
+decoder core at one list path (``make pnr UNIT=plw_dec_core``), which has a
+ninth of the cells, ``verilator --cc`` took 150 s, 154 s with ``--flatten``
+and about the same with ``--inline-mult 0``, with 28 % of its time in that
+loop, and 50 s with ``-fno-inline``, with none. On the netlist of the current
+RTL (revision ``77e77b4``) a build with ``-fno-inline`` had run for GL_MINUTES
+minutes at GL_GB GB when this was written, with its time in two other loops
+over node lists, and it has not finished. ``dv/gl/test.mk`` does not pass
+``-fno-inline``.
+
 Each case that the build is meant to run was run on the RTL build of two list
 paths (``make top-small-bin``) with the vectors that
 ``dv/top/write_vectors.py --list-max 2`` writes. All three pass there:
@@ -2598,6 +2614,12 @@ Revision ``6a907c4``, which adds the one-path builds of the decoder unit test
 and the top level and the wake-up set check, passed 14,573,631 checks with 0
 failed on a clean clone with an empty ``HOME`` on all eight cores in 17.9
 minutes (536 s, 3 s, 230 s and 301 s), beside a gate-level reset check.
+Revision ``ecf0173``, which adds the cases and checks of the second core's
+probes, the duplicate and cross-carrier cases and ``make test-params-refused``,
+passed 14,578,474 checks with 0 failed on a clean clone with an empty
+``HOME``, limited to two cores beside two gate-level builds and a synthesis,
+in 49.6 minutes (1,430 s, 4 s, 429 s and 1,114 s). The ten-minute aim is
+missed by 13.8 minutes and the half hour by 19.6 minutes on two cores.
 
 Limitations
 -----------
