@@ -2176,10 +2176,10 @@ decoder core at one list path (``make pnr UNIT=plw_dec_core``), which has a
 ninth of the cells, ``verilator --cc`` took 150 s, 154 s with ``--flatten``
 and about the same with ``--inline-mult 0``, with 28 % of its time in that
 loop, and 50 s with ``-fno-inline``, with none. On the netlist of the current
-RTL (revision ``77e77b4``) a build with ``-fno-inline`` had run for GL_MINUTES
-minutes at GL_GB GB when this was written, with its time in two other loops
-over node lists, and it has not finished. ``dv/gl/test.mk`` does not pass
-``-fno-inline``.
+RTL (revision ``77e77b4``) a build with ``-fno-inline`` was stopped after 49
+minutes of verilation at 9.5 GB, still in a step that spent its time in two
+other loops over node lists, so it has not finished either. ``dv/gl/test.mk``
+does not pass ``-fno-inline``.
 
 Each case that the build is meant to run was run on the RTL build of two list
 paths (``make top-small-bin``) with the vectors that
