@@ -1,6 +1,7 @@
 # Plaster-WUS timing constraints (ASAP7 time unit: ps)
 
-set clk_period 2713
+# 368.64 MHz
+set clk_period 2712.67
 create_clock -name core_clock -period $clk_period [get_ports clk_i]
 
 # Each decoder core's clock is core_clock through the library clock gate of its

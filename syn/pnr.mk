@@ -55,17 +55,18 @@ PNR_SELECTED = $(if $(UNIT),$(UNIT),$(PNR_UNITS))
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -z "$(filter-out $(PNR_UNITS) $(PNR_EXTRA_UNITS),$(PNR_SELECTED))" || { echo "pnr: unknown unit $(filter-out $(PNR_UNITS) $(PNR_EXTRA_UNITS),$(PNR_SELECTED))"; exit 1; }
+	@$(MAKE) --no-print-directory clock-period-check
 	-$(MAKE) --no-print-directory -k pnr-units
-	python3 syn/pnr_summary.py --dir $(PNR_DIR) $(PNR_SELECTED)
+	python3 syn/pnr_summary.py --dir $(PNR_DIR) --period $(SYNTH_PERIOD) $(PNR_SELECTED)
 
 pnr-units: $(addprefix $(PNR_DIR)/,$(addsuffix /done,$(PNR_SELECTED)))
 
 pnr-summary:
-	python3 syn/pnr_summary.py --dir $(PNR_DIR) $(PNR_SELECTED)
+	python3 syn/pnr_summary.py --dir $(PNR_DIR) --period $(SYNTH_PERIOD) $(PNR_SELECTED)
 
 # Run the flow to the final report, then time the routed design at each corner
 $(PNR_DIR)/%/flow.done: $(RTL_FILES) rtl/plw.f syn/config.mk syn/macros.mk syn/constraint.sdc \
-  syn/pnr_repair.tcl syn/pnr_latency.tcl
+  syn/pnr_repair.tcl syn/pnr_latency.tcl | clock-period-check
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@echo "== pnr $*, stock flow, stopped after $(PNR_TIMEOUT) s"
 	@mkdir -p $(PNR_DIR)/$*

@@ -118,12 +118,21 @@ def hold_buffers(log_dir):
     return total
 
 
-def unit_row(root, unit):
+def unit_row(root, unit, period):
     work = root / unit
     logs = work / "logs" / FLOW_SUBDIR
     reports = work / "reports" / FLOW_SUBDIR
     if not (work / "done").is_file():
         raise ReportError(f"{unit} has not finished (no {work / 'done'})")
+
+    # Refuse a layout made at another clock than the constraints give now
+    period_path = work / "results" / FLOW_SUBDIR / "clock_period.txt"
+    flow_period = read_text(period_path).strip()
+    try:
+        if float(flow_period) != float(period):
+            raise ReportError(f"{unit} was laid out at {flow_period} ps, not at the {period} ps of the constraints")
+    except ValueError as error:
+        raise ReportError(f"cannot parse the period {flow_period!r} in {period_path}") from error
 
     finish_path = logs / "6_report.json"
     finish = read_json(finish_path)
@@ -175,6 +184,7 @@ def format_cell(row, key):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", type=Path, required=True, help="make pnr work folder")
+    parser.add_argument("--period", required=True, help="clock period of the constraints in ps")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
@@ -183,14 +193,14 @@ def main():
     failures = []
     for unit in args.units:
         try:
-            rows.append(unit_row(args.dir, unit))
+            rows.append(unit_row(args.dir, unit, args.period))
             print(f"   {unit}: read")
         except ReportError as error:
             failures.append(str(error))
             print(f"   {unit}: {error}")
 
     lines = [
-        "Layout figures from make pnr (stock OpenROAD flow, ASAP7, 2,713 ps clock).",
+        f"Layout figures from make pnr (stock OpenROAD flow, ASAP7, {args.period} ps clock).",
         "Slack, TNS and skew in ps; TNS sums setup and hold.",
         "",
     ]

@@ -5,7 +5,10 @@ include syn/macros.mk
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_JOBS ?= 4
 SYNTH_ABC_SCRIPT ?= $(FLOW_HOME)/scripts/abc_speed.script
-SYNTH_PERIOD := $(shell sed -n 's/^set clk_period \([0-9]*\).*/\1/p' syn/constraint.sdc)
+# Clock period of the constraints in ps, which must not exceed the specification's 368.64 MHz
+SYNTH_PERIOD := $(shell sed -n 's/^set clk_period \([0-9.]*\).*/\1/p' syn/constraint.sdc)
+SYNTH_PERIOD_OK := $(shell awk -v period='$(SYNTH_PERIOD)' \
+  'BEGIN { print (period ~ /^[0-9]+(\.[0-9]+)?$$/ && period * 368.64 <= 1e6) ? "yes" : "no" }')
 SYNTH_UNITS := plw_regs plw_cand_gen plw_skip_ctrl plw_llr_fetch plw_descramble \
   plw_rate_recover plw_dec_core plw_dec_dispatch plw_pm_sort plw_crc_check plw_dci_extract \
   plw_report_wr
@@ -19,7 +22,10 @@ SYNTH_ENV = SYNTH_OUT=$(abspath $(SYNTH_DIR))/$* SYNTH_UNIT=$* SYNTH_PERIOD=$(SY
   SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_FILE_LIST=$(SYNTH_DIR)/unit_files.f SYNTH_SDC=syn/constraint.sdc \
   SYNTH_ABC_SCRIPT="$(SYNTH_ABC_SCRIPT)" SYNTH_DRIVER_CELL=BUFx2_ASAP7_75t_R SYNTH_LOAD=3.898
 
-.PHONY: synth synth-top synth-units synth-libs
+.PHONY: synth synth-top synth-units synth-libs clock-period-check
+
+clock-period-check:
+	@test "$(SYNTH_PERIOD_OK)" = yes || { echo "clock period '$(SYNTH_PERIOD)' ps read from syn/constraint.sdc is above the 2712.67 ps of 368.64 MHz"; exit 1; }
 
 # The whole design through the stock flow's synthesis, then timed with OpenSTA. A list size
 # below the full 8 paths (GL_LIST_MAX) is synthesized into its own folder, so both netlists
@@ -34,7 +40,7 @@ SYNTH_MACRO_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/,$(addsuffi
 
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@test "$(SYNTH_PERIOD)" = 2713 || { echo "synth: clock period '$(SYNTH_PERIOD)' read from syn/constraint.sdc, expected 2713 ps"; exit 1; }
+	@$(MAKE) --no-print-directory clock-period-check
 	@rm -f $(SYNTH_TOP_DIR)/done $(addprefix $(SYNTH_DIR)/,$(addsuffix /done,$(SYNTH_UNITS)))
 	-$(MAKE) --no-print-directory synth-top
 	-$(MAKE) --no-print-directory -k -j $(SYNTH_JOBS) synth-units
@@ -42,7 +48,8 @@ synth:
 
 synth-top: $(SYNTH_TOP_DIR)/done
 
-$(SYNTH_TOP_DIR)/done: $(SYNTH_LIBS) $(RTL_FILES) rtl/plw.f syn/config.mk syn/macros.mk syn/constraint.sdc syn/sta_top.tcl
+$(SYNTH_TOP_DIR)/done: $(SYNTH_LIBS) $(RTL_FILES) rtl/plw.f syn/config.mk syn/macros.mk syn/constraint.sdc syn/sta_top.tcl \
+  | clock-period-check
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@test "$(filter $(GL_LIST_MAX),2 4 8)" = "$(GL_LIST_MAX)" || { echo "synth: GL_LIST_MAX must be 2, 4 or 8"; exit 1; }
 	@echo "== synth plw_top at list size $(GL_LIST_MAX), stock flow synthesis, stopped after $(SYNTH_TOP_TIMEOUT) s"
@@ -84,7 +91,8 @@ $(abspath $(SYNTH_DIR))/lib/%.lib:
 	  if [ -f $$src.gz ]; then gunzip -c $$src.gz > $@; else cp $$src $@; fi
 
 $(SYNTH_DIR)/%/done: $(SYNTH_LIBS) $(RTL_FILES) $(MACRO_MODEL_FILES) rtl/plw.f rtl/plw_macros.f \
-  syn/synth_unit.tcl syn/sta_unit.tcl syn/ram_liberty.py syn/constraint.sdc $(SYNTH_DIR)/unit_files.f
+  syn/synth_unit.tcl syn/sta_unit.tcl syn/ram_liberty.py syn/constraint.sdc $(SYNTH_DIR)/unit_files.f \
+  | clock-period-check
 	@echo "== synth $*"
 	@rm -rf $(SYNTH_DIR)/$* && mkdir -p $(SYNTH_DIR)/$*
 	$(SYNTH_ENV) timeout 1800 yosys -q -l $(SYNTH_DIR)/$*/yosys.log -c syn/synth_unit.tcl > $(SYNTH_DIR)/$*/yosys.out 2>&1 || { tail -20 $(SYNTH_DIR)/$*/yosys.out; exit 1; }
