@@ -41,8 +41,9 @@ interface are type parameters, with their defaults in ``plw_pkg``.
    * - ``test_enable_i``
      - in
      - logic
-     - forces the clock gates of the decoder cores open (scan), and you tie
-       it low in operation
+     - forces the clock gates of the decoder cores open and does nothing
+       else. The reset synchronizer has no test-mode bypass, and the flow
+       inserts no scan. You tie it low in operation.
    * - ``apb_req_i``, ``apb_rsp_o``
      - in, out
      - ``plw_apb_req_t``, ``plw_apb_rsp_t``
@@ -77,7 +78,8 @@ interface are type parameters, with their defaults in ``plw_pkg``.
      - LLR buffer beat address width, which must match the port struct
    * - ``LLR_READ_LATENCY``
      - 2
-     - cycles from a read enable to its data
+     - cycles from a read enable to its data, at least 1. Any other value
+       stops a simulation at its start, but elaboration has no check of it.
    * - ``AXI_ADDR_WIDTH``
      - 32
      - AXI address width, which must match the port struct
@@ -86,7 +88,9 @@ interface are type parameters, with their defaults in ``plw_pkg``.
      - width and value of the single AXI ID that the block uses
    * - ``AXI_MAX_OUTSTANDING``
      - 4
-     - bursts in flight without a write response
+     - bursts in flight without a write response, a power of two of at
+       least 2. Any other value stops a simulation at its start, but
+       elaboration has no check of it.
    * - ``OCC_QUEUE_DEPTH``
      - 8
      - entries of the occasion queue (commands and commit markers), 2 to 15
@@ -121,15 +125,15 @@ domain. The internal reset is released two rising clock edges after
 accepted on the other ports. You may start an APB access in the first cycle
 after the internal reset ends, and it is served normally. If the setup phase
 of an access falls in reset, the access is decoded in the first cycle after
-the reset ends and therefore takes one wait state more than it would
-otherwise.
+the reset ends, and ``PREADY`` rises in the cycle after that.
 
 A reset in the middle of a decode discards all commands, candidates, records
 and decisions in the block. AXI bursts that were in flight are abandoned, and
 the testbench memory may therefore hold a partly written slot. ``RING_WR_PTR``
 is zero after reset, and your software must treat the ring as empty. You must
 hold the LLR buffer and the power controller in reset with the block, or drop
-the transactions that were in flight.
+the transactions that were in flight. You must also hold the AXI slave in
+reset with the block, because AXI4 resets both ends of an interface together.
 
 APB access
 ----------
@@ -147,7 +151,8 @@ selects the bytes written, and a byte whose strobe is low keeps its value.
 Reserved bits read as zero and ignore writes. ``PPROT`` is ignored.
 
 The block decodes each transfer in its setup phase, and whether the report
-writer is idle is judged in that cycle. A record that reaches the writer
+writer is idle is judged in that cycle. A read returns the value of the
+register in the setup phase. A record that reaches the writer
 during the access phase of an accepted ``RING_BASE`` or ``RING_SIZE`` write
 waits until the write is done.
 
@@ -192,7 +197,8 @@ configuration in force unchanged.
 
 The three cases are tested in the order of the table. A commit while another
 is pending therefore returns code 15 even if its shadow would also fail a
-check, and a refused commit answers without wait states. The other bits of
+check, and a commit refused because another is pending or the queue is full
+answers without wait states. The other bits of
 the same ``CTRL`` write still take effect.
 
 A commit that passes clears ``CFG_ERROR`` to zero. The checks run in the order
@@ -352,7 +358,10 @@ their values after a push.
      - wake-up window the occasion belongs to
    * - ``WINDOW_LAST``
      - 1
-     - the occasion is the last of its window
+     - the occasion is the last of its window. A window stays current after
+       its ``WINDOW_LAST`` command until a wake-up command with another
+       ``WINDOW_TAG`` arrives, so consecutive windows must have different
+       tags.
 
 Each accepted command produces one summary record, and only one, even if it
 fails the command checks, is flushed or is aborted. A command fails, with
@@ -549,7 +558,9 @@ Trial order and dispositions
 Commands are processed in queue order, and the candidates of one command are
 decoded before those of the next. Within a command, the decodes of normal
 candidates run first, in raw index order, and then the wake-up candidates in
-the order given under Wake-up mode. Records come out in this order.
+the order given under Wake-up mode. Records come out in this order. The
+summary record of a command follows its DCI records and comes before the
+records of the next command.
 
 The block has ``DEC_CORES`` decoder cores, and ``GLOBAL.CORES`` sets how many
 of them the decodes of an epoch use. Decodes start in issue order, each on a
@@ -621,9 +632,10 @@ equal entry to the front. Because the key names no scheduled cell, a wake-up
 set has entry 0 only, and the commit refuses a cross-carrier entry on it with
 code 23. DCI format 2_6 carries no carrier indicator either (TS 38.212 section
 7.3.1.3.7), and it applies to the scheduling cell (TS 38.213 section 10.3). A
-commit that changes the wake-up configuration
-clears the history when it takes effect, and a wake hit from a command older
-than that commit is not entered.
+commit that changes the wake-up configuration clears the history when the
+first command behind the commit starts, so the commands ahead of it keep the
+history for all their tries. A wake hit from a command older than that commit
+is not entered.
 
 The wake-up candidates of a command are tried in history order (for each
 history entry, the candidates that match it, in raw order), and then the
@@ -632,7 +644,8 @@ this and of earlier commands, have returned their outcomes, and when the
 decision queue has room for a decision (see Power sideband). No decode is
 therefore spent on a candidate that an earlier hit makes unnecessary.
 
-The block follows one window at a time. When the ``WINDOW_TAG`` of a wake-up
+The block follows one window at a time. After reset no window is current, so
+the first wake-up command closes none. When the ``WINDOW_TAG`` of a wake-up
 command differs from the current window, the current window is closed first.
 If that window is still undecided once all earlier wake-up outcomes are in,
 the default decision is sent for it. Then the following rules apply:
@@ -987,7 +1000,8 @@ The table gives the outcome where two requests meet.
        free
    * - a write error and the clear of an earlier one
      - a response other than OKAY that arrives while ``HALTED`` is set, up to
-       and including the cycle in which the clear takes effect, leaves
+       and including the cycle after the access phase of the write that
+       clears it, leaves
        ``INDEX`` and ``INT_STATUS.AXI_ERROR`` as they are and does not halt the
        writer again. Its slot is written again with the others after the clear
    * - two decisions close together
@@ -1089,7 +1103,7 @@ All registers are 32 bits. The access types are RW (read-write), RO
    * - 0x060
      - ``CNT_OCCASIONS``
      - RO
-     - summary records written
+     - summary records that ``RING_WR_PTR`` has passed
    * - 0x064
      - ``CNT_TRIALS``
      - RO
@@ -1104,7 +1118,10 @@ All registers are 32 bits. The access types are RW (read-write), RO
      - wake-up decisions queued
 
 The counters wrap and reset to zero. ``INT_STATUS`` bits are set by events
-and stay set until you clear them. If you write ``RING_RD_PTR`` with a value
+and stay set until you clear them. A register or ``INT_STATUS`` bit shows an
+event to a read whose setup phase comes two or more cycles after it (after
+the handshake, for a write response), and the writer is idle two cycles after
+the response of its last record. If you write ``RING_RD_PTR`` with a value
 more than 2^``RING_SIZE`` slots behind ``RING_WR_PTR``, the value is taken as
 written, and you must not write such a value.
 

@@ -234,6 +234,7 @@ the synthesis figures in *Plaster-WUS synthesis*.
 | `GLOBAL.CORES` must be written | A commit with `GLOBAL.CORES` = 0 is refused with `CFG_ERROR` code 22, as is a value above `DEC_CORES`. Software written for release 1.0, which leaves the field at 0, must therefore set it before its first commit. It must also set `CMD1.CELL_MASK` in each command, because a command whose mask is 0 is refused with `CMD_ERROR` code 8, and write the class mask of each search space set to `SS_CLASSES` and the size classes to `CLASS_CFG`, as the register map of the *Plaster-WUS interface specification* gives them. |
 | Carrier indicator of a merged candidate read by the class it keeps | When candidates of two size classes merge, the record takes the class of the earlier candidate, and the carrier indicator is read only where that class has one. A later class with a carrier indicator, merged into one without, gives a record with `CIF_VALID` clear. `make test-top-cell_cif_merged` merges such pairs in both orders and checks these records. |
 | Full-CRC false-detection bound at L = 8 not shown | A `make stats` run of 2.4 × 10^8 decodes at A = 12, fixed before it started, measured 4.75e-7, which is the law itself (8 × 2^-24 = 4.77e-7). Its 95% upper bound of 5.55e-7 therefore stays above the law, and more decodes will not bring it below. |
+| `AXI_MAX_OUTSTANDING` and `LLR_READ_LATENCY` checked only in simulation | An illegal value of either (not a power of two of at least 2, or 0) stops a simulation at its start through an assertion of the report writer or the LLR fetch, but `plw_top` has no elaboration check of them, so slang, Verilator lint and synthesis accept it (slang builds `plw_top` at `AXI_MAX_OUTSTANDING` = 3 and at `LLR_READ_LATENCY` = 0). `make test-params-refused` does not try these two. |
 | N = 32 and 64 never occur through the ports | With K of at least 36 and E = 108 × AL, the mother code is 128 or more. Those paths are checked only in the N-selection sweep of the rate-recovery unit, in the direct N = 64 trial of the decoder and in the decoder proofs of `make formal`. |
 | Decode length proved in parts | The schedule length and the cost of each instruction are proved for all time for all N and L. Rate recovery uses only N = 128 to 512, and the compositions that `make formal` proves at N = 32 and 64 (421 and 842 cycles) therefore apply to no legal code. For each of the 589 legal codes, `make test-list_dec-codes` shows in simulation, instruction by instruction, that the walker issues the schedule of the reference model, whose proved costs then sum to at most 1,053 cycles at L = 8 (A = 140, AL8 or AL16). Two parts are not proved. One is the equality of the walker with the model (simulated once per code and list size), and the other is the cycles in which the CRC check holds the decoder (measured at 15 or fewer at L = 8 and 28 at L = 1, with one payload and one RNTI per code). The 1,068 cycles of the worst trial are therefore a measurement. An arbitrary frozen mask at N = 512 still composes to 6,838 cycles, and the stop bound is proved only to 24 cycles from reset. |
 | Sorter at L = 8 proved in parts | `make formal` proves the L = 8 sorter in three parts. One step of their composition (ranks that differ and lie below the candidate count take every value below it) is argued by hand in *Plaster-WUS formal proofs*, section Path-metric sorter, and not checked by a solver. |
