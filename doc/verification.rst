@@ -1196,28 +1196,24 @@ gains a point, so that it is then counted.
      - Make target
    * - lines of ``rtl/`` hit
      - at least 90 %
-     - 99.9 % (1,685 of 1,687)
+     - 99.9 % (1,681 of 1,683)
      - ``coverage``
    * - branches of ``rtl/`` hit
      - at least 90 %
-     - 99.5 % (1,007 of 1,012)
+     - 99.5 % (1,003 of 1,008)
      - ``coverage``
    * - cover point bins hit
      - every bin that is not a known gap
-     - 174 of 174, no known gap
+     - 175 of 175, no known gap
      - ``coverage``
 
 The figures are from ``make test`` with ``SEED`` 1 followed by
-``make coverage`` on revision ``db6602b``, with 28 points excluded and the CI
-seeds of the random test included. The bin of refusal code 23 was added after that
-run. The coverage stage of the eight-core CI run of revision ``6a907c4``,
-which holds that bin, passed. The file figures that follow come from an
-earlier run of the block with one decoder core (1,594 of 1,596 lines, 927 of
-932 branches and 143 bins). The weakest files were ``plw_rate_recover_params``
-(21 of 22 branches), ``plw_cand_gen_enum`` (23 of 24 branches),
-``plw_list_dec_paths`` (58 of 59 lines, 29 of 30 branches),
-``plw_skip_ctrl_bank`` (31 of 32 branches) and ``plw_skip_ctrl`` (48 of 49
-lines, 73 of 74 branches). The points that no test reaches are listed in
+``make coverage`` in the two-core CI run of revision ``c52b2ce``, with 28
+points excluded and the CI seeds of the random test included. The weakest
+files are ``plw_cand_gen_enum`` (19 of 20 branches),
+``plw_rate_recover_params`` (21 of 22 branches), ``plw_list_dec_paths`` (58
+of 59 lines, 29 of 30 branches), ``plw_skip_ctrl_bank`` (31 of 32 branches)
+and ``plw_skip_ctrl`` (48 of 49 lines, 73 of 74 branches). The points that no test reaches are listed in
 ``build/cover/uncovered.txt``. The branch of ``plw_skip_ctrl_bank`` is the
 failing side of a function that only an assertion calls.
 
@@ -2620,6 +2616,12 @@ passed 14,578,474 checks with 0 failed on a clean clone with an empty
 ``HOME``, limited to two cores beside two gate-level builds and a synthesis,
 in 49.6 minutes (1,430 s, 4 s, 429 s and 1,114 s). The ten-minute aim is
 missed by 13.8 minutes and the half hour by 19.6 minutes on two cores.
+Revision ``c52b2ce``, which changes only the clock period of the synthesis and
+layout constraints, passed the same 14,578,474 checks with 0 failed on a
+clean clone with an empty ``HOME``, limited to two cores beside two layouts
+and a synthesis, in 48.5 minutes (1,386 s, 4 s, 441 s and 1,073 s). The
+ten-minute aim is missed by 13.1 minutes and the half hour by 18.5 minutes on
+two cores.
 
 Limitations
 -----------

@@ -198,15 +198,15 @@ and in *Plaster-WUS verification*, section Continuous integration.
 | Wake-up mode on AWGN, steady pattern, 20,000 windows per SNR | at most 1.3 decodes per occasion, miss rate as full search | 1.0135 (−4.6 dB, 1.02% missed) and 1.0867 (−5.5 dB, 7.0% missed) decodes per occasion, with the same windows missed as in full search | `make stats` |
 | Random top-level test, 16 fixed seeds over the whole configuration space | every record, decision and release as the model | all pass | `make test-top-random` |
 | Random top-level test, more seeds outside CI | every record, decision and release as the model | all pass. On the release 1.0 generator and RTL: seeds 40001 to 40450 (revisions `477d521` and `a080201`). On the current generator, which draws the core count, the scheduled-cell table and the cell masks, and the two-core RTL: seeds 50001 to 50720 on revision `cb38483` (13, 38 and 22 minutes with three jobs beside other builds), 3,033 configurations of which 992 at one core, 7,833 commands naming a scheduled cell. Since then the RTL has changed in logic only by the commit check of code 23, and these seeds were not run again | `make regress SEEDS=120 REGRESS_FIRST=50001`, `make regress SEEDS=360 REGRESS_FIRST=50121`, `make regress SEEDS=240 REGRESS_FIRST=50481` |
-| RTL line and branch coverage (28 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,685 of 1,687), 99.5% of branches (1,007 of 1,012), on revision `db6602b`. The coverage stage of the eight-core CI run of revision `6a907c4` passed the 90% check again | `make coverage` |
-| Cover-point bins | every bin, or a listed known gap | 174 of 174 on revision `db6602b`, no known gap, among them core count against outcome order and merges across one to four cells. The bin of refusal code 23 was added later, and the coverage stage of the eight-core CI run of revision `6a907c4`, which fails on a bin that is not hit, passed | `make coverage` |
+| RTL line and branch coverage (28 excluded points listed with reasons) | at least 90% | 99.9% of lines (1,681 of 1,683), 99.5% of branches (1,003 of 1,008), in the two-core CI run of revision `c52b2ce` | `make coverage` |
+| Cover-point bins | every bin, or a listed known gap | 175 of 175 in the two-core CI run of revision `c52b2ce`, no known gap, among them core count against outcome order, merges across one to four cells and refusal code 23 | `make coverage` |
 | Every candidate configured for an occasion decoded or skipped exactly once, with a recorded reason | proved with SymbiYosys | no counterexample in 16 cycles from reset (bounded), up to three candidates per occasion, every kind of occasion reached within the bound | `make formal` |
 | The dispatch passes every outcome of the decoder cores exactly once and in issue order | proved with SymbiYosys at small sizes | proved for all time (abc pdr) for the dispatch rules, and by k-induction with k = 3 for the merge, at one core and at two cores with merge depths 2 and 3 (43 properties, about 90 s) | `make formal` |
 | The occasion queue loses and duplicates nothing | proved with SymbiYosys | proved for all time at depths 3, 4 and 8 (the product depth) | `make formal` |
 | The sorter keeps the L best paths, proved at small L | proved with SymbiYosys | proved by k-induction for L up to 4, in sorters of two, four and eight paths, and for L up to 8 at eight paths in three parts, composed by an argument in *Plaster-WUS formal proofs* (section Path-metric sorter) | `make formal` |
 | Each decode finishes within a bound | proved with SymbiYosys | A schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost, are proved for all time for N = 32 to 512 and L = 1 to 8. Composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved. At N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget. For the 589 legal codes the walker is shown in simulation to issue the model's schedule, whose proved costs sum to at most 1,053 cycles at L = 8, and the worst trial measures 1,068 cycles with CRC holds. The stop bound (outcome within 16 cycles of an abort or early stop) is proved only to 24 cycles from reset. | `make formal`, `make test-list_dec-codes` |
-| 43 one-line RTL faults, about half in control logic (13 of them drawn in the units that the second core and cross-carrier scheduling changed) | every one killed or proved equivalent, at most two waived | 36 killed, 6 proved equivalent, 1 waived (M26), none surviving; 20.8 minutes with two jobs in the two-core `.ci/run` of revision `db6602b` | `make mutants` |
-| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | 49.6 minutes (2,978 s) in all on two cores (23.8 for lint, test and elab, 0.1 coverage, 7.2 formal, 18.6 mutants), with 14,578,474 checks passed and 0 failed, 99.9 % of lines, 99.5 % of branches and 175 of 175 cover bins, and 36 mutants killed, 6 proved equivalent and M26 waived, on a clean clone of revision `ecf0173` with an empty HOME, limited to two cores beside two gate-level builds and a synthesis on the others. On two cores the ten-minute and half-hour aims are missed by 13.8 and 19.6 minutes. Later revisions change only documents. On all eight cores with nothing else running revision `a63fd3a` passed in 17.9 minutes (7.7 for lint, test and elab) | `.ci/run` |
+| 43 one-line RTL faults, about half in control logic (13 of them drawn in the units that the second core and cross-carrier scheduling changed) | every one killed or proved equivalent, at most two waived | 36 killed, 6 proved equivalent, 1 waived (M26), none surviving; 17.9 minutes (1,073 s) with two jobs in the two-core `.ci/run` of revision `c52b2ce` | `make mutants` |
+| CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | 48.5 minutes (2,907 s) in all on two cores (23.1 for lint, test and elab, 0.1 coverage, 7.4 formal, 17.9 mutants), with 14,578,474 checks passed and 0 failed, on a clean clone of revision `c52b2ce` with an empty HOME, limited to two cores beside two layouts and a synthesis on the others. On two cores the ten-minute and half-hour aims are missed by 13.1 and 18.5 minutes. Later revisions change only documents. On all eight cores with nothing else running revision `a63fd3a` passed in 17.9 minutes (7.7 for lint, test and elab) | `.ci/run` |
 | Whole design through the stock flow's synthesis, two decoder cores, slow corner before placement | 2,713 ps | 1,337,701 cells, 164,803 flops, 10 register-file macros, 2 clock gates and 172,492 µm². Worst setup slack 413.8 ps (APB input to output), register to register 571.5 ps (decoder f or g step of core 1). Revision `e71360b`, 40 minutes. The one change of logic since then is the commit check of code 23 in `plw_regs` | `make synth-top` |
 | Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, `plw_dec_core` and `plw_dec_dispatch` included; narrowest register-to-register slack 374.1 ps (decoder state to an LLR bank row in `plw_dec_core`), narrowest port path 318.6 ps (descrambler, input to output). Revision `e71360b`, before the commit check of code 23 was added to `plw_regs` | `make synth` |
 | Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder core whole at one list path (*Plaster-WUS synthesis*, section Layout, which names the revision of each row). At the current RTL: `plw_report_wr` (18,454 cells, WC setup 138.2 ps, BC hold 17.3 ps) meets every check; `plw_dec_dispatch` has no layout at the current RTL, which registers the context pass-through that made its two layouts of the earlier RTL (42,019 cells) miss WC setup by 19.4 ps; `plw_dci_extract` (19,019 cells, WC setup 80.1 ps, BC hold 14.9 ps) and the decoder core `plw_dec_core` laid out whole at one list path (75,505 cells, WC setup 58.1 ps, register to register 304.0 ps, BC hold 13.5 ps, `make pnr UNIT=plw_dec_core`) meet every check; `plw_skip_ctrl` has no routed layout, because its detailed router was stopped by the out-of-memory killer at 22.9 GB in its first attempt; `plw_regs` has no routed layout, because its detailed router was killed by the out-of-memory killer at 24.3 GB in its first attempt, and `plw_cand_gen` and `plw_rate_recover` have no attempt at the current RTL yet. Release 1.0 layouts, kept as history: `plw_report_wr` (19,563 cells, WC setup 110.4 ps, BC hold 13.5 ps), `plw_descramble` (5,932 cells, 181.0 and 17.5 ps), `plw_cand_gen` (58,258 cells, 112.0 and 13.9 ps), `plw_llr_fetch` (36,439 cells, 771.0 and 14.6 ps) and `plw_rate_recover` (64,257 cells with its register-file macros, 427.7 and 1.8 ps), with hold repaired at each corner's own clock tree, and `plw_crc_check` (25,060 cells, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 726.4 and 12.0 ps), `plw_regs` (42,411 cells, 70.6 and 12.6 ps), `plw_dci_extract` (21,607 cells, 0.1 and 16.3 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets in two attempts; `plw_list_dec_bank` (32,831 cells) misses WC setup by 8.9 ps on an input-to-output path at best in two attempts; the path module at two paths (20,111 cells) misses WC setup by 405.5 ps on input-to-output paths in two attempts; `plw_skip_ctrl` (71,926 cells with its two register-file macros) misses BC hold by 5.7 ps at best in two attempts | `make pnr` |
@@ -256,7 +256,7 @@ the synthesis figures in *Plaster-WUS synthesis*.
 | Only the newest release tag of a poll compared | `LLR_RELEASE` shows the count of releases and the tag of the newest one. When several releases come between two polls, the tags before the newest are not compared. |
 | Random aborts need not take effect | Each abort of `randomized` accepts every summary that the model allows for some abort point, including an abort that comes too late to act. A seed therefore passes even when none of its aborts took effect. Only the directed abort cases place the abort and require its effect. |
 | Extra outputs at the end of a case can go unseen | A case ends 2,000 cycles after its last expected output, and a record, release, decision or AXI burst that comes later is not read or counted. Because the power controller sees a decision only when it accepts it, an extra decision can also go unseen at the end of a case that holds `ready` low. No case ends that way. |
-| CI aims missed on two cores | `.ci/run` on two cores took 23.8 minutes for lint, test and elab and 49.6 minutes in all on revision `ecf0173`, against aims of about 10 minutes and half an hour. Every top-level case runs at both core counts, which doubles the top-level runs. With more cores it takes less, because it runs one make job, proof or mutant per core. |
+| CI aims missed on two cores | `.ci/run` on two cores took 23.1 minutes for lint, test and elab and 48.5 minutes in all on revision `c52b2ce`, against aims of about 10 minutes and half an hour. Every top-level case runs at both core counts, which doubles the top-level runs. With more cores it takes less, because it runs one make job, proof or mutant per core. |
 | Package functions not measured by coverage | Verilator 5.052 places no line or branch point in a package function. The functions of `plw_rate_recover_pkg` and `plw_ram_pkg` are therefore not in the totals of `make coverage`. |
 | Contexts refilled in strict order | Rate recovery fills its four contexts in turn, so a context that a core releases early is filled again only when the fill pointer comes back to it. This costs throughput, not correctness, and the throughput targets are met with it. No case measures the cost. |
 | One-path build runs at two cores only | The top-level build with `LIST_MAX` = 1 runs `e2e_list1` and `list_max` with two cores in use and not again with `GLOBAL.CORES` = 1. |
