@@ -704,12 +704,14 @@ Timing
 ~~~~~~
 
 The decoder units are synthesized and timed alone by the unit step of ``make
-synth`` at the slow corner against the 2,713 ps clock, before placement. The
+synth`` at the slow corner against the 368.64 MHz clock, before placement. The
 step takes the core (``plw_dec_core``, with the list decoder inside) and the
 dispatch (``plw_dec_dispatch``) as units, beside the sorter and the CRC check.
-Their rows are in the *Plaster-WUS synthesis* document (Units). The figures of
-this section come from the run on revision ``ccc408f``, in which
-``plw_list_dec`` was a unit of its own. In that run the f or g step of
+Their rows are in the *Plaster-WUS synthesis* document (Units). In the run of
+revision ``c52b2ce`` the f or g step in ``plw_dec_core`` has 373.7 ps of slack,
+from ``state_q`` to an LLR bank row. The figures that follow come from the run
+on revision ``ccc408f``, at the 2,713 ps that the constraints then gave, in
+which ``plw_list_dec`` was a unit of its own. In that run the f or g step of
 ``plw_list_dec`` has 422.9 ps of slack, from ``state_q`` to an LLR bank row,
 and the path from ``sort_survivor_valid_i`` to ``crc_event_o`` has 161.7 ps
 with the port budgets.

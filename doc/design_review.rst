@@ -102,7 +102,7 @@ the known-issues list of the README.
      - medium
      - no access pattern needs two accesses to a one-port array in a cycle;
        array sizes restated
-     - the decoder keeps each path's LLR bank (4,088 bits) and partial-sum store (511 bits) in flops, below the macro size, and splits every stage above 4 into a lower and an upper array with one read and one write per cycle, so no one-port macro is used and the pattern is also legal for a 1R1W register file; ``make synth`` meets 2,713 ps at the slow corner in its unit step of ``plw_list_dec`` (422.9 ps register to register); ``make test-top-throughput`` passes
+     - the decoder keeps each path's LLR bank (4,088 bits) and partial-sum store (511 bits) in flops, below the macro size, and splits every stage above 4 into a lower and an upper array with one read and one write per cycle, so no one-port macro is used and the pattern is also legal for a 1R1W register file; ``make synth`` meets 368.64 MHz at the slow corner in its unit step of ``plw_dec_core`` (373.7 ps register to register); ``make test-top-throughput`` passes
    * - R13
      - The statistical targets cannot be shown in CI time (the false
        detection bound at L = 8 needs about 6.3 million decodes)

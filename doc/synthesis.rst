@@ -3,7 +3,7 @@ Plaster-WUS synthesis
 
 When you run ``make synth``, it synthesizes the whole ``plw_top`` as one
 design with the synthesis step of the stock OpenROAD flow on ASAP7 and times
-the netlist with OpenSTA at the slow corner against the 2,713 ps clock of
+the netlist with OpenSTA at the slow corner against the 368.64 MHz clock of
 ``syn/constraint.sdc``. It then synthesizes and times each unit separately,
 which gives figures for each unit that finishes even when the whole design
 does not. Arrays over 4,096 bits are ASAP7 RAM macros, and the decoder clock
@@ -221,8 +221,11 @@ free-running ones. The SDC therefore has no exception for the gate.
 Constraints
 -----------
 
-``syn/constraint.sdc`` has one clock of 2,713 ps with 50 ps uncertainty on
-``clk_i``. All other inputs and all outputs have a maximum delay of 40 % of
+``syn/constraint.sdc`` has one clock of 2,712.67 ps (368.64 MHz) with 50 ps
+uncertainty on ``clk_i``. ``make synth`` and ``make pnr`` stop before they
+start a run if the period in the SDC is longer than that of 368.64 MHz, and
+the layout summary refuses a unit that was laid out at another period than
+the SDC gives. All other inputs and all outputs have a maximum delay of 40 % of
 the cycle and a minimum delay of 20 ps. These port delays are taken from a
 virtual clock, ``port_clock``, with the same period and uncertainty. Inside
 ``plw_top`` the flop that drives a unit input, or captures a unit output, sits
@@ -262,7 +265,7 @@ The rest is mapped as follows:
    is written to ``generic_stat.txt``.
 #. ``dfflibmap`` maps to the slow-corner sequential library.
 #. ``abc`` runs with the ``abc_speed.script`` of the flow at a delay target
-   of 2,713 ps, with a ``BUFx2`` driver and a 3.898 fF load, which inserts
+   of 2,712.67 ps, with a ``BUFx2`` driver and a 3.898 fF load, which inserts
    buffers on high-fanout nets and sizes the cells. ABC maps one submodule at
    a time, because a flat decoder is too large for it to finish.
 #. The mapped netlist is flattened (``flatten``), and tie cells,
@@ -303,16 +306,11 @@ The figures below come from ``make synth-top``, the first step of ``make
 synth``, which runs the flow's synthesis of ``plw_top`` with
 ``syn/config.mk`` and then the timing step of ``syn/sta_top.tcl`` on its
 netlist. The design has two decoder cores (``DEC_CORES`` = 2) at eight list
-paths. The run used revision ``e71360b``. The changes of logic since then
-are the commit check of code 23 in ``plw_regs`` and the copy of each bound
-context in ``plw_dec_dispatch``, which these figures do not include. It
-took 40 minutes (2,425 s) on the shared build machine beside a layout and the
-tests, and 3.3 GB at its peak in Yosys. The unit rows under Units come from
-the same ``make synth`` run. A second ``make synth-top``, on revision
-``05db502`` with the same RTL, gave the same cells, flops, area and slacks.
-Its flow synthesis took 40 minutes (2,429 s) at 3.3 GB, and the whole target
-with timing 44 minutes (2,653 s) at 5.1 GB, beside two layouts and a second
-synthesis.
+paths. The run used revision ``c52b2ce``, whose RTL is the current RTL, on the
+shared build machine beside two layouts and a CI run. Its flow synthesis took
+41 minutes (2,469 s) at 3.7 GB peak (3.3 GB in Yosys), and the whole target
+with timing 45 minutes (2,672 s). The unit rows under Units come from the
+same ``make synth`` run.
 
 .. list-table::
    :header-rows: 1
@@ -320,20 +318,20 @@ synthesis.
    * - Figure
      - Value
    * - cells
-     - 1,337,701
+     - 1,336,009
    * - flops
-     - 164,803
+     - 166,382
    * - macros
      - 2 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``
    * - clock gates
      - 2 ``ICGx1_ASAP7_75t_R``, one per decoder core
    * - area
-     - 172,492 µm², of which 1,210 µm² in macros
+     - 172,862 µm², of which 1,210 µm² in macros
    * - worst setup slack
-     - 413.8 ps, ``apb_req_i[53]`` to ``apb_rsp_o[33]``, input to output
+     - 413.7 ps, ``apb_req_i[53]`` to ``apb_rsp_o[33]``, input to output
    * - worst register-to-register slack
-     - 571.5 ps, ``u_list_dec/state_q[3]`` of core 1 to an LLR bank row of
-       path 5 (the f or g step)
+     - 568.6 ps, ``u_list_dec/state_q[3]`` of core 0 to an LLR bank row of
+       path 7 (the f or g step)
    * - worst hold slack
      - −27.3 ps, ``apb_req_i[53]`` to ``u_regs/decoded_q``, with ideal
        clocks and the 20 ps minimum input delay
@@ -347,68 +345,57 @@ also reported as violated until placement.
 
 Release 1.0, with one decoder core, gave 659,397 cells, 80,551 flops,
 12 macros, 86,418 µm², 408.2 ps worst and 528.5 ps register to register
-(revision ``ccc408f``, 27 minutes).
+(revision ``ccc408f``, 27 minutes), timed at the 2,713 ps that the
+constraints then gave.
 
 Whole design at two list paths
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The netlist of the gate-level test comes from ``make synth-top
 GL_LIST_MAX=2``. The figures below are of the two-core design (``DEC_CORES``
-= 2) at two list paths, run on revision ``77e77b4``, whose RTL is the current
-RTL, on the shared build machine beside a gate-level build and a CI run. The
-column of revision ``05db502``, before the commit check of code 23 and the
-dispatch's copy of each core's context, is an earlier run of the same design. The release 1.0 column is the one-core
-netlist of revision ``ccc408f``, kept for comparison.
+= 2) at two list paths, run on revision ``c52b2ce``, whose RTL is the current
+RTL, on the shared build machine beside two layouts. The release 1.0 column
+is the one-core netlist of revision ``ccc408f``, timed at the 2,713 ps that
+the constraints then gave, and kept for comparison.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Two cores (``77e77b4``)
-     - Two cores (``05db502``)
+     - Two cores (``c52b2ce``)
      - Release 1.0, one core (``ccc408f``)
    * - cells
      - 655,622
-     - 657,801
      - 320,871
    * - flops
-     - 96,688
-     - 95,131
+     - 96,678
      - 45,715
    * - macros
      - 2 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``
-     - the same
      - 2 ``fakeregfile_128x64``, 8 ``fakeregfile_32x46``, 2
        ``fakeregfile_64x64``
    * - clock gates
      - 2 ``ICGx1_ASAP7_75t_R``
-     - 2 ``ICGx1_ASAP7_75t_R``
      - 1 ``ICGx1_ASAP7_75t_R``
    * - area
      - 88,878 µm², macros included
-     - 88,584 µm², macros included
      - 44,612 µm², macros included
    * - flow synthesis
-     - 17 minutes (1,042 s), 1.7 GB peak in Yosys
-     - 20 minutes (1,208 s), 1.7 GB peak in Yosys
+     - 15 minutes (919 s), 2.0 GB peak (1.7 GB in Yosys)
      - 13 minutes (795 s), 1.0 GB peak in Yosys
    * - whole ``make synth-top`` with timing
-     - 18 minutes (1,102 s)
-     - 22 minutes (1,313 s), 2.7 GB peak
+     - 17 minutes (1,016 s)
      - not recorded
    * - worst setup slack
-     - 413.8 ps, ``apb_req_i[53]`` to ``apb_rsp_o[33]``, input to output
-     - the same
+     - 413.7 ps, ``apb_req_i[53]`` to ``apb_rsp_o[33]``, input to output
      - 408.2 ps, the same path
    * - worst register-to-register slack
-     - 810.1 ps, ``u_list_dec/state_q[1]`` of core 0 to an LLR bank row of
+     - 809.7 ps, ``u_list_dec/state_q[1]`` of core 0 to an LLR bank row of
        path 1
-     - 871.7 ps, the same start point in core 1
      - 800.0 ps, ``u_list_dec/state_q[2]`` to an LLR bank row of path 1
    * - worst hold slack
      - −27.3 ps, ``apb_req_i[53]`` to ``u_regs/decoded_q``, as in the full
        design
-     - the same
      - −27.3 ps, the same path
 
 Two paths instead of eight remove about half of the design, and the worst
@@ -423,11 +410,12 @@ controller, had 319,255 cells and 836.5 ps of register-to-register slack.
 Units
 ~~~~~
 
-All rows come from the whole ``make synth`` run named above, which synthesizes
+All rows come from the ``make synth`` run named above, which synthesizes
 each unit separately with ``make build/synth/<unit>/done`` after the top, on
-revision ``e71360b``, before the commit check of code 23 was added to
-``plw_regs`` and before ``plw_dec_dispatch`` copied its bound contexts. The
-clock is 2,713 ps and
+revision ``c52b2ce``. Its unit step ran in three parts beside the layouts
+(``plw_rate_recover`` and ``plw_dec_core`` after the other ten), and the
+summary of ``make synth`` was then written from all twelve. The clock is
+2,712.67 ps and
 slack is in picoseconds. "Worst path" includes the port budgets of the SDC,
 and "internal path" runs from a register or RAM macro to a register or RAM
 macro. ``plw_dec_core`` is one decoder core (list decoder, path-metric sorter
@@ -446,20 +434,20 @@ rows of their own.
      - Internal slack
      - Internal path
    * - ``plw_regs``
-     - 59,910
-     - 11,545
+     - 60,099
+     - 11,560
      - 0
-     - 443.6
+     - 443.5
      - ``apb_req_i[53]`` to ``apb_rsp_o[33]``
-     - 1974.7
-     - ``u_shadow.shadow_o[560]_reg`` to ``u_check.entry_check_q[62]_reg``
+     - 1957.0
+     - ``u_shadow.shadow_o[1578]_reg`` to ``u_check.entry_check_q[73]_reg``
    * - ``plw_cand_gen``
-     - 65,785
+     - 65,721
      - 7,489
      - 1
-     - 492.6
+     - 492.5
      - ``cfg_i[3354]`` to ``occ_o[0]``
-     - 1551.2
+     - 1550.9
      - ``u_enum.u_cce.scaled_q[4]_reg`` to ``u_enum.u_cce.step_q[7]_reg``
    * - ``plw_skip_ctrl``
      - 63,198
@@ -467,15 +455,15 @@ rows of their own.
      - 1
      - 321.1
      - ``item_ready_i`` to ``outcome_ready_o``
-     - 1109.6
+     - 1109.2
      - ``issue_bank_reg`` to ``issue_idx[0]_reg``
    * - ``plw_llr_fetch``
      - 26,325
      - 3,614
      - 0
-     - 1129.0
+     - 1128.8
      - ``beat_ready_i`` to ``u_pack._66_[3]_reg``
-     - 1610.4
+     - 1610.0
      - ``u_walk.starts_q[66]_reg`` to ``u_walk.ends_q[248]_reg``
    * - ``plw_descramble``
      - 2,193
@@ -483,47 +471,47 @@ rows of their own.
      - 0
      - 318.6
      - ``trial_ready_i`` to ``trial_ready_o``
-     - 2256.3
+     - 2256.0
      - ``trial_valid_o_reg`` to ``x1_q[13]_reg``
    * - ``plw_rate_recover``
      - 77,980
      - 11,395
      - 6
-     - 1023.4
+     - 1023.2
      - ``u_accum.row_q[1]_reg`` to ``beat_ready_o``
-     - 1789.8
+     - 1789.4
      - ``u_frozen.remaining_q[1]_reg`` to ``u_frozen.u_sequence.read_data_o[25]_reg``
    * - ``plw_dec_core``
      - 448,116
      - 48,548
      - 0
-     - 374.1
+     - 373.7
      - ``u_list_dec.state_q[1]_reg`` to ``u_list_dec.g_path[7].u_bank.g_stage[4].lower_q[0][72]_reg``
-     - 374.1
+     - 373.7
      - ``u_list_dec.state_q[1]_reg`` to ``u_list_dec.g_path[7].u_bank.g_stage[4].lower_q[0][72]_reg``
    * - ``plw_dec_dispatch``
-     - 15,120
-     - 1,017
+     - 14,945
+     - 2,581
      - 0
-     - 379.2
-     - ``ctx_info_i[882]`` to ``core_ctx_info_o[100]``
-     - 2091.1
-     - ``order_rd_q[0]_reg`` to ``outcome_o[160]_reg``
+     - 388.2
+     - ``core_ctx_release_i[0]`` to ``ctx_release_o[2]``
+     - 2090.1
+     - ``order_rd_q[0]_reg`` to ``outcome_o[162]_reg``
    * - ``plw_pm_sort``
      - 11,052
      - 590
      - 0
-     - 921.3
+     - 921.1
      - ``metric_i[181]`` to ``before_q[79]_reg``
-     - 1693.4
+     - 1693.1
      - ``before_q[112]_reg`` to ``metric_o[41]_reg``
    * - ``plw_crc_check``
      - 20,274
      - 2,587
      - 0
-     - 951.8
+     - 951.6
      - ``pi_rd_data_i[0]`` to ``entry_index_q[144]_reg``
-     - 1039.8
+     - 1039.5
      - ``read_ptr_q[0]_reg`` to ``syndrome_q[70]_reg``
    * - ``plw_dci_extract``
      - 11,862
@@ -531,32 +519,30 @@ rows of their own.
      - 0
      - 357.7
      - ``rec_ready_i`` to ``item_ready_o``
-     - 1342.7
+     - 1342.4
      - ``u_deint._2503_.B[1]_reg`` to ``dci_record[325]_reg``
    * - ``plw_report_wr``
      - 12,829
      - 2,268
      - 0
-     - 335.5
+     - 335.4
      - ``ctx_held_i[1]`` to ``dec_clk_en_o[1]``
-     - 1849.4
+     - 1849.0
      - ``ring_wr_ptr_o[5]_reg`` to ``ring_wr_ptr_o[10]_reg``
 
-All units in the table meet 2,713 ps before placement, through the port
+All units in the table meet 2,712.67 ps before placement, through the port
 budgets and register to register. The narrowest internal margin is a step of
 the list decoder in ``plw_dec_core`` from its state to an LLR bank row
-(374.1 ps), followed by ``plw_crc_check`` (1,039.8 ps) and the issue path of
-``plw_skip_ctrl`` (1,109.6 ps). The narrowest overall figure is the
+(373.7 ps), followed by ``plw_crc_check`` (1,039.5 ps) and the issue path of
+``plw_skip_ctrl`` (1,109.2 ps). The narrowest overall figure is the
 port-to-port path of ``plw_descramble`` from ``trial_ready_i`` to
 ``trial_ready_o`` (318.6 ps), which the port budgets leave 20 % of the cycle.
-In release 1.0 (revision ``ccc408f``) the decoder unit was ``plw_list_dec``
-alone, with 414,369 cells, 161.7 ps worst (an input-to-output path) and
-422.9 ps internal. The dispatch unit's worst path is the context information
-of the pool passed through to a core (379.2 ps). With the copy of each bound
-context (revision ``48b4cee``), ``make build/synth/plw_dec_dispatch/done``
-gives 14,945 cells and 2,581 flops. Its worst slack is then 388.2 ps, from
-``core_ctx_release_i[0]`` to ``ctx_release_o[2]``, its internal slack is
-2,090.5 ps, and the paths into the copy have 1,146.5 ps. The APB
+In release 1.0 (revision ``ccc408f``, at the 2,713 ps that the constraints
+then gave) the decoder unit was ``plw_list_dec`` alone, with 414,369 cells,
+161.7 ps worst (an input-to-output path) and 422.9 ps internal. The worst
+path of the dispatch unit runs from ``core_ctx_release_i[0]`` to
+``ctx_release_o[2]``, because each core's context is copied into a register
+of the dispatch when it is bound. The APB
 response of ``plw_regs`` still goes from ``apb_req_i`` to ``apb_rsp_o`` in the
 same cycle for a zero-wait-state access, but the transfer is decoded in its
 setup phase. Only ``PSEL`` and ``PENABLE`` therefore reach ``PREADY`` and
@@ -595,7 +581,7 @@ report, one unit at a time, with the same ``syn/config.mk`` and
 ``syn/constraint.sdc`` as ``make synth``. The unit is passed to the flow as
 ``DESIGN_NAME``, which is ``plw_top`` when nothing sets it, and ``make synth``
 therefore still reads the whole design from the same file. The whole design is
-1,337,701 cells, and a 60,000-cell route on ASAP7 takes about 18 GB of the 24 GB
+1,336,009 cells, and a 60,000-cell route on ASAP7 takes about 18 GB of the 24 GB
 of the build machine and about two hours. The block is therefore laid out unit
 by unit, and the decoder core whole at one list path (see Decoder core laid
 out whole).
@@ -737,8 +723,9 @@ congestion, and ``syn/pnr_repair.tcl`` allows these four only while hold is
 repaired. Without them each hold delay is a chain of ``BUFx2`` cells of about
 15 ps each at the fast corner, while one ``HB4xp67`` gives about 35 ps for
 40 % more area. The repair picks the buffer with the most hold delay per area,
-which is then ``HB4xp67``. The layouts under Layout results were all made
-before this change, with chains of ``BUFx2`` and a span of both clock edges.
+which is then ``HB4xp67``. The layouts at 368.64 MHz under Layout results
+use these settings. Those at 2,713 ps were all made before this change, with
+chains of ``BUFx2`` and a span of both clock edges.
 
 A unit can ask for one more hold repair after global routing by setting
 ``PLW_GLOBAL_ROUTE_HOLD_REPAIR=1`` in its ``PNR_PARAMS_<unit>`` in
@@ -765,7 +752,7 @@ The decoder core ``plw_dec_core`` (list decoder, path-metric sorter and CRC
 check) is laid out as one unit with one list path, by ``make pnr
 UNIT=plw_dec_core``, which sets ``LIST_MAX`` from ``PNR_CORE_LIST_MAX``
 (default 1) through ``VERILOG_TOP_PARAMS``. At one path its synthesis gives
-60,750 cells and 7,940 µm². At two paths the decoder alone synthesizes to
+60,606 cells and 7,912 µm². At two paths the decoder alone synthesizes to
 94,582 cells, and at the 0.25 to 0.35 MB per final cell that the detailed
 router took in the unit layouts it would need 28 to 33 GB, more than the
 24 GB of the build machine. One path is therefore the largest list size that
@@ -774,28 +761,17 @@ and the top-level cases of ``make test-top-list1-e2e_list1`` and
 ``make test-top-list1-list_max`` (the commit refuses every larger list size
 with code 1).
 
-The layout of revision ``05db502`` meets every check at both corners (the
-``plw_dec_core`` row of the first table under Layout results). All of the
-LLR bank, the f and g unit, the leaf, the partial sums, the walker and the
-path module sit in it with their register-to-register paths, which are timed
-routed at both corners. The worst of them at the slow corner runs from the
-decoder's ``phase_q`` through the f and g unit into an LLR bank row of
-stage 8, with 304.0 ps of slack. The worst setup path of the unit, 58.1 ps,
+The layout of revision ``c52b2ce`` meets every check at both corners at
+368.64 MHz (the ``plw_dec_core`` row of the first table under Layout results).
+All of the LLR bank, the f and g unit, the leaf, the partial sums, the walker
+and the path module sit in it with their register-to-register paths, which
+are timed routed at both corners. The worst of them at the slow corner runs
+from the decoder's ``phase_q`` through the f and g unit into an LLR bank row of
+stage 8, with 399.5 ps of slack. The worst setup path of the unit, 103.9 ps,
 is the input-to-output pass from ``outcome_ready_i`` to ``ctx_release_o``
 under the port budgets. The sorter's and the path module's merging across
 paths is trivial at one path, and the decoder at two, four and eight paths,
 including L = 8, is timed only by ``make synth``.
-
-Since ``05db502`` the RTL of the core changed in two places. The CRC check
-indexes its parent paths with the index bits of the build (an equivalence
-check with undefined values modelled shows the old and new RTL equal at one
-path, and they differ only where the old one read past the end of a vector),
-and the decoder widens its bit event explicitly, which changes no logic.
-
-The layout ran with four threads. Its detailed router peaked at 18.9 GB. The
-flow was stopped for 73 minutes before its detailed route, to let the DCI
-extractor's layout and a gate-level build finish, so its run time of 2:43 in
-the table holds about 1:30 of work.
 
 Release 1.0 laid out the decoder as its submodules, each as a unit of its own
 from the same ``syn/config.mk`` and SDC: the schedule walker
@@ -829,22 +805,162 @@ What the layouts do not cover
 Layout results
 ~~~~~~~~~~~~~~
 
-The table below is the output of ``syn/pnr_summary.py`` for the units laid
-out by ``make pnr UNIT=<unit>``, with ports timed against the port clock and
-its latency from the unit's clock tree, and with the corner timing of
+The tables below are the output of ``syn/pnr_summary.py`` for the units
+laid out by ``make pnr UNIT=<unit>``, with ports timed against the port clock
+and its latency from the unit's clock tree, and with the corner timing of
 ``syn/pnr_sta.tcl``. Cells are the standard cells of the final layout, hold
 buffers and tap cells included, and area and utilization are those of the
 standard cells. Slack and total negative slack (setup and hold added) are in
 picoseconds. Skew is the worst setup skew over both corners as OpenSTA
 reports it, which includes the 50 ps clock uncertainty. Memory is the largest
-peak of any flow step (always the detailed router), and run time is that of
-the flow with three threads, two layouts at a time, and tests and other builds
-running on the same machine.
+peak of any flow step (always the detailed router). Run time is that of the
+flow, with two to six threads, two layouts at a time, and tests and other
+builds running on the same machine.
 
-The first table holds the layouts of the RTL with the second decoder core,
-each on the revision named below it. The units that this change touched and
-that are not in it have no layout at that RTL yet, and their rows in the
-second table, the layouts of release 1.0, are kept as history.
+The first table holds the layouts at 368.64 MHz (2,712.67 ps), all on
+revision ``c52b2ce``, whose RTL is the current RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (µm²)
+     - Util.
+     - Hold buffers
+     - WC setup
+     - WC hold
+     - WC TNS
+     - BC setup
+     - BC hold
+     - BC TNS
+     - DRC
+     - Unrouted
+     - Skew
+     - Memory (GB)
+     - Run time
+   * - ``plw_report_wr``
+     - 15,762
+     - 2,094
+     - 50 %
+     - 2,915
+     - 108.4
+     - 79.2
+     - 0.0
+     - 317.7
+     - 17.0
+     - 0.0
+     - 0
+     - 0
+     - 67.2
+     - 5.4
+     - 0:40
+   * - ``plw_descramble``
+     - 4,838
+     - 570
+     - 33 %
+     - 680
+     - 80.4
+     - 82.6
+     - 0.0
+     - 303.4
+     - 14.2
+     - 0.0
+     - 0
+     - 0
+     - 70.5
+     - 2.0
+     - 0:07
+   * - ``plw_dci_extract``
+     - 15,503
+     - 1,801
+     - 25 %
+     - 2,296
+     - 68.0
+     - 80.0
+     - 0.0
+     - 293.8
+     - 16.4
+     - 0.0
+     - 0
+     - 0
+     - 67.9
+     - 5.4
+     - 0:31
+   * - ``plw_dec_core``
+     - 69,588
+     - 8,920
+     - 45 %
+     - 8,701
+     - 103.9
+     - 81.6
+     - 0.0
+     - 307.1
+     - 15.5
+     - 0.0
+     - 0
+     - 0
+     - 98.8
+     - 18.8
+     - 1:36
+   * - ``plw_dec_dispatch``
+     - 29,718
+     - 3,256
+     - 13 %
+     - 517
+     - 91.4
+     - 72.5
+     - 0.0
+     - 292.8
+     - 15.1
+     - 0.0
+     - 0
+     - 0
+     - 80.7
+     - 15.8
+     - 0:27
+
+Every unit in this table meets every check at both corners. All nets are
+routed, the router reports no DRC violation, and no setup or hold slack is
+negative, with recovery and removal of ``rst_ni`` included. The worst setup
+path of each at the slow corner is a pass from an input port to an output port
+under the port budgets (``dec_busy_i[1]`` to ``dec_clk_en_o[1]`` in
+``plw_report_wr``, ``beat_ready_i`` to ``beat_ready_o`` in ``plw_descramble``,
+``rec_ready_i`` to ``item_ready_o`` in ``plw_dci_extract`` and
+``outcome_ready_i`` to ``ctx_release_o`` in ``plw_dec_core``). The worst hold
+path at the fast corner runs between two flops in each of them.
+
+``plw_dec_dispatch`` is laid out at 8 % utilization for its 5,304 port bits
+(``PNR_PARAMS_plw_dec_dispatch``). It drives ``core_ctx_info_o`` from the copy
+of each bound context, and the pass-through from ``ctx_info_i`` on which its
+layouts at 2,713 ps missed setup is gone. Its worst setup path now runs from
+``core_ctx_release_i[0]`` to ``ctx_release_o[0]`` (91.4 ps), and its worst
+hold path at the fast corner from ``ctx_info_i`` into the copy (15.1 ps). The
+flow's synthesis gives 14,945 cells. Hold repair made 493 insertions after
+clock tree synthesis, where 4,374 endpoints were below the margin and the
+repair stopped short of it (RSZ-0064), and 24 after global routing, which
+closed the rest.
+
+``plw_dec_core`` is laid out at one list path (see Decoder core laid out
+whole). Its flow synthesis gives 60,606 cells, and hold repair made 8,695
+insertions after clock tree synthesis and 6 after global routing. Its worst
+register-to-register path at the slow corner runs from the decoder's
+``phase_q`` through the f and g unit into an LLR bank row of stage 8, with
+399.5 ps of slack (``report_checks`` between registers on the final database
+at the slow corner's span). The flow was stopped for 22 minutes before its
+detailed route, to let the CI run finish, so its run time of 1:36 in the
+table holds about 1:14 of work. Its detailed router peaked at 18.8 GB with
+four threads.
+
+The layouts that follow were laid out and timed at 2,713 ps, the period that
+the constraints gave before they were set to 368.64 MHz. Their routed
+databases were not kept, so they could not be timed again at the new period.
+Those of the units in the table above are replaced by it, and the others
+stand as they were measured, with the known issues of the README listing
+them.
+
+The second table holds the layouts at 2,713 ps of the RTL with the second
+decoder core, each on the revision named below it.
 
 .. list-table::
    :header-rows: 1
@@ -979,7 +1095,8 @@ The RTL of ``plw_dec_dispatch`` has changed since these layouts. It now
 copies the descriptor of each bound context into a register per core and
 drives ``core_ctx_info_o`` from that copy, so the failing path above ends at
 a flop inside the unit. The figures of both its layouts, here and in the
-table, are of the earlier RTL, and the changed unit has not been laid out.
+table, are of the earlier RTL, and the changed unit meets every check at
+368.64 MHz (first table).
 
 ``plw_regs`` has no routed layout at the current RTL. With the cell table
 of cross-carrier scheduling it synthesizes to 59,849 cells and places at
@@ -996,13 +1113,18 @@ violations left, at 24.3 GB. That is the first attempt at the current RTL, and
 it failed for memory. A second attempt has to start from placement with the
 hold buffers, which cut the hold cells of the skip controller to about a third.
 
-``plw_cand_gen`` has no routed layout at the current RTL either. Its layout on
-revision ``e06591f`` placed 76,370 instances and made 1,945 hold insertions at
-clock tree synthesis and 263 after global routing. Its detailed route was held
-back while the register block routed and was killed by the out-of-memory
-killer in that wait, so it is not counted as an attempt.
+``plw_cand_gen`` has no routed layout at the current RTL either. ``make pnr
+UNIT=plw_cand_gen`` at 368.64 MHz on revision ``c52b2ce`` synthesized 78,682
+cells, made 183 hold insertions at clock tree synthesis (8,503 endpoints
+below the margin, RSZ-0064) and 194 after global routing, and reached 91,039
+standard cells. Its detailed router, with six threads and alone on the
+machine, was killed by the kernel's out-of-memory killer at 24.4 GB at 90 % of
+its first iteration, with 12,750 violations left. That is the first attempt at
+the current RTL, and it failed for memory. An earlier layout on revision
+``e06591f``, at 2,713 ps, was killed while its route waited for the register
+block's and is not counted.
 
-The second table holds the layouts of release 1.0.
+The third table holds the layouts of release 1.0, at 2,713 ps.
 
 The rows of ``plw_report_wr``, ``plw_descramble``, ``plw_cand_gen`` and
 ``plw_llr_fetch`` are on revisions ``09b6a20``, ``275319a``, ``8deed04`` and

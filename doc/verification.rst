@@ -2115,12 +2115,11 @@ Figures of the two-core design
 
 The two-core design (``DEC_CORES`` = 2) has been simulated at gate level on
 its two-path netlist and, for the reset check, on its full-size netlist. The
-two-path netlist comes from ``make synth-top GL_LIST_MAX=2`` on revision
-``05db502`` and holds 657,801 cells and macros with two clock gates. The
-full-size netlist comes from ``make synth-top`` on the same revision and holds
-1,337,701 cells and macros. The testbench is that of
-revision ``580f149``. The runs were made on the shared 8-core machine beside
-two layouts and other builds.
+reset checks ran on the netlists of ``make synth-top GL_LIST_MAX=2`` and
+``make synth-top`` at 368.64 MHz on revision ``c52b2ce`` (655,622 and
+1,336,009 cells and macros, two clock gates each), beside two layouts. The
+cell check ran on the two-path netlist of revision ``05db502``, synthesized
+at 2,713 ps, with the testbench of revision ``580f149``.
 
 .. list-table::
    :header-rows: 1
@@ -2137,20 +2136,21 @@ two layouts and other builds.
      - the eight control ports 0 in reset and known after it, both clock
        enables known in every cycle, and all 377 internal ready and valid
        nets known from the release on: 78,204 checks passed, 0 failed
-     - 56 s, 7.0 GB peak
-     - 78 s, 2.6 GB peak
+     - 45 s, 7.0 GB peak
+     - 65 s, 2.5 GB peak
    * - ``make gl-reset``
      - the eight control ports 0 in reset and known after it, both clock
        enables known in every cycle, and all 665 internal ready and valid
        nets known from the release on: 136,380 checks passed, 0 failed
-     - 118 s, 13.8 GB peak
-     - 121 s, 5.0 GB peak
+     - 95 s, 13.8 GB peak
+     - 106 s, 5.0 GB peak
    * - ``make gl-top GL_LIST_MAX=2``
      - not run, because no build has finished (see below)
      - stopped twice
      - not run
 
-``make gl-top GL_LIST_MAX=2`` has not finished a build on this netlist. The
+``make gl-top GL_LIST_MAX=2`` has not finished a build on the two-path netlist of
+revision ``05db502``. The
 first build was stopped after about 4 minutes at 6.2 GB, because the free
 memory of the machine fell below 3 GB beside the other builds. The second was
 stopped after 59 minutes, still verilating at a constant 6.2 GB, to give its
@@ -2190,7 +2190,7 @@ the netlist run leaves out, so the netlist run can show only that the case
 passes. The RTL and the netlist run with zero delay from the same vectors, and
 ``e2e_list1`` ended at the same cycle in both on the release 1.0 netlist.
 
-The full-size two-core netlist of ``make synth-top`` (1,337,701 cells and
+The full-size two-core netlist of ``make synth-top`` (1,336,009 cells and
 macros) passes ``make gl-reset``, as the table shows. Its top-level test was
 not tried, for the reason given under the release 1.0 figures below.
 

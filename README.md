@@ -30,21 +30,22 @@ controller its wake-up and SCell dormancy decision.
 
 This revision of Plaster-WUS adds a second decoder core and cross-carrier
 scheduling to release 1.0, which was stated for the block with one decoder
-core. It is not stated as a release yet, because five units that the second
-core added or changed (`plw_cand_gen`, `plw_rate_recover`, `plw_regs`,
-`plw_skip_ctrl` and `plw_dec_dispatch`) have no routed layout at the current
-RTL, and no top-level case has run on the two-core netlist
-(`make gl-top GL_LIST_MAX=2`). Every
-unit runs at the top level, and every feature in the table below is
-exercised by the top-level cases named beside it, all of which run in
-`make test`. The results table gives each target beside its figure and the
-make target that measured it. The targets that are missed stay in the known
+core. It is not stated as a release yet, because four units that the
+second core changed (`plw_cand_gen`, `plw_rate_recover`, `plw_regs` and `plw_skip_ctrl`)
+have no routed layout at the current RTL, and no top-level case has run on
+the two-core netlist (`make gl-top GL_LIST_MAX=2`). Every unit runs at the
+top level, and every feature in the table below is exercised by the
+top-level cases named beside it, all of which run in `make test`. The
+results table gives each target beside its figure and the make target that
+measured it. Every synthesis and layout figure of the current RTL is timed at
+368.64 MHz (2,712.67 ps). The targets that are missed stay in the known
 issues with their best figures. These are the full-CRC false-detection bound
-at L = 8, the unit layouts of the skip controller and the register block,
-each of which ran out of the machine's memory in its first attempt, and the
-CI run time on two cores. The decoder core is laid out whole at one list
-path and meets every check there. No known issue is a data corruption, a
-hang or a missing feature of the RTL.
+at L = 8, the unit layouts of the skip controller, the register block and
+the candidate generator, each of which ran out of the machine's memory in its
+first attempt, the
+layouts still timed only at 2,713 ps, and the CI run time on two cores. The
+decoder core is laid out whole at one list path and meets every check there.
+No known issue is a data corruption, a hang or a missing feature of the RTL.
 
 ## Features
 
@@ -207,12 +208,12 @@ and in *Plaster-WUS verification*, section Continuous integration.
 | Each decode finishes within a bound | proved with SymbiYosys | A schedule of at most N − 1 splits and 3N − 2 steps and nodes, and every instruction within its specified cost, are proved for all time for N = 32 to 512 and L = 1 to 8. Composed, a decode takes at most 421 cycles at N = 32 and 842 at N = 64, plus the cycles in which the CRC check holds the decoder, which are not proved. At N = 512 the composed bound for any frozen mask is 6,838 cycles, above the budget. For the 589 legal codes the walker is shown in simulation to issue the model's schedule, whose proved costs sum to at most 1,053 cycles at L = 8, and the worst trial measures 1,068 cycles with CRC holds. The stop bound (outcome within 16 cycles of an abort or early stop) is proved only to 24 cycles from reset. | `make formal`, `make test-list_dec-codes` |
 | 43 one-line RTL faults, about half in control logic (13 of them drawn in the units that the second core and cross-carrier scheduling changed) | every one killed or proved equivalent, at most two waived | 36 killed, 6 proved equivalent, 1 waived (M26), none surviving; 17.9 minutes (1,073 s) with two jobs in the two-core `.ci/run` of revision `c52b2ce` | `make mutants` |
 | CI run time | about 10 minutes for lint, test and elab, about half an hour with coverage, formal and mutants | 48.5 minutes (2,907 s) in all on two cores (23.1 for lint, test and elab, 0.1 coverage, 7.4 formal, 17.9 mutants), with 14,578,474 checks passed and 0 failed, on a clean clone of revision `c52b2ce` with an empty HOME, limited to two cores beside two layouts and a synthesis on the others. On two cores the ten-minute and half-hour aims are missed by 13.1 and 18.5 minutes. Later revisions change only documents. On all eight cores with nothing else running revision `a63fd3a` passed in 17.9 minutes (7.7 for lint, test and elab) | `.ci/run` |
-| Whole design through the stock flow's synthesis, two decoder cores, slow corner before placement | 2,713 ps | 1,337,701 cells, 164,803 flops, 10 register-file macros, 2 clock gates and 172,492 µm². Worst setup slack 413.8 ps (APB input to output), register to register 571.5 ps (decoder f or g step of core 1). Revision `e71360b`, 40 minutes. The one change of logic since then is the commit check of code 23 in `plw_regs` | `make synth-top` |
-| Unit synthesis, slow corner before placement | 2,713 ps | every unit meets it, `plw_dec_core` and `plw_dec_dispatch` included; narrowest register-to-register slack 374.1 ps (decoder state to an LLR bank row in `plw_dec_core`), narrowest port path 318.6 ps (descrambler, input to output). Revision `e71360b`, before the commit check of code 23 was added to `plw_regs` | `make synth` |
-| Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 2,713 ps | the block is laid out unit by unit, and the decoder core whole at one list path (*Plaster-WUS synthesis*, section Layout, which names the revision of each row). At the current RTL: `plw_report_wr` (18,454 cells, WC setup 138.2 ps, BC hold 17.3 ps) meets every check; `plw_dec_dispatch` has no layout at the current RTL, which registers the context pass-through that made its two layouts of the earlier RTL (42,019 cells) miss WC setup by 19.4 ps; `plw_dci_extract` (19,019 cells, WC setup 80.1 ps, BC hold 14.9 ps) and the decoder core `plw_dec_core` laid out whole at one list path (75,505 cells, WC setup 58.1 ps, register to register 304.0 ps, BC hold 13.5 ps, `make pnr UNIT=plw_dec_core`) meet every check; `plw_skip_ctrl` has no routed layout, because its detailed router was stopped by the out-of-memory killer at 22.9 GB in its first attempt; `plw_regs` has no routed layout, because its detailed router was killed by the out-of-memory killer at 24.3 GB in its first attempt, and `plw_cand_gen` and `plw_rate_recover` have no attempt at the current RTL yet. Release 1.0 layouts, kept as history: `plw_report_wr` (19,563 cells, WC setup 110.4 ps, BC hold 13.5 ps), `plw_descramble` (5,932 cells, 181.0 and 17.5 ps), `plw_cand_gen` (58,258 cells, 112.0 and 13.9 ps), `plw_llr_fetch` (36,439 cells, 771.0 and 14.6 ps) and `plw_rate_recover` (64,257 cells with its register-file macros, 427.7 and 1.8 ps), with hold repaired at each corner's own clock tree, and `plw_crc_check` (25,060 cells, 322.6 and 17.5 ps), `plw_pm_sort` (12,434 cells, 726.4 and 12.0 ps), `plw_regs` (42,411 cells, 70.6 and 12.6 ps), `plw_dci_extract` (21,607 cells, 0.1 and 16.3 ps), `plw_list_dec_sched` (4,663 cells, 558.0 and 17.3 ps), `plw_list_dec_leaf` (10,374 cells, 976.6 and 17.3 ps) and `plw_list_dec_psum` (4,679 cells, 62.7 and 22.0 ps) meet every check; `plw_list_dec_fg`, which has no flop, misses WC setup by 126.8 ps under the port budgets in two attempts; `plw_list_dec_bank` (32,831 cells) misses WC setup by 8.9 ps on an input-to-output path at best in two attempts; the path module at two paths (20,111 cells) misses WC setup by 405.5 ps on input-to-output paths in two attempts; `plw_skip_ctrl` (71,926 cells with its two register-file macros) misses BC hold by 5.7 ps at best in two attempts | `make pnr` |
-| Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-core netlist of 1,337,701 cells and macros (`make synth-top` on revision `05db502`) for the eight control ports, both clock enables and 665 internal ready and valid nets, with 136,380 checks. Build 118 s and 13.8 GB, run 121 s and 5.0 GB. Release 1.0 (one core, revision `ccc408f`) passed with 86,079 checks | `make gl-reset` |
-| Whole design at two list paths (`LIST_MAX` = 2), two decoder cores, slow corner before placement | 2,713 ps | 655,622 cells, 96,688 flops, 10 macros, 2 clock gates and 88,878 µm², with the flow's synthesis in 17 minutes (1,042 s) at 1.7 GB. Worst setup slack 413.8 ps (APB input to output), register to register 810.1 ps (decoder state of core 0 to an LLR bank row). Revision `77e77b4` (current RTL). Release 1.0, with one core, gave 320,871 cells and 800.0 ps register to register (revision `7986405`) | `make synth-top GL_LIST_MAX=2` |
-| Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-core two-path netlist of revision `05db502` for the eight control ports, both clock enables and 377 internal nets, with 78,204 checks. Build 56 s and 7.0 GB, run 78 s and 2.6 GB. Release 1.0 (one core, 273 internal nets) passed with 56,991 checks | `make gl-reset GL_LIST_MAX=2` |
+| Whole design through the stock flow's synthesis, two decoder cores, slow corner before placement | 368.64 MHz (2,712.67 ps) | 1,336,009 cells, 166,382 flops, 10 register-file macros, 2 clock gates and 172,862 µm². Worst setup slack 413.7 ps (APB input to output), register to register 568.6 ps (decoder f or g step of core 0). Revision `c52b2ce` (current RTL), 41 minutes of flow synthesis | `make synth-top` |
+| Unit synthesis, slow corner before placement | 368.64 MHz (2,712.67 ps) | every unit meets it, `plw_dec_core` and `plw_dec_dispatch` included; narrowest register-to-register slack 373.7 ps (decoder state to an LLR bank row in `plw_dec_core`), narrowest port path 318.6 ps (descrambler, input to output). Revision `c52b2ce` | `make synth` |
+| Unit layouts, routed, at the slow (WC) and fast (BC) corners | every net routed, no DRC violation, no negative setup or hold slack at 368.64 MHz (2,712.67 ps) | the block is laid out unit by unit, and the decoder core whole at one list path (*Plaster-WUS synthesis*, section Layout). At 368.64 MHz on revision `c52b2ce`, `plw_report_wr` (15,762 cells, WC setup 108.4 ps, BC hold 17.0 ps), `plw_descramble` (4,838 cells, 80.4 and 14.2 ps), `plw_dci_extract` (15,503 cells, 68.0 and 16.4 ps), `plw_dec_dispatch` (29,718 cells, 91.4 and 15.1 ps) and the decoder core `plw_dec_core` at one list path (69,588 cells, WC setup 103.9 ps, register to register 399.5 ps, BC hold 15.5 ps, `make pnr UNIT=plw_dec_core`) meet every check. `plw_cand_gen`, `plw_rate_recover`, `plw_regs`, `plw_skip_ctrl`, `plw_llr_fetch`, `plw_crc_check` and `plw_pm_sort` have no layout at 368.64 MHz (known issues). | `make pnr` |
+| Gate-level reset from X, whole-design netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-core netlist of 1,336,009 cells and macros (`make synth-top` at 368.64 MHz on revision `c52b2ce`) for the eight control ports, both clock enables and 665 internal ready and valid nets, with 136,380 checks. Build 95 s and 13.8 GB, run 106 s and 5.0 GB. Release 1.0 (one core, revision `ccc408f`) passed with 86,079 checks | `make gl-reset` |
+| Whole design at two list paths (`LIST_MAX` = 2), two decoder cores, slow corner before placement | 368.64 MHz (2,712.67 ps) | 655,622 cells, 96,678 flops, 10 macros, 2 clock gates and 88,878 µm², with the flow's synthesis in 15 minutes (919 s) at 2.0 GB. Worst setup slack 413.7 ps (APB input to output), register to register 809.7 ps (decoder state of core 0 to an LLR bank row). Revision `c52b2ce` (current RTL). Release 1.0, with one core, gave 320,871 cells and 800.0 ps register to register at 2,713 ps (revision `7986405`) | `make synth-top GL_LIST_MAX=2` |
+| Gate-level reset from X, two-path netlist | every control output 0 in reset and known after it, every internal ready and valid known after release | passes on the two-core two-path netlist of revision `c52b2ce` (368.64 MHz) for the eight control ports, both clock enables and 377 internal nets, with 78,204 checks. Build 45 s and 7.0 GB, run 65 s and 2.5 GB. Release 1.0 (one core, 273 internal nets) passed with 56,991 checks | `make gl-reset GL_LIST_MAX=2` |
 | Top-level test on the netlist | one top-level case bit for bit | On the two-core two-path netlist no build has finished. Builds were stopped after 59 and 79 minutes of verilation at 6.2 GB to give the memory to layouts, in a step that counts a list once for each cell instance; a build with `-fno-inline`, which leaves that step out, is described in *Plaster-WUS verification*, section Gate-level simulation. On the one-core two-path netlist of release 1.0 (revision `7986405`) with the testbench of revision `3b94ed3`, `e2e_list1` passes with 26 records, 10 releases, 26 AXI bursts and 196 checks, and ends at cycle 70,316 as in the RTL. Build 40 minutes (2,424 s) at 6.2 GB peak beside a two-core CI run, run 18 s. `wake_modes` (362 checks, 12 s) and `registers` (1,491 checks, 1 s) pass on it too. The sequential cells come from cycle models that `make gl-cells` checks against the library's models (299,999 checks) | `make gl-top GL_LIST_MAX=2` |
 
 The decoder figures are bit-exact against the reference model at every list
@@ -244,11 +245,11 @@ the synthesis figures in *Plaster-WUS synthesis*.
 | Platform register-file stubs disagree with their LEF | The Verilog stubs of `fakeregfile_64x64` and `fakeregfile_128x64` show one-port pins. The models in `rtl/macros` follow the LEF and Liberty, and they model a same-cycle read and write of one row as returning the old word. If you use a real macro, you must check it for this. |
 | Reset paths not timed in the whole design | Before placement the synchronized reset is one unbuffered net, and the timing step of `make synth` therefore sets the paths of the synchronizer false. The unit layouts time recovery and removal from the reset port of the unit and meet both at both corners. However, the synchronizer, its buffer tree and the clock gates of the decoder cores sit in `plw_top`, which is not laid out whole. The paths from the synchronizer to the enables of the clock gates are therefore not timed. |
 | Top-level test on the netlist only at two list paths and one core | `make gl-top` has run only on a netlist of release 1.0, with one decoder core. `make gl-reset` passes on the two-core netlists at two paths and at the full size. The two-core two-path netlist has about the cells of the full-size release 1.0 netlist, and its Verilator build spent over 59 minutes in one step that walks a linked list without finishing. `make gl-top` has passed on the two-path netlist (`GL_LIST_MAX=2`), not on the full-size netlist, which has about twice the cells and was not tried. Verilator 5.052 refuses hierarchical verilation of the testbench, whose classes use timing, and Icarus cannot compile the testbench. The run takes the library's models of the combinational cells and cycle models of the three sequential cells, because Verilator turns the timing-check notifier of every library flop into an event trigger and the run with them had not ended after 100 minutes. `make gl-cells` compares the cycle models with the library's models, and unknown values are checked only by `make gl-reset`. |
-| `plw_skip_ctrl` misses fast-corner hold, and has no layout at the current RTL | In release 1.0, its first layout (`make pnr`, revision `a080201`) meets every check but BC hold, which it misses by 5.7 ps (17.7 ps in total) from `issue_idx[1]` to the read address of a macro of `u_cand_ram`, whose clock pin is reached through 49 ps of wire after hold repair. The second attempt (revision `7986405`) repaired hold to 40 ps instead of 20 ps to cover that wire. Repair could not reach the larger margin, grew the cell area by 34.5 %, and global routing then failed with congestion (GRT-0116, 542 overflows), so the first layout stays the best figure and `make pnr` keeps the 20 ps margin. Its detailed router needs the machine to itself (18.2 GB here, 54 minutes with five threads). A unit layout took 6 minutes to 3 hours here, about two thirds of it in the detailed router. The descrambler at the 40 % utilization of the other units stopped in global routing with congestion too high, so `make pnr` lays it out at 20 %. At the current RTL (16 trials in flight), one layout with one more hold repair after global routing at the fast corner's span (`PLW_GLOBAL_ROUTE_HOLD_REPAIR`) reached 105,859 cells after hold repair and, on the global-route parasitics, 20.3 ps of BC hold slack (38.2 ps at the macro read addresses) and −0.4 ps of WC setup on `outcome_ready_o`. Its detailed router was then stopped by the out-of-memory killer at 22.9 GB, alone on the machine, so it has no routed figure. That run ended on its own and counts as the first attempt at the current RTL. At the release 1.0 memory per cell it needs about 27 GB; it needs a larger machine or a layout split into submodules. Since then hold repair uses the library's hold buffers and the port clock span takes the rising edge alone. Clock tree synthesis of the same placement then ends at 80,969 cells instead of 103,087, about 21 GB in the router at the release 1.0 memory per cell, and the unit has not been laid out again. |
-| `plw_dec_dispatch` misses slow-corner setup as a unit | Two attempts of `make pnr UNIT=plw_dec_dispatch`: the first stopped in pin placement at 40 % utilization (5,304 port bits), the second, at 8 %, misses WC setup by 19.4 ps (115.9 ps in total) and meets every other check. Every failing endpoint is a bit of `core_ctx_info_o`, on the pass-through from `ctx_info_i` through the context multiplexer, which as a unit gets only the 20 % of the cycle that the port budgets leave and carries hold buffers. In `plw_top` the multiplexer lies between flops of the context pool and of the cores, which `make synth` times against the whole cycle (379.2 ps of slack through the port budgets in the unit synthesis). The dispatch now drives `core_ctx_info_o` from a register per core, so the pass-through is gone, but the changed unit has not been laid out, and the issue stays until a layout meets every check. |
-| Units changed by the second core not laid out again | `plw_cand_gen`, `plw_rate_recover` and `plw_regs` changed with cross-carrier scheduling and the context pool, and their routed layouts are those of release 1.0. `make synth` times each of them with positive slack on revision `e71360b`, before the commit check of code 23 was added to `plw_regs`. `make pnr UNIT=plw_regs` on revision `dcf0049` (synthesized 59,849 cells, 103,423 instances in the router after 18,042 hold insertions) failed its first attempt: its detailed router, alone on the machine, was killed by the out-of-memory killer at 24.3 GB in its first iteration. Two earlier routes of that layout, beside other jobs, were killed at 12.9 and 15.8 GB and are not counted. The layout of `plw_cand_gen` was killed while its route waited for the register block's, and `plw_rate_recover` has not been tried; neither has an attempt. These layouts ran with the repair settings before the hold buffers were allowed. `plw_dci_extract` meets every check at the current RTL. |
-| Hold repair of unit layouts pessimistic at one corner | An SDC latency cannot differ by corner, so `syn/pnr_repair.tcl` times hold at clock pins of the unit's tree and lowers the minimum port delays of each direction by the most that this view is more optimistic than the routed timing at either corner (up to 51.8 ps for the outputs of `plw_cand_gen` in `make pnr`). At the other corner repair therefore adds hold delay that the routed timing does not need. The routed timing of each corner decides. |
-| Decoder core laid out whole only at one list path | At two paths the decoder alone synthesizes to 94,582 cells and would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine. `make pnr UNIT=plw_dec_core` therefore lays out the core at `LIST_MAX` = 1, where it meets every check (75,505 cells, WC setup 58.1 ps, register to register 304.0 ps through the f and g unit into an LLR bank row, BC hold 13.5 ps) on revision `05db502`. The core at two, four and eight paths, and L = 8 in particular, is timed only by `make synth` (register to register 571.5 ps). The release 1.0 layouts of the decoder's submodules are kept as history. Three of them miss WC setup on paths from an input port to an output port under the port budgets (the f and g unit by 126.8 ps, the LLR bank by 8.9 ps and the path module at two paths by 405.5 ps, each after two attempts), the kind of path that the whole-core layout times between flops. |
+| `plw_skip_ctrl` misses fast-corner hold, and has no layout at the current RTL | Every figure of this row was timed at 2,713 ps, the period of the constraints before 368.64 MHz. In release 1.0, its first layout (`make pnr`, revision `a080201`) meets every check but BC hold, which it misses by 5.7 ps (17.7 ps in total) from `issue_idx[1]` to the read address of a macro of `u_cand_ram`, whose clock pin is reached through 49 ps of wire after hold repair. The second attempt (revision `7986405`) repaired hold to 40 ps instead of 20 ps to cover that wire. Repair could not reach the larger margin, grew the cell area by 34.5 %, and global routing then failed with congestion (GRT-0116, 542 overflows), so the first layout stays the best figure and `make pnr` keeps the 20 ps margin. Its detailed router needs the machine to itself (18.2 GB here, 54 minutes with five threads). A unit layout took 6 minutes to 3 hours here, about two thirds of it in the detailed router. The descrambler at the 40 % utilization of the other units stopped in global routing with congestion too high, so `make pnr` lays it out at 20 %. At the current RTL (16 trials in flight), one layout with one more hold repair after global routing at the fast corner's span (`PLW_GLOBAL_ROUTE_HOLD_REPAIR`) reached 105,859 cells after hold repair and, on the global-route parasitics, 20.3 ps of BC hold slack (38.2 ps at the macro read addresses) and −0.4 ps of WC setup on `outcome_ready_o`. Its detailed router was then stopped by the out-of-memory killer at 22.9 GB, alone on the machine, so it has no routed figure. That run ended on its own and counts as the first attempt at the current RTL. At the release 1.0 memory per cell it needs about 27 GB; it needs a larger machine or a layout split into submodules. Since then hold repair uses the library's hold buffers and the port clock span takes the rising edge alone. Clock tree synthesis of the same placement then ends at 80,969 cells instead of 103,087, about 21 GB in the router at the release 1.0 memory per cell, and the unit has not been laid out again. |
+| Units changed by the second core not laid out again | `plw_rate_recover` and `plw_regs` changed with cross-carrier scheduling and the context pool, and their routed layouts are those of release 1.0, at 2,713 ps. `make synth` times both with positive slack at 368.64 MHz on revision `c52b2ce`. `make pnr UNIT=plw_regs` on revision `dcf0049` (synthesized 59,849 cells, 103,423 instances in the router after 18,042 hold insertions) failed its first attempt: its detailed router, alone on the machine, was killed by the out-of-memory killer at 24.3 GB in its first iteration. Two earlier routes of that layout, beside other jobs, were killed at 12.9 and 15.8 GB and are not counted. That layout ran with the repair settings before the hold buffers were allowed. `plw_rate_recover` has not been tried at the current RTL. `make pnr UNIT=plw_cand_gen` at 368.64 MHz on revision `c52b2ce` (78,682 cells from the flow's synthesis, 91,039 after global routing with 377 hold insertions) failed its first attempt: its detailed router, with six threads and alone on the machine, was killed by the out-of-memory killer at 24.4 GB at 90 % of its first iteration. A second attempt, from the global route with fewer threads, was not started for lack of time. |
+| Layouts of seven units timed only at 2,713 ps | The constraints gave 2,713 ps until revision `c52b2ce` set 368.64 MHz (2,712.67 ps), and the routed databases of the earlier layouts were not kept, so they could not be timed again. `plw_cand_gen`, `plw_rate_recover`, `plw_llr_fetch`, `plw_crc_check`, `plw_pm_sort`, `plw_regs` and `plw_skip_ctrl` therefore have no layout at 368.64 MHz. Their best layouts, all of release 1.0 RTL and timed at 2,713 ps, are `plw_cand_gen` (WC setup 112.0 ps, BC hold 13.9 ps), `plw_rate_recover` (WC setup 427.7 ps, BC hold 1.8 ps), `plw_llr_fetch` (771.0 and 14.6 ps), `plw_crc_check` (322.6 and 17.5 ps), `plw_pm_sort` (726.4 and 12.0 ps) and `plw_regs` (70.6 and 12.6 ps), each meeting every check, and `plw_skip_ctrl`, which misses BC hold by 5.7 ps. The layouts of the decoder's submodules in release 1.0 are at 2,713 ps too (*Plaster-WUS synthesis*, section Layout results). |
+| Hold repair of unit layouts pessimistic at one corner | An SDC latency cannot differ by corner, so `syn/pnr_repair.tcl` times hold at clock pins of the unit's tree and lowers the minimum port delays of each direction by the most that this view is more optimistic than the routed timing at either corner (up to 51.8 ps for the outputs of `plw_cand_gen` in its release 1.0 layout). At the other corner repair therefore adds hold delay that the routed timing does not need. The routed timing of each corner decides. |
+| Decoder core laid out whole only at one list path | At two paths the decoder alone synthesizes to 94,582 cells and would need an estimated 28 to 33 GB in the detailed router, more than the 24 GB of the build machine. `make pnr UNIT=plw_dec_core` therefore lays out the core at `LIST_MAX` = 1, where it meets every check at 368.64 MHz (69,588 cells, WC setup 103.9 ps, register to register 399.5 ps through the f and g unit into an LLR bank row, BC hold 15.5 ps) on revision `c52b2ce`. The core at two, four and eight paths, and L = 8 in particular, is timed only by `make synth` (register to register 568.6 ps). The release 1.0 layouts of the decoder's submodules are kept as history. Timed at 2,713 ps, three of them miss WC setup on paths from an input port to an output port under the port budgets (the f and g unit by 126.8 ps, the LLR bank by 8.9 ps and the path module at two paths by 405.5 ps, each after two attempts), the kind of path that the whole-core layout times between flops. |
 | Decoder clock trees not measured | The clock gates of the decoder cores sit in `plw_top`, which is not laid out whole, so the skew between the gated and the free-running sinks is not measured. |
 | Two mutant proofs rest on stated limits, and two kills on Verilator's reads past an array | M33 is proved on the schedule walker fed with the code length that the decoder holds for a walk (at most N_MAX_LOG2, unchanged from the start to the end instruction). Without that limit a changed code length moves the walk past the end of the code. M28's proof over the skip controller and LLR fetch makes every undefined value zero in both copies, because it runs in ABC on two-valued logic (see "Next-state check" in Plaster-WUS mutants). M01 and M22 are killed only because Verilator reads a missing array entry from the bits above it, where a four-state simulator would read an undefined value. |
 | A probe fault seen only by an RTL assertion | Of the third fault probe (*Plaster-WUS mutants*, Fault probes), a shift index reduction that leaves a multiple of the bundle count at the count changes no bundle position, because the interleaver sum still wraps it once. The top-level cases find it only through the assertion `plw_fetch_map_shift_reduced`, so a run without the RTL assertions would not. It is a deliberate test bug in a copy. |
