@@ -30,22 +30,22 @@ controller its wake-up and SCell dormancy decision.
 
 This revision of Plaster-WUS adds a second decoder core and cross-carrier
 scheduling to release 1.0, which was stated for the block with one decoder
-core. It is not stated as a release yet, because four units that the
-second core changed (`plw_cand_gen`, `plw_rate_recover`, `plw_regs` and `plw_skip_ctrl`)
-have no routed layout at the current RTL, and no top-level case has run on
-the two-core netlist (`make gl-top GL_LIST_MAX=2`). Every unit runs at the
-top level, and every feature in the table below is exercised by the
-top-level cases named beside it, all of which run in `make test`. The
+core. It is not stated as a release yet, because four units that the second
+core changed (`plw_cand_gen`, `plw_rate_recover`, `plw_regs` and
+`plw_skip_ctrl`) have no routed layout at the current RTL, and no top-level
+case has run on the two-core netlist (`make gl-top GL_LIST_MAX=2`). Every unit
+runs at the top level, and every feature in the table below is exercised by
+the top-level cases named beside it, all of which run in `make test`. The
 results table gives each target beside its figure and the make target that
 measured it. Every synthesis and layout figure of the current RTL is timed at
-368.64 MHz (2,712.67 ps). The targets that are missed stay in the known
-issues with their best figures. These are the full-CRC false-detection bound
-at L = 8, the unit layouts of the skip controller, the register block and
-the candidate generator, each of which ran out of the machine's memory in its
-first attempt, the
-layouts still timed only at 2,713 ps, and the CI run time on two cores. The
-decoder core is laid out whole at one list path and meets every check there.
-No known issue is a data corruption, a hang or a missing feature of the RTL.
+368.64 MHz (2,712.67 ps). The targets that are missed stay in the known issues
+with their best figures. These are the full-CRC false-detection bound at
+L = 8, the unit layouts of the skip controller, the register block and the
+candidate generator, each of which ran out of the machine's memory in its
+first attempt, the layouts still timed only at 2,713 ps, and the CI run time
+on two cores. The decoder core is laid out whole at one list path and meets
+every check there. No known issue is a data corruption, a hang or a missing
+feature of the RTL.
 
 ## Features
 
